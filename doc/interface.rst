@@ -1,0 +1,746 @@
+Lunel-LBIST interface specification
+===================================
+
+This document specifies what is seen at the ports and registers of the tester
+build, lnl_top_tester. It is written so that the reference model and the
+testbench can be built from it alone. Where the design and this document
+disagree, this document decides which one is fixed.
+
+All numbers are decimal unless written with a ``0x`` prefix. Bit 0 is the least
+significant bit of a field.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk
+     - in
+     - 1
+     - Core clock, 333 MHz
+   * - rst_n
+     - in
+     - 1
+     - Core reset, active low, sampled on clk
+   * - tck
+     - in
+     - 1
+     - IEEE 1149.1 test clock
+   * - tms
+     - in
+     - 1
+     - Test mode select, sampled on the rising edge of tck
+   * - tdi
+     - in
+     - 1
+     - Test data in, sampled on the rising edge of tck
+   * - tdo
+     - out
+     - 1
+     - Test data out, changes on the falling edge of tck
+   * - trst_n
+     - in
+     - 1
+     - TAP reset, active low, asynchronous
+   * - chan_in
+     - in
+     - 16
+     - Tester channels, one stream bit each per tick
+   * - chan_out
+     - out
+     - 16
+     - Compacted responses, one bit per output per unload shift
+   * - scan_in
+     - out
+     - 256
+     - Scan-in of chains 0 to 255
+   * - scan_out
+     - in
+     - 256
+     - Scan-out (last cell) of chains 0 to 255
+   * - scan_enable
+     - out
+     - 1
+     - Scan enable of the partition, high selects shift
+   * - domain_clk
+     - out
+     - 4
+     - Clocks of the four capture domains
+
+Chain c belongs to capture domain c / 64 (chains 0 to 63 in domain 0, and so
+on). Every port other than the TAP pins is synchronous to clk. Outputs are
+driven from flops, except domain_clk, which comes from the clock gates.
+
+Clocking and the tick
+---------------------
+
+The core counts cycles of clk. Let edge 0 be the first rising edge of clk at
+which rst_n is sampled high after being low, and let cycle n be the clock
+period that begins at edge n. The reset synchronizer has two stages, so the core
+leaves reset in cycle 1. A two-bit phase counter is 0 in cycle 1 and counts up
+by one every cycle after that, so the phase of cycle n is (n - 1) mod 4 for
+n >= 1.
+
+A tick is four cycles from phase 0 to phase 3. Tick T spans cycles 4T + 1 to
+4T + 4. Every tick uses fixed phases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - What happens
+   * - 0
+     - The scan sequencer decides whether this tick shifts. A slice, expect
+       word or record that it uses is popped at the end of this cycle, and the
+       slice is loaded into the scan_in register.
+   * - 1
+     - chan_in is registered at the end of this cycle.
+   * - 2
+     - A shift pulse, if any, rises on domain_clk at the start of this cycle.
+       The core registers scan_out at the same edge, so it sees the value
+       before the shift. The registered channel word is compared with the
+       sync word or written into the stream FIFO at the end of this cycle.
+   * - 3
+     - chan_out shows the compacted response of this tick's unload shift from
+       the start of this cycle. The session start pulse is high in this cycle.
+
+The tester drives the value of tick T on chan_in from the start of the
+phase-0 cycle to the end of the phase-3 cycle. A pulse "in cycle n" means
+that domain_clk rises at edge n and falls in the middle of cycle n.
+
+Reset
+-----
+
+While the core is in reset the channels are not sampled, scan_enable is low,
+scan_in is zero, chan_out is zero and domain_clk follows clk. A core reset
+stops any session without status, clears every queue, the failure log and
+the status register, and keeps the profile banks' contents but marks the
+shadow empty. The registers return to the reset values in the register
+table.
+
+TRST_N, or five tck cycles with tms high, resets the TAP controller, its
+instruction register and its shift registers. A register request already
+handed to the core completes there, and its busy status clears when the
+handshake ends. The request holding registers are not cleared by the TAP
+reset. rst_n must be held low for at least three tck periods and two clk
+periods. The TAP side then sees the core reset, drops a pending request and
+refuses new requests until it has seen the core leave reset through a
+two-stage synchronizer on tck.
+
+Stream framing
+--------------
+
+The stream is a sequence of bits. On the k-th tick taken after the session
+start (k = 0, 1, ...), chan_in[c] carries stream bit 16k + c. A raw field puts
+its first stream bit in field bit 0. A codeword's first stream bit is its most
+significant bit.
+
+A session in the tester build starts on the sync word 0xB38F. It must appear
+on chan_in with bit c of the word on channel c. The stream follows as a
+sequence of patterns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Section
+     - Size
+     - Present
+   * - Header
+     - 32 raw bits
+     - Always
+   * - Unload mask
+     - 256 raw bits, read as four 64-bit words
+     - Mask mode 1 (new)
+   * - Compressed cube
+     - Codewords and raw blocks
+     - Always, until the pattern's clusters are complete
+   * - Expect section
+     - 32 raw bits per unload shift
+     - Compare bit set
+
+Header fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - seq
+     - Sequence number. The first stream pattern has 0, each next one adds 1
+       modulo 256.
+   * - 11:8
+     - capture_code
+     - Index of the capture descriptor used for this pattern
+   * - 13:12
+     - mask_mode
+     - 0 none, 1 new mask follows, 2 reuse the last new mask, 3 static mask
+       register
+   * - 14
+     - swap
+     - Swap the profile banks before this pattern
+   * - 15
+     - compare
+     - An expect section follows the compressed cube
+   * - 16
+     - last
+     - Last pattern of the session
+   * - 27:17
+     - reserved
+     - Must be zero
+   * - 31:28
+     - check
+     - 0xA XOR each of the seven nibbles of bits 27:0
+
+A header whose check is wrong, whose reserved bits are not zero or whose
+sequence number is not the expected one is a framing error. Mask mode 2
+before any mask mode 1 in the session reuses an all-zero mask.
+
+Mask bit i belongs to chain i, and a 1 masks the chain: its scan-out is forced
+to zero before compaction. Chains at or above the pattern's chain count are
+always masked. Mask mode 0 masks no chain below the chain count.
+
+An expect word has the expected compacted bits in bits 15:0 and the compare
+enables of the sixteen outputs in bits 31:16. There is one word per unload
+shift of the pattern, in unload order.
+
+Profiles and the code
+---------------------
+
+A profile holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Range
+     - Meaning
+   * - len_count[l], l = 1 to 16
+     - 0 to 32
+     - Number of codewords of length l
+   * - cell[i], i = 0 to 31
+     - tap 0 to 63, inverted 0 or 1
+     - LFSR cell selected by Cell codeword index i
+   * - fail_cluster
+     - 0 to 31
+     - Cell index that marks a failed cluster
+   * - log2_len[i]
+     - 0 to 12
+     - Group length 2^log2_len[i] clusters for Length codeword index i
+   * - dict[i]
+     - 8 bits
+     - Block for Block codeword index i
+   * - fail_block
+     - 0 to 31
+     - Block index that marks a raw block
+   * - chain_count
+     - 1 to 256
+     - Number of chains used
+   * - chain_length
+     - 1 to 1024
+     - Number of cells per chain, equal to the shifts of one load
+
+The code is canonical. Codeword indices are given in order of length and,
+within a length, of value. With code = 0 at the start, for l = 1 to 16 the
+first codeword of length l is first[l] = code, and code becomes
+(first[l] + len_count[l]) * 2 for the next length. Index base[l] is the sum of
+len_count over lengths below l. The codeword of length l with value v has
+index base[l] + v - first[l].
+
+The decoder looks at the next 16 stream bits as a 16-bit value w whose most
+significant bit is the next stream bit. Bits at or past the window's valid
+count read as zero. The codeword length is the smallest l for which w is below
+(first[l] + len_count[l]) * 2^(16 - l). If no length matches, the bits are not
+a codeword. A codeword is taken in the first cycle in which its length is at
+most the valid count. Bits that match no codeword are a framing error in the
+first cycle in which that is seen with the zero padding.
+
+A commit accepts the shadow profile only if the Kraft sum of len_count
+times 2^(16 - l) is at most 2^16, the symbol count (sum of len_count) is 1 to
+32, every log2_len below the symbol count is at most 12, both fail indices are
+below the symbol count, and the geometry is in range. A commit takes at most
+24 cycles.
+
+The pseudorandom generator
+--------------------------
+
+The LFSR is 64 bits wide with internal XOR. One step is::
+
+   s' = (s << 1) XOR (s[63] ? 0x1B : 0)      (64 bits, x^64 + x^4 + x^3 + x + 1)
+
+The phase shifter output j (0 to 63) is
+s[j] XOR s[(7j + 13) mod 64] XOR s[(23j + 37) mod 64] XOR e, where the extra
+input e is s[tap] XOR inverted for the selected cell. A cluster is the 64 phase
+shifter outputs, and cluster bit j goes to chain 64k + j for the k-th cluster
+of a slice.
+
+Clusters and slices
+-------------------
+
+A slice has K = ceil(chain_count / 64) clusters. Every cluster is 64 bits wide
+except the last, whose width is chain_count - 64(K - 1), from 1 to 64. Bits of
+the last cluster at or above its width are zero in the slice. A pattern has
+chain_length slices. Slice j of a pattern is the j-th slice shifted in, so
+after the load it sits in cell chain_length - 1 - j of each chain, cell 0
+being the cell next to scan-in.
+
+The decode modes follow the reference paper (A Parallel Multilevel-Huffman
+Decompression Scheme for IP Cores with Multiple Scan Chains, section 2). A
+step starts with a Cell codeword. If its index is fail_cluster, the next
+cluster is failed and ceil(width / 8) Block codewords follow, width being that
+cluster's width. Block j gives cluster bits 8j to 8j + 7. A Block codeword
+with index fail_block is followed by 8 raw bits, taken in the same cycle, and
+raw bits past the width are dropped. Otherwise the Cell index selects
+cell[index] and one Length codeword follows, whose group has
+2^log2_len[index] clusters generated with that cell.
+
+The LFSR steps once for every cluster placed, generated or failed. A
+generated cluster uses the state before the step.
+
+A group that runs past the end of its pattern places the clusters that fit.
+The decoder then reads the expect section (if any), the next header and mask,
+and continues the group with the same cell in the next pattern. A group that
+runs past a pattern with the last bit is a framing error.
+
+A header with the swap bit swaps the profile banks at the end of the cycle in
+which the header is read, if the shadow is ready. The pattern then takes its
+geometry from the new active bank, and its first codeword decodes with it.
+If the shadow is not ready, or is still committing, the swap is a profile
+error.
+
+Sessions
+--------
+
+Software configures the core through the TAP and writes CTRL.start. The core
+is then armed. It compares the registered channel word with the sync word in
+the phase-2 cycle of every tick. The first tick T_s whose word equals it
+starts the session. The start pulse is high in the phase-3 cycle of T_s, here
+called cycle S. Every queue, the window, the ping-pong, the MISR (cleared to
+zero) and the counters are cleared at the end of cycle S, and the LFSR is
+loaded with the LBIST seed (or with the stream seed if N = 0).
+
+A session has N LBIST patterns (LBIST.patterns, may be 0), then the stream
+patterns until a header with the last bit. The stream has at least one
+pattern. At the end of cycle S the LBIST
+geometry is latched from the active profile. LBIST patterns use the LBIST
+cell, the LBIST capture code, the static mask and that geometry. Their clusters
+come from the PRPG alone. After the last cluster of the N-th LBIST pattern the
+assembler loads the LFSR with the stream seed in place of the step. The
+decoder reads the stream from cycle S + 1 on and works ahead while LBIST
+patterns load, until its queues are full.
+
+Pattern numbers count from 0 at the first LBIST pattern. Stream pattern i has
+pattern number N + i.
+
+Timing contract
+---------------
+
+The rules below define the cycle of every event. Each queue count is the
+registered count at the start of a cycle. A push at the end of a cycle is
+counted from the next cycle, and so is a pop.
+
+Ingress and window
+~~~~~~~~~~~~~~~~~~
+
+* On a tick after T_s, the word registered at the end of phase 1 is written
+  into the 128-word stream FIFO at the end of the phase-2 cycle if the FIFO
+  count is below 128 in that cycle. That tick is then taken. Otherwise the
+  word is dropped.
+* The 128-bit window takes the FIFO's oldest word at the end of any cycle in
+  which the FIFO count is above 0 and the window count is at most 112. The
+  window count grows by 16 for it.
+* The decoder consumes bits at the end of the cycle in which it takes a
+  codeword or raw field. Taking and consuming never wait on each other.
+
+Decoder actions
+~~~~~~~~~~~~~~~
+
+The decoder performs at most one action a cycle. Its state and the window
+count at the start of the cycle decide it. An action can only happen in
+the cycle if all of its conditions hold, and otherwise the decoder waits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action
+     - Bits
+     - Conditions
+     - Pushes
+   * - Header
+     - 32
+     - record queue count below 3, command count below 64
+     - pattern command, and the record unless a new mask follows
+   * - Mask word (4 per new mask)
+     - 64
+     - none
+     - the record, with the fourth word
+   * - Group continuation
+     - 0
+     - command count below 64
+     - group command
+   * - Cell codeword
+     - its length
+     - none
+     - none
+   * - Length codeword
+     - its length
+     - command count below 64
+     - group command
+   * - Block codeword (not the last of the cluster)
+     - its length, plus 8 for a raw block
+     - none
+     - none
+   * - Block codeword (last of the cluster)
+     - as above
+     - command count below 64
+     - literal command
+   * - Expect word
+     - 32
+     - expect queue count below 4
+     - expect word
+
+A group command covers min(group clusters left, pattern clusters left). After
+the header (and mask) of a pattern, a group left over from the previous
+pattern is continued first. After a pattern's last cluster the decoder reads
+the expect words (if the compare bit is set), then the next header, or stops
+after the last pattern. It stops at the end of the cycle of an error.
+
+Slice assembler
+~~~~~~~~~~~~~~~
+
+* The ping-pong has two slice slots. The assembler fills them in turn and the
+  sequencer takes them in the same order.
+* In LBIST, the assembler places one cluster in every cycle from S + 1 on in
+  which the slot being filled is free.
+* In the stream phase, in every cycle in which the command count is above 0
+  and the slot being filled is free, the assembler works on the oldest
+  command. A pattern command takes the cycle and places nothing. A group or
+  literal command places one cluster. A command is popped at the end of the
+  cycle of its last cluster (or its only cycle).
+* A slot becomes full at the end of the cycle that places its K-th cluster.
+
+Scan sequencer
+~~~~~~~~~~~~~~
+
+* At most one shift per tick, with its pulse in the phase-2 cycle. The shift
+  is decided in the phase-0 cycle of the tick, from the state at its start.
+* A load shift needs a full slot. The first load shift of a stream pattern
+  also needs its record in the record queue, and pops it.
+* A compare unload shift needs an expect word, and pops it.
+* A tick in which a load or unload is due but a condition fails is a stall
+  tick.
+* Pattern p + 1 loads while pattern p unloads, if p has no compare bit, p is
+  not the last pattern and both have the same chain length. Otherwise p
+  unloads alone, shifting zeros in, and p + 1 then loads alone. The first
+  pattern loads alone, and the last one unloads alone (the flush).
+* When p has neither the compare nor the last bit, the first shift after its
+  capture also needs the record of p + 1 in the record queue, because its
+  chain length decides between overlap and unload alone. The record is popped
+  at the first load shift of p + 1.
+* The unload alone and the load alone that follows it run back to back, with
+  no capture and no scan-enable change between them.
+* Unload shift j of pattern p registers scan_out at its pulse edge. That is
+  the response bit of cell chain_length - 1 - j.
+
+Scan enable and capture
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Let H be SE_TIMING.hold and U be SE_TIMING.setup, both 4 to 64. Let k be the
+cycle of the last load shift pulse of pattern p, and D its capture descriptor.
+
+* scan_enable rises in cycle S + 1 (first high in that cycle).
+* LOC: scan_enable is low from cycle k + H. The first capture pulse is in
+  cycle k + H + U. The enabled domains follow the descriptor's order. Each
+  gets its pulses in consecutive cycles, and the next enabled domain starts
+  gap + 1 cycles after the previous domain's last pulse.
+* LOS: scan_enable is low from cycle k, the launch. Every enabled domain
+  pulses in cycles k + 1 to k + its pulse count.
+* After the last capture pulse, in cycle c, scan_enable is high from cycle
+  c + H. The next shift is on the first tick whose phase-2 cycle is at least
+  c + H + U and whose conditions hold.
+* The first shift of the session is on the first tick whose phase-2 cycle is
+  at least S + 1 + U and whose conditions hold.
+* Every shift pulses all four domains. No other pulse occurs in a session.
+* While no session runs, domain_clk follows clk. During a session the gates
+  are closed from cycle S + 1 on.
+
+Responses and session end
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* For an unload shift with pulse in cycle k, chan_out shows the compacted bits
+  from cycle k + 1 until the next unload shift. Ticks with no unload shift are
+  don't-compare ticks.
+* The MISR takes the compacted bits at the end of cycle k + 1, so its new
+  value is seen from cycle k + 2. In a compare pattern it takes only the
+  outputs whose compare enables are set, the others as zero.
+* The LBIST golden compare reads the MISR in cycle k + 2 of the last unload
+  shift of LBIST pattern N - 1.
+* The final compare reads the MISR in cycle F = k + 2 of the last flush
+  shift. The cycle count is F - S. Done, pass and fail are seen from cycle
+  F + 1.
+* After the last shift (cycle k), scan_enable is low from cycle k + H and
+  domain_clk follows clk again from cycle k + H + 1.
+
+Compaction
+~~~~~~~~~~
+
+Chain c = 16q + r (q, r from 0 to 15) feeds outputs r, (r + d1(q)) mod 16 and
+(r + d2(q)) mod 16, with d1(q) = 1 and d2(q) = q + 2 for q = 0 to 12, and
+(d1, d2) = (2, 4), (2, 5), (2, 6) for q = 13, 14 and 15. Each output XORs its 48
+chains after masking. The MISR step is the LFSR step above with the 16
+compacted bits XORed into bits 15:0 of the new state.
+
+A compare pattern's unload compares the compacted bits with the expect word.
+Any enabled output that differs writes one failure log entry.
+
+At the end of a session without error, pass is set when the final signature
+matches GOLDEN_FINAL, the LBIST signature matches GOLDEN_LBIST (only checked
+when N > 0) and no expect word differed. Otherwise fail is set.
+
+Errors
+~~~~~~
+
+An error in cycle e stops the session. No pulse occurs after cycle e + 1,
+scan_enable is low from cycle m = max(e + 2, k + H) for the last pulse cycle
+k, done and the error code are seen from cycle e + 2, and domain_clk follows
+clk from cycle m + 1. After an error neither pass nor fail is set. CTRL.abort acts as an error with code 6. The watchdog, when
+not zero, raises a timeout error in the cycle in which the session cycle
+count (cycles since S) equals it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Error
+     - Cause
+   * - 1
+     - Framing
+     - Bad header, invalid codeword, group past the last pattern
+   * - 2
+     - Profile
+     - Swap without a ready shadow
+   * - 3
+     - Bus
+     - In-field build only
+   * - 4
+     - Underrun
+     - In-field build only
+   * - 5
+     - Timeout
+     - Watchdog limit reached
+   * - 6
+     - Abort
+     - CTRL.abort written
+
+Capture descriptors
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - mode
+     - 0 LOC, 1 LOS
+   * - 4:1
+     - domain_en
+     - Domain d captures when bit d is set; must not be zero
+   * - 12:5
+     - pulses_m1
+     - Bits 2d+1:2d give the pulse count of domain d minus one
+   * - 20:13
+     - order
+     - Bits 2i+1:2i give the i-th domain in LOC order; a permutation of 0 to 3
+   * - 24:21
+     - gap
+     - Idle cycles between domains in LOC
+
+A descriptor write with no enabled domain or an order that is not a
+permutation is refused. Every descriptor resets to 0x001C801E (LOC, all four
+domains, one pulse each, order 0, 1, 2, 3, no gap).
+
+Register map
+------------
+
+Registers are 32 bits wide at word addresses. A write to a read-only or
+unmapped address, or to a locked register, is refused with an error and has
+no effect. Configuration registers are locked from CTRL.start until done. The
+profile shadow, CTRL and the failure log stay writable during a session.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4C4E4C31
+   * - 0x001
+     - CTRL
+     - WO
+     - 0 start, 1 abort, 2 clear status, 3 pop failure log
+   * - 0x002
+     - STATUS
+     - RO
+     - 0 armed, 1 running, 2 done, 3 pass, 4 fail, 11:8 error code, 12 LBIST
+       signature match, 13 final signature match
+   * - 0x004, 0x005
+     - CYCLES
+     - RO
+     - Session cycle count, low and high words
+   * - 0x006
+     - PATTERNS
+     - RO
+     - Patterns whose unload has ended
+   * - 0x007
+     - STALLS
+     - RO
+     - Stall ticks in the session
+   * - 0x008
+     - LBIST
+     - RW
+     - 15:0 pattern count N, 21:16 cell tap, 22 inverted, 27:24 capture code
+   * - 0x009
+     - SE_TIMING
+     - RW
+     - 6:0 setup, 14:8 hold, each 4 to 64, reset 4
+   * - 0x00A
+     - WATCHDOG
+     - RW
+     - Cycle limit, 0 disables
+   * - 0x00B
+     - SHIFTS
+     - RO
+     - Shift ticks in the session
+   * - 0x00C, 0x00D
+     - LBIST_SEED
+     - RW
+     - Low and high words
+   * - 0x00E, 0x00F
+     - STREAM_SEED
+     - RW
+     - Low and high words
+   * - 0x010, 0x011
+     - GOLDEN_LBIST
+     - RW
+     - Expected MISR after the LBIST phase
+   * - 0x012, 0x013
+     - GOLDEN_FINAL
+     - RW
+     - Expected MISR at the end
+   * - 0x014, 0x015
+     - MISR
+     - RO
+     - Current MISR
+   * - 0x016, 0x017
+     - LBIST_MISR
+     - RO
+     - MISR at the LBIST golden compare
+   * - 0x018 to 0x01F
+     - STATIC_MASK
+     - RW
+     - Chains 32i to 32i + 31 at address 0x018 + i
+   * - 0x020 to 0x02F
+     - DESC
+     - RW
+     - Capture descriptors 0 to 15
+   * - 0x030
+     - FAIL_LOG0
+     - RO
+     - Oldest entry: 15:0 mismatch mask, 25:16 unload shift, 31 valid
+   * - 0x031
+     - FAIL_LOG1
+     - RO
+     - Oldest entry: 15:0 pattern number
+   * - 0x032
+     - FAIL_LOG_STATUS
+     - RO
+     - 4:0 entries (0 to 16), 8 overflow, 31:16 dropped entries
+   * - 0x040
+     - PROFILE_CTRL
+     - WO
+     - 0 commit, 1 activate (no session only)
+   * - 0x041
+     - PROFILE_STATUS
+     - RO
+     - 1:0 shadow state (0 empty, 1 committing, 2 ready), 4 active bank,
+       8 last commit refused, 15:12 refusal reason
+   * - 0x080 to 0x083
+     - PROF_LEN_COUNT
+     - RW
+     - len_count[4i + b + 1] in bits 8b + 5:8b at 0x080 + i
+   * - 0x088 to 0x08F
+     - PROF_CELL
+     - RW
+     - cell[4i + b] in bits 8b + 6:8b at 0x088 + i (tap 5:0, inverted 6)
+   * - 0x090
+     - PROF_FAIL
+     - RW
+     - 4:0 fail_cluster, 12:8 fail_block
+   * - 0x091
+     - PROF_GEOMETRY
+     - RW
+     - 8:0 chain_count, 26:16 chain_length
+   * - 0x098 to 0x09B
+     - PROF_LOG2_LEN
+     - RW
+     - log2_len[8i + b] in bits 4b + 3:4b at 0x098 + i
+   * - 0x0A0 to 0x0A7
+     - PROF_DICT
+     - RW
+     - dict[4i + b] in bits 8b + 7:8b at 0x0A0 + i
+
+Profile registers read and write the shadow bank. They are refused while the
+shadow is committing or ready. Commit is refused unless the shadow is empty.
+Activate swaps the banks when no session runs and the shadow is ready. After a
+swap the former active bank becomes an empty shadow that keeps its contents.
+
+CTRL.start is refused while a session is armed or running. CTRL.clear status
+clears done, pass, fail, the error code and the counters when no session
+runs. The failure log holds 16 entries and keeps the oldest.
+
+TAP
+---
+
+The instruction register has 4 bits and captures 0b0001.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Code
+     - Data register
+   * - IDCODE
+     - 0b0001
+     - 32 bits, 0x1A4E1C01
+   * - REG_ACCESS
+     - 0b1000
+     - 46 bits
+   * - BYPASS
+     - 0b1111, and every other code
+     - 1 bit
+
+REG_ACCESS shifts in (bit 0 first): bit 0 request, bit 1 write, bits 13:2
+address, bits 45:14 write data. At Update-DR with the request bit set the
+request is handed to the core, unless one is still busy or the core is in
+reset, in which case it is refused. Capture-DR loads bit 0 busy, bit 1 error of
+the last completed request, bit 2 refused (set by a refused request, cleared
+by this capture), bits 13:3 zero and bits 45:14 the read data of the last
+completed request.
+
+Known limits of the tester build
+--------------------------------
+
+* The in-field build (AXI4 reader, APB4 slave, interrupt) is not part of this
+  release. The bus and underrun error codes are reserved for it.

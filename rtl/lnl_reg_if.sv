@@ -1,0 +1,15 @@
+// Register bus shared by the TAP and APB bridges, one request at a time
+interface lnl_reg_if;
+  import lnl_pkg::*;
+
+  logic                      req;
+  logic                      write;
+  logic [LNL_REG_ADDR_W-1:0] addr;
+  logic [LNL_REG_DATA_W-1:0] wdata;
+  logic                      ack;
+  logic                      error;
+  logic [LNL_REG_DATA_W-1:0] rdata;
+
+  modport host(output req, output write, output addr, output wdata, input ack, input error, input rdata);
+  modport device(input req, input write, input addr, input wdata, output ack, output error, output rdata);
+endinterface

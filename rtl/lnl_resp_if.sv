@@ -1,0 +1,37 @@
+// Compacted response of one unload shift, to pins, MISR and response checker
+interface lnl_resp_if;
+  import lnl_pkg::*;
+
+  logic                       valid;
+  logic [LNL_OUTPUTS-1:0]     data;
+  logic                       compare;
+  logic [LNL_OUTPUTS-1:0]     expected;
+  logic [LNL_OUTPUTS-1:0]     enable;
+  logic [15:0]                pattern;
+  logic [LNL_SLICE_IDX_W-1:0] slice;
+  logic                       last_shift;
+  logic                       lbist_end;
+
+  modport source(
+      output valid,
+      output data,
+      output compare,
+      output expected,
+      output enable,
+      output pattern,
+      output slice,
+      output last_shift,
+      output lbist_end
+  );
+  modport sink(
+      input valid,
+      input data,
+      input compare,
+      input expected,
+      input enable,
+      input pattern,
+      input slice,
+      input last_shift,
+      input lbist_end
+  );
+endinterface

@@ -225,6 +225,29 @@ package lnl_pkg;
     lnl_desc_t [LNL_DESCRIPTORS-1:0]     desc;
   } lnl_cfg_t;
 
+  // Session status seen by the register file
+  typedef struct packed {
+    logic                          armed;
+    logic                          running;
+    logic                          done;
+    logic                          pass;
+    logic                          fail;
+    lnl_error_e                    error;
+    logic                          lbist_match;
+    logic                          final_match;
+    logic [63:0]                   cycles;
+    logic [31:0]                   patterns;
+    logic [31:0]                   stalls;
+    logic [31:0]                   shifts;
+    logic [LNL_LFSR_W-1:0]         misr;
+    logic [LNL_LFSR_W-1:0]         lbist_misr;
+    logic                          fail_log_valid;
+    lnl_fail_entry_t               fail_log_head;
+    logic [LNL_FAIL_LOG_CNT_W-1:0] fail_log_count;
+    logic                          fail_log_overflow;
+    logic [15:0]                   fail_log_dropped;
+  } lnl_status_t;
+
   // Register map, word addresses
   localparam logic [11:0] LNL_REG_ID = 12'h000;
   localparam logic [11:0] LNL_REG_CTRL = 12'h001;

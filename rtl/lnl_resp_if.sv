@@ -11,6 +11,7 @@ interface lnl_resp_if;
   logic [LNL_SLICE_IDX_W-1:0] slice;
   logic                       last_shift;
   logic                       lbist_end;
+  logic                       final_shift;
 
   modport source(
       output valid,
@@ -21,7 +22,8 @@ interface lnl_resp_if;
       output pattern,
       output slice,
       output last_shift,
-      output lbist_end
+      output lbist_end,
+      output final_shift
   );
   modport sink(
       input valid,
@@ -32,6 +34,7 @@ interface lnl_resp_if;
       input pattern,
       input slice,
       input last_shift,
-      input lbist_end
+      input lbist_end,
+      input final_shift
   );
 endinterface

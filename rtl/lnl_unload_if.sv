@@ -11,6 +11,7 @@ interface lnl_unload_if;
   logic [LNL_SLICE_IDX_W-1:0] slice;
   logic                       last_shift;
   logic                       lbist_end;
+  logic                       final_shift;
 
   modport sequencer(
       output sample,
@@ -20,7 +21,8 @@ interface lnl_unload_if;
       output pattern,
       output slice,
       output last_shift,
-      output lbist_end
+      output lbist_end,
+      output final_shift
   );
   modport compactor(
       input sample,
@@ -30,6 +32,7 @@ interface lnl_unload_if;
       input pattern,
       input slice,
       input last_shift,
-      input lbist_end
+      input lbist_end,
+      input final_shift
   );
 endinterface

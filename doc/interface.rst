@@ -118,10 +118,10 @@ Reset
 
 While the core is in reset the channels are not sampled, scan_enable is low,
 scan_in is zero, chan_out is zero and domain_clk follows clk. A core reset
-stops any session without status, clears every queue, the failure log and
-the status register, and keeps the profile banks' contents but marks the
-shadow empty. The registers return to the reset values in the register
-table.
+stops any session without status, clears every queue, the failure log, the
+status register and both profile banks (the shadow is then empty and the
+active bank holds no committed profile). The registers return to the reset
+values in the register table.
 
 TRST_N, or five tck cycles with tms high, resets the TAP controller, its
 instruction register and its shift registers. A register request already
@@ -706,7 +706,9 @@ shadow is committing or ready. Commit is refused unless the shadow is empty.
 Activate swaps the banks when no session runs and the shadow is ready. After a
 swap the former active bank becomes an empty shadow that keeps its contents.
 
-CTRL.start is refused while a session is armed or running. CTRL.clear status
+CTRL.start is refused while a session is armed or running, and while the
+active bank holds no committed profile. A session start clears the failure
+log. CTRL.clear status
 clears done, pass, fail, the error code and the counters when no session
 runs. The failure log holds 16 entries and keeps the oldest.
 

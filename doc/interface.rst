@@ -741,8 +741,24 @@ the last completed request, bit 2 refused (set by a refused request, cleared
 by this capture), bits 13:3 zero and bits 45:14 the read data of the last
 completed request.
 
-Known limits of the tester build
---------------------------------
+In-field build rules
+--------------------
 
-* The in-field build (AXI4 reader, APB4 slave, interrupt) is not part of this
-  release. The bus and underrun error codes are reserved for it.
+The in-field build (AXI4 reader, APB4 slave, interrupt, safety-manager port)
+is not part of this release. The bus and underrun error codes are reserved for
+it. These rules are fixed now so that the shared units need no change later:
+
+* A start pulse from the safety manager restarts the phase counter. The cycle
+  in which the start is accepted has phase 3 and is cycle S, so session
+  cycles, the start delay and the delivery points all count from the same
+  cycle, whatever the phase was before.
+* After an error, done and the error code are seen a fixed 2 cycles after
+  the error cycle, as in the tester build. The reader does not make done wait
+  for outstanding read beats. A separate draining status stays set until every
+  outstanding beat has returned or the drain limit has passed, and CTRL.start
+  is refused while it is set. An early RLAST ends its burst, and the beats the
+  burst still owed are not waited for.
+* Software can activate a committed shadow profile while no session runs
+  (PROFILE_CTRL.activate), so an LBIST phase started right after key-on uses
+  the intended geometry. The LBIST geometry is latched at cycle S and every
+  pattern record carries its own chain count and length.

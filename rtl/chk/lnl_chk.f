@@ -1,0 +1,1 @@
+rtl/chk/lnl_xmask_compactor_chk.sv

@@ -1,0 +1,32 @@
+// Assertions of the pseudorandom generator
+module lnl_prpg_chk
+  import lnl_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  load,
+    input logic [LNL_LFSR_W-1:0] seed,
+    input logic                  step,
+    input logic [LNL_LFSR_W-1:0] state
+);
+
+  a_load :
+  assert property (@(posedge clk) disable iff (rst) load |=> (state == $past(seed)));
+
+  a_hold :
+  assert property (@(posedge clk) disable iff (rst) (!load && !step) |=> (state == $past(state)));
+
+  // A nonzero state never reaches zero, because the step is invertible
+  a_nonzero :
+  assert property (@(posedge clk) disable iff (rst) (!load && (state != '0)) |=> (state != '0));
+
+endmodule
+
+bind lnl_prpg lnl_prpg_chk u_chk (
+    .clk  (clk),
+    .rst  (rst),
+    .load (load),
+    .seed (seed),
+    .step (step),
+    .state(state)
+);

@@ -1,0 +1,67 @@
+"""Tester ingress: sampling phase, sync detection, stream FIFO and resets."""
+
+import pytest
+
+from dv import sim
+
+SOURCES = [
+    "rtl/lnl_pkg.sv",
+    "rtl/lnl_session_if.sv",
+    "rtl/lnl_word_if.sv",
+    "rtl/lnl_storage.sv",
+    "rtl/lnl_fifo.sv",
+    "rtl/lnl_tester_ingress.sv",
+    "rtl/chk/lnl_tester_ingress_chk.sv",
+    "dv/unit/ingress/lnl_ingress_tb.sv",
+]
+
+
+@pytest.fixture(scope="module")
+def binary():
+    return sim.build("ingress_unit", "lnl_ingress_tb", [str(sim.ROOT / s) for s in SOURCES],
+                     extra=["--timescale", "1ns/1ps"])
+
+
+def run_case(binary, name, seed=1):
+    out = sim.run(binary, [f"+test={name}", f"+seed={seed}"], seed=seed)
+    stats = [line for line in out.splitlines() if line.startswith("STATS")]
+    assert stats, out[-2000:]
+    return dict(item.split("=") for item in stats[-1].split()[1:])
+
+
+def test_sync_only_when_armed(binary):
+    stats = run_case(binary, "sync_armed")
+    assert int(stats["hits"]) == 1
+
+
+def test_sampling_phase(binary):
+    run_case(binary, "phase_align", seed=2)
+
+
+def test_full_fifo_drops_ticks(binary):
+    stats = run_case(binary, "fifo_full", seed=3)
+    assert int(stats["dropped"]) >= 12
+    assert int(stats["taken"]) == int(stats["popped"])
+
+
+@pytest.mark.parametrize("seed", [4, 5, 6])
+def test_random_traffic(binary, seed):
+    stats = run_case(binary, "random_traffic", seed=seed)
+    assert int(stats["taken"]) == int(stats["popped"])
+    assert int(stats["dropped"]) > 0
+
+
+def test_no_sampling_in_reset(binary):
+    run_case(binary, "reset_no_sample", seed=7)
+
+
+def test_first_tick_after_reset(binary):
+    run_case(binary, "first_cycle_after_reset", seed=8)
+
+
+def test_reset_mid_traffic(binary):
+    run_case(binary, "reset_mid_traffic", seed=9)
+
+
+def test_start_clears_fifo(binary):
+    run_case(binary, "start_clears", seed=10)

@@ -1,0 +1,6 @@
+rtl/lnl_pkg.sv
+rtl/lnl_reg_if.sv
+rtl/lnl_profile_cfg_if.sv
+rtl/lnl_regfile.sv
+rtl/chk/lnl_regfile_chk.sv
+dv/unit/regfile/tb_regfile.sv

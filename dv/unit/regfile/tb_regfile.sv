@@ -1,0 +1,475 @@
+// Register file testbench: register map, refusals, locking, strobes and profile forwarding
+`timescale 1ns / 1ps
+module tb_regfile;
+  import lnl_pkg::*;
+
+  localparam time CLK_HALF = 1.5ns;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  int   errors = 0;
+
+  always #(CLK_HALF) clk = !clk;
+
+  lnl_reg_if bus ();
+  lnl_profile_cfg_if prof_cfg ();
+  lnl_cfg_t    cfg;
+  lnl_status_t status;
+  logic        start_req;
+  logic        abort_req;
+  logic        clear_req;
+  logic        fail_log_pop;
+
+  lnl_regfile dut (
+      .clk         (clk),
+      .rst         (rst),
+      .bus         (bus),
+      .prof_cfg    (prof_cfg),
+      .cfg         (cfg),
+      .status      (status),
+      .start_req   (start_req),
+      .abort_req   (abort_req),
+      .clear_req   (clear_req),
+      .fail_log_pop(fail_log_pop)
+  );
+
+  // Profile tables stand-in
+  logic [31:0] shadow_mem           [256];
+  int          prof_writes = 0;
+  int          prof_commits = 0;
+  int          prof_activates = 0;
+  logic        accept_writes = 1'b1;
+  logic [11:0] last_prof_addr;
+  logic [31:0] last_prof_data;
+
+  assign prof_cfg.accepted = accept_writes && (prof_cfg.shadow_state == LNL_SHADOW_EMPTY);
+  assign prof_cfg.rdata = shadow_mem[prof_cfg.addr[7:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst && prof_cfg.write) begin
+      shadow_mem[prof_cfg.addr[7:0]] <= prof_cfg.wdata;
+      last_prof_addr <= prof_cfg.addr;
+      last_prof_data <= prof_cfg.wdata;
+      prof_writes <= prof_writes + 1;
+    end
+    if (!rst && prof_cfg.commit) prof_commits <= prof_commits + 1;
+    if (!rst && prof_cfg.activate) prof_activates <= prof_activates + 1;
+  end
+
+  // Strobe counters
+  int starts = 0;
+  int aborts = 0;
+  int clears = 0;
+  int pops = 0;
+  always_ff @(posedge clk) begin
+    if (!rst && start_req) starts <= starts + 1;
+    if (!rst && abort_req) aborts <= aborts + 1;
+    if (!rst && clear_req) clears <= clears + 1;
+    if (!rst && fail_log_pop) pops <= pops + 1;
+  end
+
+  task automatic check(input string what, input logic [63:0] got, input logic [63:0] want);
+    if (got !== want) begin
+      $display("ERROR %s: got 0x%0h, expected 0x%0h", what, got, want);
+      errors++;
+    end
+  endtask
+
+  task automatic idle_bus();
+    bus.req   = 1'b0;
+    bus.write = 1'b0;
+    bus.addr  = '0;
+    bus.wdata = '0;
+  endtask
+
+  // One request; ack must come exactly one cycle later
+  task automatic access (input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                         output logic error, output logic [31:0] rdata);
+    @(negedge clk);
+    check("ack before request", bus.ack, 1'b0);
+    bus.req   = 1'b1;
+    bus.write = write;
+    bus.addr  = addr;
+    bus.wdata = wdata;
+    @(negedge clk);
+    idle_bus();
+    check($sformatf("ack of %s 0x%03h", write ? "write" : "read", addr), bus.ack, 1'b1);
+    error = bus.error;
+    rdata = bus.rdata;
+    @(negedge clk);
+    check("ack is a pulse", bus.ack, 1'b0);
+  endtask
+
+  task automatic write_ok(input logic [11:0] addr, input logic [31:0] data);
+    logic        error;
+    logic [31:0] rdata;
+    access (1'b1, addr, data, error, rdata);
+    check($sformatf("write 0x%03h accepted", addr), error, 1'b0);
+  endtask
+
+  task automatic write_refused(input logic [11:0] addr, input logic [31:0] data);
+    logic        error;
+    logic [31:0] rdata;
+    access (1'b1, addr, data, error, rdata);
+    check($sformatf("write 0x%03h refused", addr), error, 1'b1);
+  endtask
+
+  task automatic read_expect(input logic [11:0] addr, input logic [31:0] want);
+    logic        error;
+    logic [31:0] rdata;
+    access (1'b0, addr, '0, error, rdata);
+    check($sformatf("read 0x%03h error", addr), error, 1'b0);
+    check($sformatf("read 0x%03h data", addr), rdata, want);
+  endtask
+
+  task automatic read_refused(input logic [11:0] addr);
+    logic        error;
+    logic [31:0] rdata;
+    access (1'b0, addr, '0, error, rdata);
+    check($sformatf("read 0x%03h unmapped", addr), error, 1'b1);
+  endtask
+
+  // Register lists from the register map
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] mask;
+    logic [31:0] reset;
+  } reg_t;
+
+  reg_t rw_regs[$];
+  logic [11:0] ro_regs[$];
+  logic [11:0] unmapped[$];
+
+  function automatic logic [31:0] random_desc();
+    logic [ 1:0] perm  [4];
+    logic [31:0] value;
+    perm = '{2'd0, 2'd1, 2'd2, 2'd3};
+    for (int i = 3; i > 0; i--) begin
+      int j;
+      logic [1:0] t;
+      j = $urandom_range(i, 0);
+      t = perm[i];
+      perm[i] = perm[j];
+      perm[j] = t;
+    end
+    value = '0;
+    value[0] = $urandom_range(1, 0);
+    value[4:1] = 4'($urandom_range(15, 1));
+    value[12:5] = 8'($urandom);
+    for (int i = 0; i < 4; i++) value[13+2*i+:2] = perm[i];
+    value[24:21] = 4'($urandom);
+    return value;
+  endfunction
+
+  function automatic logic [31:0] random_value(input logic [11:0] addr, input logic [31:0] mask);
+    if (addr == LNL_REG_SE_TIMING) begin
+      return {17'd0, 7'($urandom_range(64, 4)), 1'b0, 7'($urandom_range(64, 4))};
+    end else if (addr >= LNL_REG_DESC && addr < LNL_REG_DESC + 16) begin
+      return random_desc();
+    end
+    return $urandom & mask;
+  endfunction
+
+  task automatic set_status_idle();
+    status = '0;
+  endtask
+
+  initial begin
+    logic        error;
+    logic [31:0] rdata;
+    logic [31:0] shadow[int];
+    logic [31:0] values[int];
+
+    void'($urandom(7));
+    idle_bus();
+    set_status_idle();
+    prof_cfg.shadow_state  = LNL_SHADOW_EMPTY;
+    prof_cfg.active_bank   = 1'b0;
+    prof_cfg.active_valid  = 1'b0;
+    prof_cfg.commit_error  = 1'b0;
+    prof_cfg.commit_reason = '0;
+    for (int i = 0; i < 256; i++) shadow_mem[i] = 32'h5A00_0000 | i;
+
+    rw_regs.push_back('{LNL_REG_LBIST, 32'h0F7F_FFFF, 32'h0});
+    rw_regs.push_back('{LNL_REG_SE_TIMING, 32'h0000_7F7F, 32'h0000_0404});
+    rw_regs.push_back('{LNL_REG_WATCHDOG, 32'hFFFF_FFFF, 32'h0});
+    for (int a = 'h00C; a <= 'h013; a++) rw_regs.push_back('{12'(a), 32'hFFFF_FFFF, 32'h0});
+    for (int a = 'h018; a <= 'h01F; a++) rw_regs.push_back('{12'(a), 32'hFFFF_FFFF, 32'h0});
+    for (int a = 'h020; a <= 'h02F; a++) rw_regs.push_back('{12'(a), 32'h01FF_FFFF, 32'h001C_801E});
+    ro_regs = '{
+        12'h000,
+        12'h002,
+        12'h004,
+        12'h005,
+        12'h006,
+        12'h007,
+        12'h00B,
+        12'h014,
+        12'h015,
+        12'h016,
+        12'h017,
+        12'h030,
+        12'h031,
+        12'h032,
+        12'h041
+    };
+    unmapped = '{
+        12'h003,
+        12'h033,
+        12'h03F,
+        12'h042,
+        12'h07F,
+        12'h084,
+        12'h087,
+        12'h092,
+        12'h097,
+        12'h09C,
+        12'h09F,
+        12'h0A8,
+        12'h0FF,
+        12'h100,
+        12'h800,
+        12'hFFF
+    };
+
+    // Reset, then a request in the first cycle out of reset
+    repeat (3) @(negedge clk);
+    rst = 1'b0;
+    bus.req = 1'b1;
+    bus.write = 1'b0;
+    bus.addr = LNL_REG_ID;
+    @(negedge clk);
+    idle_bus();
+    check("first-cycle ack", bus.ack, 1'b1);
+    check("first-cycle error", bus.error, 1'b0);
+    check("first-cycle ID", bus.rdata, 32'h4C4E_4C31);
+
+    // Reset values
+    foreach (rw_regs[i]) read_expect(rw_regs[i].addr, rw_regs[i].reset);
+    read_expect(LNL_REG_CTRL, 32'h0);
+    read_expect(LNL_REG_PROFILE_CTRL, 32'h0);
+    check("cfg se_setup reset", cfg.se_setup, 4);
+    check("cfg se_hold reset", cfg.se_hold, 4);
+    check("cfg desc 15 reset", cfg.desc[15], 32'h001C_801E);
+
+    // Every RW register
+    for (int round = 0; round < 3; round++) begin
+      foreach (rw_regs[i]) begin
+        values[rw_regs[i].addr] = random_value(rw_regs[i].addr, rw_regs[i].mask);
+        write_ok(rw_regs[i].addr, values[rw_regs[i].addr] | ~rw_regs[i].mask);
+      end
+      foreach (rw_regs[i]) read_expect(rw_regs[i].addr, values[rw_regs[i].addr]);
+    end
+    check("cfg lbist_patterns", cfg.lbist_patterns, values[LNL_REG_LBIST][15:0]);
+    check("cfg lbist tap", cfg.lbist_cell.tap, values[LNL_REG_LBIST][21:16]);
+    check("cfg lbist inverted", cfg.lbist_cell.inverted, values[LNL_REG_LBIST][22]);
+    check("cfg lbist code", cfg.lbist_capture_code, values[LNL_REG_LBIST][27:24]);
+    check("cfg se_setup", cfg.se_setup, values[LNL_REG_SE_TIMING][6:0]);
+    check("cfg se_hold", cfg.se_hold, values[LNL_REG_SE_TIMING][14:8]);
+    check("cfg watchdog", cfg.watchdog, values[LNL_REG_WATCHDOG]);
+    check("cfg lbist_seed", cfg.lbist_seed, {values['h00D], values['h00C]});
+    check("cfg stream_seed", cfg.stream_seed, {values['h00F], values['h00E]});
+    check("cfg golden_lbist", cfg.golden_lbist, {values['h011], values['h010]});
+    check("cfg golden_final", cfg.golden_final, {values['h013], values['h012]});
+    for (int i = 0; i < 8; i++) begin
+      check($sformatf("cfg static mask %0d", i), cfg.static_mask[32*i+:32], values['h018+i]);
+    end
+    for (int i = 0; i < 16; i++) begin
+      check($sformatf("cfg desc %0d", i), 32'(cfg.desc[i]), values['h020+i]);
+    end
+
+    // Read-only and unmapped addresses
+    foreach (ro_regs[i]) write_refused(ro_regs[i], 32'hFFFF_FFFF);
+    foreach (unmapped[i]) begin
+      write_refused(unmapped[i], 32'hFFFF_FFFF);
+      read_refused(unmapped[i]);
+    end
+    read_expect(LNL_REG_ID, 32'h4C4E_4C31);
+
+    // Invalid descriptors and scan-enable timing
+    write_refused(LNL_REG_DESC + 3, 32'h001C_8000);
+    write_refused(LNL_REG_DESC + 3, 32'h0000_001E);
+    write_refused(LNL_REG_DESC + 3, 32'h001A_801E);
+    write_refused(LNL_REG_DESC + 3, 32'h0016_401E);
+    read_expect(LNL_REG_DESC + 3, values['h023]);
+    write_refused(LNL_REG_SE_TIMING, 32'h0000_0403);
+    write_refused(LNL_REG_SE_TIMING, 32'h0000_4104);
+    write_refused(LNL_REG_SE_TIMING, 32'h0000_0441);
+    write_refused(LNL_REG_SE_TIMING, 32'h0000_0304);
+    read_expect(LNL_REG_SE_TIMING, values[LNL_REG_SE_TIMING]);
+    write_ok(LNL_REG_SE_TIMING, 32'h0000_4004);
+    read_expect(LNL_REG_SE_TIMING, 32'h0000_4004);
+    values[LNL_REG_SE_TIMING] = 32'h0000_4004;
+
+    // Status mapping
+    status.armed = 1'b0;
+    status.done = 1'b1;
+    status.pass = 1'b1;
+    status.fail = 1'b1;
+    status.error = LNL_ERR_ABORT;
+    status.lbist_match = 1'b1;
+    status.final_match = 1'b1;
+    status.cycles = 64'h0123_4567_89AB_CDEF;
+    status.patterns = 32'h1111_2222;
+    status.stalls = 32'h3333_4444;
+    status.shifts = 32'h5555_6666;
+    status.misr = 64'hFEDC_BA98_7654_3210;
+    status.lbist_misr = 64'h0F1E_2D3C_4B5A_6978;
+    status.fail_log_valid = 1'b1;
+    status.fail_log_head.pattern = 16'hBEEF;
+    status.fail_log_head.slice = 10'h2A5;
+    status.fail_log_head.mismatch = 16'hC3A5;
+    status.fail_log_count = 5'd16;
+    status.fail_log_overflow = 1'b1;
+    status.fail_log_dropped = 16'h1234;
+    read_expect(LNL_REG_STATUS, 32'h0000_361C);
+    read_expect(LNL_REG_CYCLES_LO, 32'h89AB_CDEF);
+    read_expect(LNL_REG_CYCLES_HI, 32'h0123_4567);
+    read_expect(LNL_REG_PATTERNS, 32'h1111_2222);
+    read_expect(LNL_REG_STALLS, 32'h3333_4444);
+    read_expect(LNL_REG_SHIFTS, 32'h5555_6666);
+    read_expect(LNL_REG_MISR_LO, 32'h7654_3210);
+    read_expect(LNL_REG_MISR_HI, 32'hFEDC_BA98);
+    read_expect(LNL_REG_LBIST_MISR_LO, 32'h4B5A_6978);
+    read_expect(LNL_REG_LBIST_MISR_HI, 32'h0F1E_2D3C);
+    read_expect(LNL_REG_FAIL_LOG0, 32'h82A5_C3A5);
+    read_expect(LNL_REG_FAIL_LOG1, 32'h0000_BEEF);
+    read_expect(LNL_REG_FAIL_LOG_STATUS, 32'h1234_0110);
+    status.armed   = 1'b1;
+    status.running = 1'b1;
+    read_expect(LNL_REG_STATUS, 32'h0000_361F);
+    set_status_idle();
+
+    // CTRL strobes
+    write_refused(LNL_REG_CTRL, 32'h1);
+    check("start refused without a committed profile", starts, 0);
+    prof_cfg.active_valid = 1'b1;
+    write_ok(LNL_REG_CTRL, 32'h1);
+    check("start strobe", starts, 1);
+    write_ok(LNL_REG_CTRL, 32'h2);
+    check("abort strobe", aborts, 1);
+    write_ok(LNL_REG_CTRL, 32'h4);
+    check("clear strobe", clears, 1);
+    write_ok(LNL_REG_CTRL, 32'h8);
+    check("pop strobe", pops, 1);
+    write_ok(LNL_REG_CTRL, 32'hE);
+    check("combined strobes", {8'(starts), 8'(aborts), 8'(clears), 8'(pops)}, 32'h0102_0202);
+    write_ok(LNL_REG_CTRL, 32'h0);
+    check("no strobe for zero", {8'(starts), 8'(aborts), 8'(clears), 8'(pops)}, 32'h0102_0202);
+
+    // Locking while armed and while running
+    for (int phase = 0; phase < 2; phase++) begin
+      status.armed   = (phase == 0);
+      status.running = (phase == 1);
+      foreach (rw_regs[i]) begin
+        write_refused(rw_regs[i].addr, random_value(rw_regs[i].addr, rw_regs[i].mask));
+      end
+      foreach (rw_regs[i]) read_expect(rw_regs[i].addr, values[rw_regs[i].addr]);
+      write_refused(LNL_REG_CTRL, 32'h1);
+      write_refused(LNL_REG_CTRL, 32'h9);
+      check("start refused in session", starts, 1);
+      check("refused write has no effect", pops, 2 + phase);
+      write_ok(LNL_REG_CTRL, 32'hA);
+      check("abort in session", aborts, 3 + phase);
+      check("pop in session", pops, 3 + phase);
+      prof_cfg.shadow_state = LNL_SHADOW_EMPTY;
+      write_ok(LNL_REG_PROF_DICT + 2, 32'h0102_0304 + phase);
+      read_expect(LNL_REG_PROF_DICT + 2, 32'h0102_0304 + phase);
+    end
+    write_ok(LNL_REG_CTRL, 32'h4);
+    check("clear ignored while running", clears, 2);
+    set_status_idle();
+    write_ok(LNL_REG_WATCHDOG, 32'h0000_1000);
+    read_expect(LNL_REG_WATCHDOG, 32'h0000_1000);
+    values[LNL_REG_WATCHDOG] = 32'h0000_1000;
+
+    // Profile forwarding
+    prof_cfg.shadow_state = LNL_SHADOW_EMPTY;
+    for (int a = 'h080; a <= 'h0A7; a++) begin
+      logic [11:0] addr;
+      logic        mapped;
+      int          writes_before;
+      addr = 12'(a);
+      writes_before = prof_writes;
+      mapped = (a <= 'h083) || (a >= 'h088 && a <= 'h091) || (a >= 'h098 && a <= 'h09B)
+          || (a >= 'h0A0);
+      if (mapped) begin
+        shadow[a] = $urandom;
+        write_ok(addr, shadow[a]);
+        check("profile write forwarded", prof_writes, writes_before + 1);
+        check("profile write address", last_prof_addr, addr);
+        check("profile write data", last_prof_data, shadow[a]);
+      end
+    end
+    foreach (shadow[a]) read_expect(12'(a), shadow[a]);
+    accept_writes = 1'b0;
+    write_refused(LNL_REG_PROF_GEOMETRY, 32'h1);
+    accept_writes = 1'b1;
+    prof_cfg.shadow_state = LNL_SHADOW_COMMITTING;
+    begin
+      int writes_before;
+      writes_before = prof_writes;
+      write_refused(LNL_REG_PROF_CELL, 32'h1);
+      prof_cfg.shadow_state = LNL_SHADOW_READY;
+      write_refused(LNL_REG_PROF_CELL + 7, 32'h1);
+      check("locked shadow not written", prof_writes, writes_before);
+    end
+    read_expect(LNL_REG_PROF_CELL + 7, shadow['h08F]);
+
+    // PROFILE_CTRL and PROFILE_STATUS
+    prof_cfg.shadow_state = LNL_SHADOW_EMPTY;
+    write_refused(LNL_REG_PROFILE_CTRL, 32'h3);
+    write_refused(LNL_REG_PROFILE_CTRL, 32'h2);
+    write_ok(LNL_REG_PROFILE_CTRL, 32'h1);
+    check("commit forwarded", prof_commits, 1);
+    prof_cfg.shadow_state = LNL_SHADOW_COMMITTING;
+    write_refused(LNL_REG_PROFILE_CTRL, 32'h1);
+    write_refused(LNL_REG_PROFILE_CTRL, 32'h2);
+    prof_cfg.shadow_state = LNL_SHADOW_READY;
+    write_refused(LNL_REG_PROFILE_CTRL, 32'h1);
+    status.running = 1'b1;
+    write_refused(LNL_REG_PROFILE_CTRL, 32'h2);
+    status.running = 1'b0;
+    status.armed   = 1'b1;
+    write_refused(LNL_REG_PROFILE_CTRL, 32'h2);
+    status.armed = 1'b0;
+    write_ok(LNL_REG_PROFILE_CTRL, 32'h2);
+    check("activate forwarded", prof_activates, 1);
+    check("commit count", prof_commits, 1);
+    prof_cfg.shadow_state  = LNL_SHADOW_READY;
+    prof_cfg.active_bank   = 1'b1;
+    prof_cfg.commit_error  = 1'b1;
+    prof_cfg.commit_reason = 4'h9;
+    read_expect(LNL_REG_PROFILE_STATUS, 32'h0000_9112);
+    prof_cfg.shadow_state = LNL_SHADOW_COMMITTING;
+    prof_cfg.commit_error = 1'b0;
+    read_expect(LNL_REG_PROFILE_STATUS, 32'h0000_9011);
+
+    // Reset in mid-request: the write is lost and there is no ack
+    @(negedge clk);
+    bus.req = 1'b1;
+    bus.write = 1'b1;
+    bus.addr = LNL_REG_WATCHDOG;
+    bus.wdata = 32'hCAFE_F00D;
+    rst = 1'b1;
+    @(negedge clk);
+    idle_bus();
+    check("no ack under reset", bus.ack, 1'b0);
+    @(negedge clk);
+    rst = 1'b0;
+    check("no ack after reset", bus.ack, 1'b0);
+    foreach (rw_regs[i]) read_expect(rw_regs[i].addr, rw_regs[i].reset);
+
+    repeat (4) @(negedge clk);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #2ms;
+    $display("TEST FAILED: timeout");
+    $finish;
+  end
+
+endmodule

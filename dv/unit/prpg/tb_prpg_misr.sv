@@ -2,16 +2,16 @@
 module tb_prpg_misr;
   import lnl_pkg::*;
 
-  logic                   clk;
-  logic                   rst;
-  logic                   load;
-  logic                   step;
-  lnl_cell_t              cell_sel;
-  logic [ LNL_LFSR_W-1:0] seed;
-  logic [ LNL_LFSR_W-1:0] cluster;
-  logic [ LNL_LFSR_W-1:0] state;
-  logic                   clear;
-  logic [ LNL_LFSR_W-1:0] signature;
+  logic                       clk;
+  logic                       rst;
+  logic                       load;
+  logic                       step;
+  lnl_cell_t                  cell_sel;
+  logic      [LNL_LFSR_W-1:0] seed;
+  logic      [LNL_LFSR_W-1:0] cluster;
+  logic      [LNL_LFSR_W-1:0] state;
+  logic                       clear;
+  logic      [LNL_LFSR_W-1:0] signature;
 
   lnl_resp_if resp ();
 
@@ -65,7 +65,7 @@ module tb_prpg_misr;
 
   initial begin
     errors = 0;
-    line = 0;
+    line   = 0;
     if (!$value$plusargs("vectors=%s", path)) begin
       fail("no +vectors= file");
     end
@@ -96,10 +96,26 @@ module tb_prpg_misr;
     rst = 1'b0;
 
     // One vector per cycle, checked before the edge
-    while (!$feof(fd)) begin
-      fields = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h\n", v_load, v_step, v_tap,
-                       v_inverted, v_seed, v_state, v_cluster, v_clear, v_valid, v_compare,
-                       v_data, v_enable, v_signature);
+    while (!$feof(
+        fd
+    )) begin
+      fields = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          v_load,
+          v_step,
+          v_tap,
+          v_inverted,
+          v_seed,
+          v_state,
+          v_cluster,
+          v_clear,
+          v_valid,
+          v_compare,
+          v_data,
+          v_enable,
+          v_signature
+      );
       if (fields != 13) begin
         break;
       end
@@ -118,8 +134,14 @@ module tb_prpg_misr;
         fail($sformatf("line %0d: state %h, expected %h", line, state, v_state));
       end
       if (cluster !== v_cluster) begin
-        fail($sformatf("line %0d: cluster %h, expected %h (tap %0d inverted %0d)", line, cluster,
-                       v_cluster, v_tap, v_inverted));
+        fail($sformatf(
+             "line %0d: cluster %h, expected %h (tap %0d inverted %0d)",
+             line,
+             cluster,
+             v_cluster,
+             v_tap,
+             v_inverted
+             ));
       end
       if (signature !== v_signature) begin
         fail($sformatf("line %0d: signature %h, expected %h", line, signature, v_signature));

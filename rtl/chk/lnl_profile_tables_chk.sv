@@ -1,0 +1,67 @@
+// Assertions of the profile tables
+module lnl_profile_tables_chk
+  import lnl_pkg::*;
+(
+    input logic              clk,
+    input logic              rst,
+    input lnl_shadow_state_e shadow_state,
+    input logic              active_bank,
+    input logic              swap_req,
+    input logic              swap_ok,
+    input logic              write_fire,
+    input logic              commit_fire,
+    input logic              activate_fire,
+    input logic              armed,
+    input logic              running
+);
+
+  // Commit state
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (rst)
+      shadow_state inside {LNL_SHADOW_EMPTY, LNL_SHADOW_COMMITTING, LNL_SHADOW_READY});
+
+  a_commit_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      (shadow_state == LNL_SHADOW_COMMITTING)
+      |-> ##[1:LNL_COMMIT_CYCLES_MAX] (shadow_state != LNL_SHADOW_COMMITTING));
+
+  a_commit_empty :
+  assert property (@(posedge clk) disable iff (rst)
+      commit_fire |-> (shadow_state == LNL_SHADOW_EMPTY));
+
+  a_write_empty :
+  assert property (@(posedge clk) disable iff (rst)
+      write_fire |-> (shadow_state == LNL_SHADOW_EMPTY));
+
+  // Swaps
+  a_swap_ready :
+  assert property (@(posedge clk) disable iff (rst) (active_bank != $past(
+      active_bank
+  )) |-> ($past(
+      shadow_state
+  ) == LNL_SHADOW_READY));
+
+  a_swap_taken :
+  assert property (@(posedge clk) disable iff (rst)
+      ((swap_req && swap_ok) || activate_fire) |=> (active_bank != $past(
+      active_bank
+  )) && (shadow_state == LNL_SHADOW_EMPTY));
+
+  a_activate_idle :
+  assert property (@(posedge clk) disable iff (rst) activate_fire |-> (!armed && !running));
+
+endmodule
+
+bind lnl_profile_tables lnl_profile_tables_chk u_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .shadow_state (shadow_state),
+    .active_bank  (active_bank),
+    .swap_req     (prof.swap_req),
+    .swap_ok      (prof.swap_ok),
+    .write_fire   (write_fire),
+    .commit_fire  (commit_fire),
+    .activate_fire(activate_fire),
+    .armed        (session.armed),
+    .running      (session.running)
+);

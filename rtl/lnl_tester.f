@@ -25,6 +25,7 @@ rtl/lnl_profile_tables.sv
 rtl/lnl_prpg.sv
 rtl/lnl_misr.sv
 rtl/lnl_slice_assembler.sv
+rtl/lnl_decode_queues.sv
 rtl/lnl_decode_controller.sv
 rtl/lnl_scan_sequencer.sv
 rtl/lnl_capture_clock.sv

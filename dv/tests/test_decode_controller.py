@@ -1,0 +1,109 @@
+"""Decode controller against token streams and pushes written from the stream rules."""
+
+import json
+import pathlib
+import random
+import sys
+
+import pytest
+
+from dv import sim
+
+ROOT = sim.ROOT
+sys.path.insert(0, str(ROOT / "dv" / "unit" / "decode"))
+
+import controller_stream as stream  # noqa: E402
+
+SOURCES = [
+    "rtl/lnl_pkg.sv",
+    "rtl/lnl_session_if.sv",
+    "rtl/lnl_dec_if.sv",
+    "rtl/lnl_profile_if.sv",
+    "rtl/lnl_cmd_if.sv",
+    "rtl/lnl_record_if.sv",
+    "rtl/lnl_expect_if.sv",
+    "rtl/lnl_storage.sv",
+    "rtl/lnl_fifo.sv",
+    "rtl/lnl_decode_queues.sv",
+    "rtl/lnl_decode_controller.sv",
+    "rtl/chk/lnl_decode_queues_chk.sv",
+    "rtl/chk/lnl_decode_controller_chk.sv",
+    "dv/unit/decode/tb_decode_controller.sv",
+]
+
+CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "decode_controller.json").read_text())
+SCRATCH = ROOT / "build" / "decode"
+
+
+@pytest.fixture(scope="module")
+def binary():
+    return sim.build("decode_controller", "tb_decode_controller",
+                     [str(ROOT / s) for s in SOURCES])
+
+
+def make_case(name, case):
+    rng = random.Random(case["seed"])
+    first_log2 = case.get("first_log2", -1)
+    profiles = []
+    for chains, length in zip(case["chains"], case["length"]):
+        profile = stream.random_profile(rng, chains, length)
+        if first_log2 >= 0:
+            profile.log2_len[1] = first_log2
+        if case.get("error") == "overrun":
+            profile.log2_len[2] = 12
+        profiles.append(profile)
+    opts = stream.Options(
+        patterns=case["patterns"],
+        lbist=case.get("lbist", 0),
+        fail_rate=case.get("fail_rate", 0.3),
+        compare_rate=case.get("compare_rate", 0.3),
+        swap_rate=case.get("swap_rate", 0.0),
+        swap_rearm=case.get("swap_rearm", True),
+        error=case.get("error", ""),
+        first_log2=first_log2,
+        last_pos_fail=case.get("last_pos_fail", False),
+    )
+    directory = SCRATCH / name
+    expected = stream.write_case(directory, case["seed"], profiles, opts)
+    return directory, expected
+
+
+@pytest.mark.parametrize("name", sorted(CASES))
+def test_decode_controller(binary, name):
+    case = CASES[name]
+    directory, expected = make_case(name, case)
+    error = case.get("error", "")
+    if error == "swap_without_shadow" or name == "swap_without_shadow":
+        assert expected.error_code == stream.PROFILE
+    elif error:
+        assert expected.error_code == stream.FRAMING, "case does not reach its error"
+    else:
+        assert expected.error_code == 0
+    args = [f"+case={directory}"]
+    for key in ("avail", "cmd_pop", "rec_pop", "exp_pop", "reset_at"):
+        if key in case:
+            args.append(f"+{key}={case[key]}")
+    sim.run(binary, args, seed=case["seed"])
+
+
+def test_group_spans_patterns():
+    """The long-group case really carries one group over many patterns."""
+    _, expected = make_case("long_group_one_slice_patterns",
+                            CASES["long_group_one_slice_patterns"])
+    roles = [t[0] for t in expected.tokens]
+    assert roles.count(stream.CONTINUE) >= 1000
+
+
+def test_last_position_blocks():
+    """A failed last cluster at 193 and 65 chains carries one Block codeword."""
+    _, expected = make_case("last_position_failed", CASES["last_position_failed"])
+    tokens = expected.tokens
+    short = 0
+    for n, token in enumerate(tokens):
+        if token[0] == stream.CELL and token[3] == 1:
+            blocks = 0
+            while tokens[n + 1 + blocks][0] == stream.BLOCK:
+                blocks += 1
+            if blocks == 1:
+                short += 1
+    assert short > 0

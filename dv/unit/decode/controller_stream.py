@@ -1,0 +1,287 @@
+"""Decoder-level token streams and expected pushes for the decode controller.
+
+A token is one decoder answer (header, mask word, codeword, block, expect
+word) or a group continuation, which takes a cycle without the decoder. The
+expected commands, records and expect words follow the stream rules of the
+interface specification.
+"""
+
+import pathlib
+import random
+from dataclasses import dataclass, field
+
+# Token roles, as numbered in the testbench
+HEADER, MASK, CONTINUE, CELL, LENGTH, BLOCK, EXPECT, INVALID = range(1, 9)
+
+KIND_GROUP, KIND_LITERAL, KIND_PATTERN = 0, 1, 2
+FRAMING, PROFILE = 1, 2
+CHAINS = 256
+
+
+def header_check(body):
+    check = 0xA
+    for n in range(7):
+        check ^= (body >> (4 * n)) & 0xF
+    return check
+
+
+def make_header(seq, capture, mask_mode, swap, compare, last, reserved=0):
+    body = (seq | capture << 8 | mask_mode << 12 | swap << 14 | compare << 15 | last << 16
+            | reserved << 17)
+    return body | header_check(body) << 28
+
+
+@dataclass
+class Profile:
+    chain_count: int
+    chain_length: int
+    cells: list
+    log2_len: list
+    dictionary: list
+    fail_cluster: int
+    fail_block: int
+
+    @property
+    def clusters(self):
+        return -(-self.chain_count // 64)
+
+    def width(self, pos):
+        if pos == self.clusters - 1:
+            return self.chain_count - 64 * (self.clusters - 1)
+        return 64
+
+    def packed(self):
+        """lnl_profile_t as one integer, most significant field first."""
+        value = 0
+        fields = [(0, 6)] * 16
+        fields += [((inv << 6) | tap, 7) for tap, inv in reversed(self.cells)]
+        fields += [(self.fail_cluster, 5)]
+        fields += [(v, 4) for v in reversed(self.log2_len)]
+        fields += [(v, 8) for v in reversed(self.dictionary)]
+        fields += [(self.fail_block, 5), (self.chain_count, 9), (self.chain_length, 11)]
+        for v, w in fields:
+            value = (value << w) | v
+        return value
+
+
+def random_profile(rng, chain_count, chain_length, max_log2=12, long_groups=False):
+    cells = [(rng.randrange(64), rng.randrange(2)) for _ in range(32)]
+    if long_groups:
+        log2_len = [rng.randrange(max_log2 + 1) for _ in range(32)]
+    else:
+        log2_len = [min(max_log2, int(rng.expovariate(0.6))) for _ in range(32)]
+    log2_len[0] = 0
+    dictionary = [rng.randrange(256) for _ in range(32)]
+    return Profile(chain_count, chain_length, cells, log2_len, dictionary,
+                   rng.randrange(32), rng.randrange(32))
+
+
+@dataclass
+class Options:
+    patterns: int = 8
+    lbist: int = 0
+    fail_rate: float = 0.3
+    compare_rate: float = 0.3
+    modes: tuple = (0, 1, 2, 3)
+    swap_rate: float = 0.0
+    swap_ready: bool = True
+    swap_rearm: bool = True
+    error: str = ""
+    first_log2: int = -1
+    last_pos_fail: bool = False
+
+
+@dataclass
+class Expected:
+    tokens: list = field(default_factory=list)
+    cmds: list = field(default_factory=list)
+    records: list = field(default_factory=list)
+    expects: list = field(default_factory=list)
+    error_code: int = 0
+    error_token: int = -1
+
+
+def generate(seed, profiles, opts, static_mask):
+    rng = random.Random(seed)
+    out = Expected()
+    active = 0
+    shadow_ready = opts.swap_ready
+    last_mask = 0
+    group_left = 0
+    group_cell = (0, 0)
+    first_group = True
+
+    def fail(code):
+        out.error_code = code
+        out.error_token = len(out.tokens) - 1
+
+    def push_group(count, cell, geometry):
+        out.cmds.append((KIND_GROUP, count, cell[1] << 6 | cell[0], *geometry, 0))
+
+    min_total = min(p.chain_length * p.clusters for p in profiles)
+    invalid_at = -1
+    if opts.error == "invalid":
+        invalid_at = rng.randrange(opts.patterns)
+
+    for i in range(opts.patterns):
+        last = int(i == opts.patterns - 1)
+        swap = int(rng.random() < opts.swap_rate)
+        mode = rng.choice(opts.modes)
+        compare = int(rng.random() < opts.compare_rate)
+        capture = rng.randrange(16)
+        seq = i & 0xFF
+        reserved = 0
+        if opts.error == "bad_seq" and last:
+            seq = (seq + 1) & 0xFF
+        if opts.error == "reserved" and last:
+            reserved = 1 << rng.randrange(11)
+        header = make_header(seq, capture, mask_mode=mode, swap=swap, compare=compare,
+                             last=last, reserved=reserved)
+        if opts.error == "bad_check" and last:
+            header ^= 1 << (28 + rng.randrange(4))
+        out.tokens.append((HEADER, header, 0, 0))
+        if opts.error in ("bad_seq", "reserved", "bad_check") and last:
+            fail(FRAMING)
+            return out
+        if swap:
+            if not shadow_ready:
+                fail(PROFILE)
+                return out
+            active ^= 1
+            shadow_ready = opts.swap_rearm
+        prof = profiles[active]
+        geometry = (prof.chain_count, prof.chain_length)
+        out.cmds.append((KIND_PATTERN, 0, 0, *geometry, 0))
+
+        if mode == 1:
+            new = rng.getrandbits(CHAINS)
+            for w in range(4):
+                out.tokens.append((MASK, (new >> (64 * w)) & (2**64 - 1), 0, 0))
+            last_mask = new
+            mask = new
+        elif mode == 2:
+            mask = last_mask
+        elif mode == 3:
+            mask = static_mask
+        else:
+            mask = 0
+        for c in range(prof.chain_count, CHAINS):
+            mask |= 1 << c
+        out.records.append((opts.lbist + i, i & 0xFF, capture, compare, last, *geometry, mask))
+
+        k = prof.clusters
+        total = prof.chain_length * k
+        placed = 0
+        if group_left:
+            out.tokens.append((CONTINUE, 0, 0, 0))
+            count = min(group_left, total)
+            if group_left > total and last:
+                fail(FRAMING)
+                return out
+            push_group(count, group_cell, geometry)
+            group_left -= count
+            placed = count
+
+        steps = 0
+        invalid_step = rng.randrange(1, 3)
+        while placed < total:
+            pos = placed % k
+            failed = rng.random() < opts.fail_rate
+            if opts.last_pos_fail and pos == k - 1:
+                failed = True
+            steps += 1
+            if invalid_at == i and steps == invalid_step:
+                role = rng.choice((CELL, LENGTH, BLOCK))
+                last_block = 0
+                if role == LENGTH:
+                    index = (prof.fail_cluster + 1 + rng.randrange(31)) % 32
+                    out.tokens.append((CELL, 0, index, 0))
+                elif role == BLOCK:
+                    out.tokens.append((CELL, 0, prof.fail_cluster, 1))
+                    last_block = int(prof.width(pos) <= 8)
+                out.tokens.append((INVALID, 0, role, last_block))
+                fail(FRAMING)
+                return out
+            if failed:
+                out.tokens.append((CELL, 0, prof.fail_cluster, 1))
+                width = prof.width(pos)
+                literal = 0
+                blocks = -(-width // 8)
+                for j in range(blocks):
+                    index = rng.randrange(32)
+                    if rng.random() < 0.3:
+                        index = prof.fail_block
+                    if index == prof.fail_block:
+                        byte = rng.randrange(256)
+                        out.tokens.append((BLOCK, byte, index, 1 | (j == blocks - 1) << 1))
+                    else:
+                        byte = prof.dictionary[index]
+                        out.tokens.append((BLOCK, 0, index, (j == blocks - 1) << 1))
+                    literal |= byte << (8 * j)
+                literal &= (1 << width) - 1
+                out.cmds.append((KIND_LITERAL, 0, 0, *geometry, literal))
+                placed += 1
+                continue
+            index = rng.randrange(32)
+            while index == prof.fail_cluster:
+                index = rng.randrange(32)
+            out.tokens.append((CELL, 0, index, 0))
+            length_index = rng.randrange(32)
+            if first_group and opts.first_log2 >= 0:
+                choices = [n for n in range(32) if prof.log2_len[n] == opts.first_log2]
+                length_index = choices[0]
+            first_group = False
+            if opts.error != "overrun":
+                spare = max(0, opts.patterns - 2 - i) * min_total + total - placed
+                choices = [n for n in range(32) if 1 << prof.log2_len[n] <= spare]
+                if length_index not in choices:
+                    length_index = rng.choice(choices)
+            size = 1 << prof.log2_len[length_index]
+            if opts.error == "overrun" and last:
+                length_index = max(range(32), key=lambda n: prof.log2_len[n])
+                size = 1 << prof.log2_len[length_index]
+            out.tokens.append((LENGTH, 0, length_index, 0))
+            count = min(size, total - placed)
+            group_cell = prof.cells[index]
+            group_left = size - count
+            if group_left and last:
+                fail(FRAMING)
+                return out
+            push_group(count, group_cell, geometry)
+            placed += count
+
+        if invalid_at == i:
+            invalid_at += 1
+        if compare:
+            for _ in range(prof.chain_length):
+                word = rng.getrandbits(32)
+                out.tokens.append((EXPECT, word, 0, 0))
+                out.expects.append(word)
+    return out
+
+
+def write_case(directory, seed, profiles, opts, static_mask=None):
+    """Write the testbench inputs; return the expected data."""
+    directory = pathlib.Path(directory)
+    directory.mkdir(parents=True, exist_ok=True)
+    if static_mask is None:
+        static_mask = random.Random(seed + 1).getrandbits(CHAINS)
+    exp = generate(seed, profiles, opts, static_mask)
+    lines = [f"{role} {a:016x} {b:x} {c:x}" for role, a, b, c in exp.tokens]
+    (directory / "tokens.txt").write_text("\n".join(lines) + "\n")
+    lines = [f"{kind} {count:x} {cell:x} {cc:x} {cl:x} {lit:016x}"
+             for kind, count, cell, cc, cl, lit in exp.cmds]
+    (directory / "cmds.txt").write_text("\n".join(lines) + "\n")
+    lines = [f"{p:x} {s:x} {cap:x} {cmp} {last} {cc:x} {cl:x} {mask:064x}"
+             for p, s, cap, cmp, last, cc, cl, mask in exp.records]
+    (directory / "records.txt").write_text("\n".join(lines) + "\n")
+    (directory / "expects.txt").write_text("".join(f"{w:08x}\n" for w in exp.expects))
+    config = [
+        f"{len(exp.tokens):x}", f"{len(exp.cmds):x}", f"{len(exp.records):x}",
+        f"{len(exp.expects):x}", f"{exp.error_code:x}", f"{exp.error_token & 0xFFFFFFFF:x}",
+        f"{opts.lbist:x}", f"{int(opts.swap_ready)}", f"{int(opts.swap_rearm)}",
+        f"{static_mask:064x}",
+        f"{profiles[0].packed():x}", f"{profiles[1].packed():x}",
+    ]
+    (directory / "config.txt").write_text("\n".join(config) + "\n")
+    return exp

@@ -1,0 +1,239 @@
+// Command FIFO with its literal storage, record queue and expect queue of the
+// decode controller. The profile interface shows only the active bank, so a
+// header that swaps cannot see its new geometry in its own cycle. We write the
+// pattern's geometry one cycle after the header instead, into the literal slot
+// of its pattern command and into a geometry lane beside the record queue, and
+// forward it for the one cycle in which that slot may already be the head.
+module lnl_decode_queues
+  import lnl_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic clear,
+
+    // Command push side
+    input  logic                            cmd_push,
+    input  lnl_cmd_t                        cmd_data,
+    input  logic                            literal_push,
+    input  logic     [LNL_CLUSTER_BITS-1:0] literal_data,
+    output logic     [   LNL_CMD_CNT_W-1:0] cmd_count,
+
+    // Record push side, geometry comes from the lane
+    input  logic                            rec_push,
+    input  lnl_record_t                     rec_data,
+    output logic        [LNL_REC_CNT_W-1:0] rec_count,
+
+    // Expect push side
+    input  logic                        expect_push,
+    input  logic [ LNL_EXPECT_BITS-1:0] expect_data,
+    output logic [LNL_EXPECT_CNT_W-1:0] expect_count,
+
+    // Pattern geometry, written the cycle after the header
+    input logic          header_accept,
+    input lnl_geometry_t active_geometry,
+
+    lnl_cmd_if.producer    cmd,
+    lnl_record_if.producer rec,
+    lnl_expect_if.producer expect_q
+);
+
+  localparam int unsigned CmdAddrW = $clog2(LNL_CMD_DEPTH);
+  localparam int unsigned RecAddrW = $clog2(LNL_REC_DEPTH);
+  localparam int unsigned CmdW = $bits(lnl_cmd_t);
+  localparam int unsigned RecW = $bits(lnl_record_t);
+  localparam int unsigned GeometryW = $bits(lnl_geometry_t);
+  localparam logic [CmdAddrW-1:0] CmdLast = CmdAddrW'(LNL_CMD_DEPTH - 1);
+  localparam logic [RecAddrW-1:0] RecLast = RecAddrW'(LNL_REC_DEPTH - 1);
+
+  logic [RecW-1:0] rec_head;
+  logic rec_empty;
+  logic rec_full;
+  logic [RecAddrW-1:0] rec_write_ptr;
+  logic [RecAddrW-1:0] rec_read_ptr;
+
+  // Command FIFO
+  logic [CmdW-1:0] cmd_head;
+  logic cmd_empty;
+  logic cmd_full;
+  logic [CmdAddrW-1:0] cmd_write_ptr;
+  logic [CmdAddrW-1:0] cmd_read_ptr;
+
+  lnl_fifo #(
+      .WIDTH(CmdW),
+      .DEPTH(LNL_CMD_DEPTH)
+  ) u_cmd_fifo (
+      .clk      (clk),
+      .rst      (rst),
+      .clear    (clear),
+      .push     (cmd_push),
+      .push_data(cmd_data),
+      .pop      (cmd.pop),
+      .head     (cmd_head),
+      .empty    (cmd_empty),
+      .full     (cmd_full),
+      .count    (cmd_count),
+      .write_ptr(cmd_write_ptr)
+  );
+
+  // lnl_fifo keeps its read pointer inside, so we track a copy for the lanes
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      cmd_read_ptr <= '0;
+    end else if (cmd.pop && !cmd_empty) begin
+      cmd_read_ptr <= (cmd_read_ptr == CmdLast) ? '0 : cmd_read_ptr + 1'b1;
+    end
+  end
+
+  // Late geometry write
+  logic                pending;
+  logic [CmdAddrW-1:0] pending_cmd_slot;
+  logic [RecAddrW-1:0] pending_rec_slot;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      pending <= 1'b0;
+    end else begin
+      pending <= header_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (header_accept) begin
+      pending_cmd_slot <= cmd_write_ptr;
+      pending_rec_slot <= rec_write_ptr;
+    end
+  end
+
+  // Literal lane, also carrying the geometry of pattern commands
+  logic                        lane_write;
+  logic [        CmdAddrW-1:0] lane_write_addr;
+  logic [LNL_CLUSTER_BITS-1:0] lane_write_data;
+  logic [LNL_CLUSTER_BITS-1:0] lane_head;
+
+  assign lane_write = (literal_push && !cmd_full) || pending;
+  assign lane_write_addr = pending ? pending_cmd_slot : cmd_write_ptr;
+  assign lane_write_data = pending ? LNL_CLUSTER_BITS'(active_geometry) : literal_data;
+
+  lnl_storage #(
+      .WIDTH(LNL_CLUSTER_BITS),
+      .DEPTH(LNL_CMD_DEPTH)
+  ) u_literal (
+      .clk       (clk),
+      .write     (lane_write),
+      .write_addr(lane_write_addr),
+      .write_data(lane_write_data),
+      .read_addr (cmd_read_ptr),
+      .read_data (lane_head)
+  );
+
+  // Command head
+  lnl_cmd_t      cmd_head_fields;
+  lnl_geometry_t cmd_lane_geometry;
+  logic          cmd_forward;
+
+  assign cmd_head_fields = lnl_cmd_t'(cmd_head);
+  assign cmd_forward = pending && (cmd_read_ptr == pending_cmd_slot);
+  assign cmd_lane_geometry = cmd_forward ? active_geometry : lnl_geometry_t'(lane_head[GeometryW-1:0]);
+
+  always_comb begin
+    cmd.cmd = cmd_head_fields;
+    if (cmd_head_fields.kind == LNL_CMD_PATTERN) begin
+      cmd.cmd.geometry = cmd_lane_geometry;
+    end
+  end
+
+  assign cmd.valid   = !cmd_empty;
+  assign cmd.literal = lane_head;
+
+  // Record queue
+  lnl_fifo #(
+      .WIDTH(RecW),
+      .DEPTH(LNL_REC_DEPTH)
+  ) u_rec_fifo (
+      .clk      (clk),
+      .rst      (rst),
+      .clear    (clear),
+      .push     (rec_push),
+      .push_data(rec_data),
+      .pop      (rec.pop),
+      .head     (rec_head),
+      .empty    (rec_empty),
+      .full     (rec_full),
+      .count    (rec_count),
+      .write_ptr(rec_write_ptr)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      rec_read_ptr <= '0;
+    end else if (rec.pop && !rec_empty) begin
+      rec_read_ptr <= (rec_read_ptr == RecLast) ? '0 : rec_read_ptr + 1'b1;
+    end
+  end
+
+  // Record geometry lane
+  lnl_geometry_t rec_lane_head;
+  lnl_geometry_t rec_geometry;
+  logic          rec_forward;
+
+  lnl_storage #(
+      .WIDTH(GeometryW),
+      .DEPTH(LNL_REC_DEPTH)
+  ) u_rec_geometry (
+      .clk       (clk),
+      .write     (pending),
+      .write_addr(pending_rec_slot),
+      .write_data(active_geometry),
+      .read_addr (rec_read_ptr),
+      .read_data (rec_lane_head)
+  );
+
+  assign rec_forward  = pending && (rec_read_ptr == pending_rec_slot);
+  assign rec_geometry = rec_forward ? active_geometry : rec_lane_head;
+
+  // Chains at or above the chain count are always masked
+  logic [LNL_CHAINS-1:0] unused_chains;
+
+  always_comb begin
+    for (int i = 0; i < LNL_CHAINS; i++) begin
+      unused_chains[i] = (LNL_CHAIN_COUNT_W'(i) >= rec_geometry.chain_count);
+    end
+  end
+
+  lnl_record_t rec_head_fields;
+
+  assign rec_head_fields = lnl_record_t'(rec_head);
+
+  always_comb begin
+    rec.record = rec_head_fields;
+    rec.record.geometry = rec_geometry;
+    rec.record.mask = rec_head_fields.mask | unused_chains;
+  end
+
+  assign rec.valid = !rec_empty;
+
+  // Expect queue
+  logic expect_empty;
+  logic expect_full;
+  logic [$clog2(LNL_EXPECT_DEPTH)-1:0] expect_write_ptr;
+
+  lnl_fifo #(
+      .WIDTH(LNL_EXPECT_BITS),
+      .DEPTH(LNL_EXPECT_DEPTH)
+  ) u_expect_fifo (
+      .clk      (clk),
+      .rst      (rst),
+      .clear    (clear),
+      .push     (expect_push),
+      .push_data(expect_data),
+      .pop      (expect_q.pop),
+      .head     (expect_q.word),
+      .empty    (expect_empty),
+      .full     (expect_full),
+      .count    (expect_count),
+      .write_ptr(expect_write_ptr)
+  );
+
+  assign expect_q.valid = !expect_empty;
+
+endmodule

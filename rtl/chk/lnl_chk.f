@@ -5,3 +5,6 @@ rtl/chk/lnl_misr_chk.sv
 rtl/chk/lnl_profile_tables_chk.sv
 rtl/chk/lnl_decode_controller_chk.sv
 rtl/chk/lnl_decode_queues_chk.sv
+rtl/chk/lnl_tester_ingress_chk.sv
+rtl/chk/lnl_bit_window_chk.sv
+rtl/chk/lnl_huffman_decoder_chk.sv

@@ -298,9 +298,11 @@ def test_single_codeword(tb16):
 
 def test_session_start_clears_window(tb16):
     args, _ = make_case("restart_start", 71, restart=(300, "start"))
-    run_case(tb16, args, 71)
+    cover = run_case(tb16, args, 71)
+    assert cover["first_intake"] == 2
 
 
 def test_reset_mid_stream(tb16):
     args, _ = make_case("restart_reset", 72, restart=(250, "reset"))
-    run_case(tb16, args, 72)
+    cover = run_case(tb16, args, 72)
+    assert cover["first_intake"] == 2

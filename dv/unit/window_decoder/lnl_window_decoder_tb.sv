@@ -70,6 +70,8 @@ module lnl_window_decoder_tb;
   longint unsigned delivered;
   int unsigned errors;
   logic waited;
+  logic word_taken;
+  logic after_clear;
 
   // Coverage
   int unsigned takes;
@@ -81,6 +83,7 @@ module lnl_window_decoder_tb;
   int unsigned raw_reads;
   int unsigned ready_low;
   int unsigned go_low;
+  int unsigned first_intake;
 
   function automatic logic stream_bit(longint unsigned k);
     return stream_words[k/WORD_W][k%WORD_W];
@@ -95,11 +98,11 @@ module lnl_window_decoder_tb;
   // Source and controller drive, right after each rising edge
   task automatic drive();
     logic [127:0] entry;
-    if (!(words.valid && words.ready)) begin
-      if (!words.valid) begin
-        words.valid = (word_ptr < word_count) && ($urandom_range(99) >= gap_percent);
-      end
-    end else begin
+    // Like a FIFO head, a word stays valid until taken. The first cycle after a
+    // clear always offers one, to check intake right after reset.
+    if (after_clear) begin
+      words.valid = (word_ptr < word_count);
+    end else if (!words.valid || word_taken) begin
       words.valid = (word_ptr < word_count) && ($urandom_range(99) >= gap_percent);
     end
     words.data = stream_words[word_ptr];
@@ -200,10 +203,13 @@ module lnl_window_decoder_tb;
     end
     if (!dec.go) go_low++;
 
-    if (words.valid && words.ready) begin
+    word_taken = words.valid && words.ready;
+    if (word_taken) begin
       delivered += WORD_W;
       word_ptr++;
+      if (after_clear) first_intake++;
     end
+    after_clear = 1'b0;
 
     // Clear on session start or reset
     if (rst || session.start) begin
@@ -212,6 +218,8 @@ module lnl_window_decoder_tb;
       position = 0;
       delivered = 0;
       waited = 1'b0;
+      word_taken = 1'b0;
+      after_clear = 1'b1;
     end
   endtask
 
@@ -274,6 +282,9 @@ module lnl_window_decoder_tb;
     delivered = 0;
     errors = 0;
     waited = 1'b0;
+    word_taken = 1'b0;
+    after_clear = 1'b0;
+    first_intake = 0;
     restarted = 1'b0;
     restart_now = 1'b0;
     takes = 0;
@@ -295,6 +306,7 @@ module lnl_window_decoder_tb;
     #1;
     session.start = 1'b0;
     session.running = 1'b1;
+    after_clear = 1'b1;
 
     cycle = 0;
     while (op_ptr < op_count || !restarted && restart_at != 0) begin
@@ -320,6 +332,7 @@ module lnl_window_decoder_tb;
              takes, waited_takes, invalid_seen, raw_blocks, straddled_blocks);
     $display("COVER raw_reads=%0d straddled_raw=%0d ready_low=%0d go_low=%0d cycles=%0d",
              raw_reads, straddled_raw, ready_low, go_low, cycle);
+    $display("COVER first_intake=%0d", first_intake);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

@@ -174,6 +174,7 @@ module lnl_ingress_tb;
     @(posedge clk);
     session.start   <= 1'b0;
     session.running <= 1'b1;
+    cycles(40);
     force_value = 1'b0;
     cycles(200);
     if (hits != 1) fail("sync hit while running");

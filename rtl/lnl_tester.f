@@ -34,6 +34,7 @@ rtl/lnl_response_checker.sv
 rtl/lnl_fail_log.sv
 rtl/lnl_session_controller.sv
 rtl/lnl_regfile.sv
+rtl/lnl_tap_bridge.sv
 rtl/lnl_jtag_tap.sv
 rtl/lnl_core.sv
 rtl/lnl_top_tester.sv

@@ -8,3 +8,5 @@ rtl/chk/lnl_decode_queues_chk.sv
 rtl/chk/lnl_tester_ingress_chk.sv
 rtl/chk/lnl_bit_window_chk.sv
 rtl/chk/lnl_huffman_decoder_chk.sv
+rtl/chk/lnl_jtag_tap_chk.sv
+rtl/chk/lnl_tap_bridge_chk.sv

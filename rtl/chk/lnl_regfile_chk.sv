@@ -15,26 +15,35 @@ module lnl_regfile_chk
     input logic     fail_log_pop
 );
 
+  // Synchronizer outputs are random until the first reset reaches them
+  bit reset_seen = 1'b0;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  wire inactive = rst || !reset_seen;
+
   // Bus protocol
   a_one_outstanding :
-  assert property (@(posedge clk) disable iff (rst) req |=> !req);
+  assert property (@(posedge clk) disable iff (inactive) req |=> !req);
   a_ack_follows_req :
-  assert property (@(posedge clk) disable iff (rst) req |=> ack);
+  assert property (@(posedge clk) disable iff (inactive) req |=> ack);
   a_ack_only_after_req :
-  assert property (@(posedge clk) disable iff (rst) ack |-> $past(req));
+  assert property (@(posedge clk) disable iff (inactive) ack |-> $past(req));
   a_error_with_ack :
-  assert property (@(posedge clk) disable iff (rst) error |-> ack);
+  assert property (@(posedge clk) disable iff (inactive) error |-> ack);
 
   // Strobes come with an accepted write
   a_strobe_with_ack :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (inactive)
       (start_req || abort_req || clear_req || fail_log_pop) |-> ack && !error);
   a_start_idle :
-  assert property (@(posedge clk) disable iff (rst) start_req |-> !$past(session_busy));
+  assert property (@(posedge clk) disable iff (inactive) start_req |-> !$past(session_busy));
 
   // Locked configuration
   a_locked :
-  assert property (@(posedge clk) disable iff (rst) $past(session_busy) |-> $stable(cfg));
+  assert property (@(posedge clk) disable iff (inactive) $past(session_busy) |-> $stable(cfg));
 
 endmodule
 

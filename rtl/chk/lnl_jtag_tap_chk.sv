@@ -1,0 +1,131 @@
+// TCK-side checks of the TAP controller and its request holding registers
+module lnl_jtag_tap_chk
+  import lnl_pkg::*;
+(
+    input logic                      tck,
+    input logic                      trst_n,
+    input logic                      tck_rst,
+    input logic                      tms,
+    input logic [               3:0] state,
+    input logic                      hold_req,
+    input logic                      hold_write,
+    input logic [LNL_REG_ADDR_W-1:0] hold_addr,
+    input logic [LNL_REG_DATA_W-1:0] hold_wdata,
+    input logic                      ack_sync
+);
+
+  // Synchronizer outputs are random until the first reset reaches them
+  bit reset_seen = 1'b0;
+  always_ff @(posedge tck) begin
+    if (tck_rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  wire inactive = tck_rst || !reset_seen;
+
+  // IEEE 1149.1 state table, written apart from the design
+  localparam logic [3:0] RESET = 4'd0;
+  localparam logic [3:0] IDLE = 4'd1;
+  localparam logic [3:0] SELECT_DR = 4'd2;
+  localparam logic [3:0] CAPTURE_DR = 4'd3;
+  localparam logic [3:0] SHIFT_DR = 4'd4;
+  localparam logic [3:0] EXIT1_DR = 4'd5;
+  localparam logic [3:0] PAUSE_DR = 4'd6;
+  localparam logic [3:0] EXIT2_DR = 4'd7;
+  localparam logic [3:0] UPDATE_DR = 4'd8;
+  localparam logic [3:0] SELECT_IR = 4'd9;
+  localparam logic [3:0] CAPTURE_IR = 4'd10;
+  localparam logic [3:0] SHIFT_IR = 4'd11;
+  localparam logic [3:0] EXIT1_IR = 4'd12;
+  localparam logic [3:0] PAUSE_IR = 4'd13;
+  localparam logic [3:0] EXIT2_IR = 4'd14;
+  localparam logic [3:0] UPDATE_IR = 4'd15;
+
+  localparam logic [15:0][3:0] NEXT_LOW = {
+    IDLE,
+    SHIFT_IR,
+    PAUSE_IR,
+    PAUSE_IR,
+    SHIFT_IR,
+    SHIFT_IR,
+    CAPTURE_IR,
+    IDLE,
+    SHIFT_DR,
+    PAUSE_DR,
+    PAUSE_DR,
+    SHIFT_DR,
+    SHIFT_DR,
+    CAPTURE_DR,
+    IDLE,
+    IDLE
+  };
+  localparam logic [15:0][3:0] NEXT_HIGH = {
+    SELECT_DR,
+    UPDATE_IR,
+    EXIT2_IR,
+    UPDATE_IR,
+    EXIT1_IR,
+    EXIT1_IR,
+    RESET,
+    SELECT_DR,
+    UPDATE_DR,
+    EXIT2_DR,
+    UPDATE_DR,
+    EXIT1_DR,
+    EXIT1_DR,
+    SELECT_IR,
+    SELECT_DR,
+    RESET
+  };
+
+  logic [3:0] expected;
+  logic       tms_q;
+  logic [3:0] state_q;
+  logic       started;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tms_q   <= 1'b1;
+      state_q <= RESET;
+      started <= 1'b0;
+    end else begin
+      tms_q   <= tms;
+      state_q <= state;
+      started <= 1'b1;
+    end
+  end
+
+  assign expected = tms_q ? NEXT_HIGH[state_q] : NEXT_LOW[state_q];
+
+  // Controller
+  a_state_known :
+  assert property (@(posedge tck) disable iff (!trst_n) !$isunknown(state));
+  a_state_step :
+  assert property (@(posedge tck) disable iff (!trst_n) started |-> state == expected);
+
+  // Request handshake, TCK end
+  a_request_rise :
+  assert property (@(posedge tck) disable iff (inactive) $rose(hold_req) |-> !$past(ack_sync));
+  a_request_fall :
+  assert property (@(posedge tck) disable iff (inactive) $fell(hold_req) |-> $past(ack_sync));
+  a_request_stable :
+  assert property (@(posedge tck) disable iff (inactive) hold_req && $past(
+      hold_req
+  ) |-> $stable(
+      {hold_write, hold_addr, hold_wdata}
+  ));
+
+endmodule
+
+bind lnl_jtag_tap lnl_jtag_tap_chk u_lnl_jtag_tap_chk (
+    .tck       (tck),
+    .trst_n    (trst_n),
+    .tck_rst   (tck_rst),
+    .tms       (tms),
+    .state     (state),
+    .hold_req  (hold_req),
+    .hold_write(hold_write),
+    .hold_addr (hold_addr),
+    .hold_wdata(hold_wdata),
+    .ack_sync  (ack_sync)
+);

@@ -1,0 +1,67 @@
+// Clock-side checks of the TAP request handshake and its register-bus requests
+module lnl_tap_bridge_chk (
+    input logic clk,
+    input logic rst,
+    input logic request_sync,
+    input logic acknowledge,
+    input logic bus_req,
+    input logic bus_ack
+);
+
+  // Synchronizer outputs are random until the first reset reaches them
+  bit reset_seen = 1'b0;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  wire  inactive = rst || !reset_seen;
+
+  logic outstanding;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      outstanding <= 1'b0;
+    end else if (bus_req) begin
+      outstanding <= 1'b1;
+    end else if (bus_ack) begin
+      outstanding <= 1'b0;
+    end
+  end
+
+  // One request per handshake
+  a_req_needs_request :
+  assert property (@(posedge clk) disable iff (inactive) bus_req |-> $past(
+      request_sync && !acknowledge
+  ));
+  a_req_single :
+  assert property (@(posedge clk) disable iff (inactive) bus_req |-> !outstanding);
+  a_req_pulse :
+  assert property (@(posedge clk) disable iff (inactive) bus_req |=> !bus_req);
+
+  // Acknowledge order
+  a_ack_rise :
+  assert property (@(posedge clk) disable iff (inactive) $rose(
+      acknowledge
+  ) |-> $past(
+      request_sync && bus_ack
+  ));
+  a_ack_fall :
+  assert property (@(posedge clk) disable iff (inactive) $fell(
+      acknowledge
+  ) |-> $past(
+      !request_sync
+  ));
+  a_no_request_while_ack :
+  assert property (@(posedge clk) disable iff (inactive) acknowledge |-> !bus_req && !outstanding);
+
+endmodule
+
+bind lnl_tap_bridge lnl_tap_bridge_chk u_lnl_tap_bridge_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .request_sync(request_sync),
+    .acknowledge (acknowledge),
+    .bus_req     (bus.req),
+    .bus_ack     (bus.ack)
+);

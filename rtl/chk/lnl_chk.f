@@ -10,3 +10,4 @@ rtl/chk/lnl_bit_window_chk.sv
 rtl/chk/lnl_huffman_decoder_chk.sv
 rtl/chk/lnl_jtag_tap_chk.sv
 rtl/chk/lnl_tap_bridge_chk.sv
+rtl/chk/lnl_slice_assembler_chk.sv

@@ -1,0 +1,101 @@
+// Assertions of the slice assembler
+module lnl_slice_assembler_chk
+  import lnl_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst,
+    input logic                                  start,
+    input logic                                  place,
+    input logic                                  slot_last,
+    input logic                                  lbist_final,
+    input logic                                  prpg_load,
+    input logic          [       LNL_LFSR_W-1:0] prpg_state,
+    input logic          [                  1:0] full,
+    input logic                                  fill_slot,
+    input logic                                  take_slot,
+    input logic                                  slice_valid,
+    input logic                                  slice_take,
+    input logic                                  cmd_valid,
+    input logic                                  cmd_pop,
+    input lnl_cmd_kind_e                         cmd_kind,
+    input logic          [      LNL_GROUP_W-1:0] cmd_count,
+    input logic          [LNL_CHAIN_COUNT_W-1:0] cmd_chain_count
+);
+
+  function automatic logic [LNL_LFSR_W-1:0] lfsr_step(logic [LNL_LFSR_W-1:0] s);
+    return {s[LNL_LFSR_W-2:0], 1'b0} ^ (s[LNL_LFSR_W-1] ? LNL_LFSR_POLY : '0);
+  endfunction
+
+  // Ping-pong
+  a_place_free :
+  assert property (@(posedge clk) disable iff (rst) place |-> !full[fill_slot]);
+
+  a_take_full :
+  assert property (@(posedge clk) disable iff (rst) slice_take |-> slice_valid);
+
+  a_full_on_last :
+  assert property (@(posedge clk) disable iff (rst) (place && slot_last && !start) |=> full[$past(
+      fill_slot
+  )]);
+
+  a_full_held :
+  assert property (@(posedge clk) disable iff (rst)
+      (!start && full[take_slot] && !slice_take) |=> full[$past(
+      take_slot
+  )]);
+
+  // LFSR steps once per placed cluster, and the last LBIST cluster reseeds it
+  a_lfsr_step :
+  assert property (@(posedge clk) disable iff (rst)
+      (place && !prpg_load) |=> (prpg_state == lfsr_step(
+      $past(prpg_state)
+  )));
+
+  a_lfsr_hold :
+  assert property (@(posedge clk) disable iff (rst) (!place && !prpg_load) |=> (prpg_state == $past(
+      prpg_state
+  )));
+
+  a_reseed_last :
+  assert property (@(posedge clk) disable iff (rst) lbist_final |-> (place && slot_last));
+
+  // Command FIFO read side
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (rst) cmd_pop |-> cmd_valid);
+
+  a_cmd_kind :
+  assert property (@(posedge clk) disable iff (rst)
+      cmd_valid |-> (cmd_kind inside {LNL_CMD_GROUP, LNL_CMD_LITERAL, LNL_CMD_PATTERN}));
+
+  a_group_count :
+  assert property (@(posedge clk) disable iff (rst)
+      (cmd_valid && (cmd_kind == LNL_CMD_GROUP)) |-> (cmd_count != '0));
+
+  a_pattern_geometry :
+  assert property (@(posedge clk) disable iff (rst)
+      (cmd_valid && (cmd_kind == LNL_CMD_PATTERN))
+      |-> ((cmd_chain_count != '0)
+      && (cmd_chain_count <= LNL_CHAIN_COUNT_W'(LNL_CHAINS))));
+
+endmodule
+
+bind lnl_slice_assembler lnl_slice_assembler_chk u_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .start          (session.start),
+    .place          (place),
+    .slot_last      (slot_last),
+    .lbist_final    (lbist_final),
+    .prpg_load      (prpg_load),
+    .prpg_state     (prpg_state),
+    .full           (full),
+    .fill_slot      (fill_slot),
+    .take_slot      (take_slot),
+    .slice_valid    (slice.valid),
+    .slice_take     (slice.take),
+    .cmd_valid      (cmd.valid),
+    .cmd_pop        (cmd.pop),
+    .cmd_kind       (cmd.cmd.kind),
+    .cmd_count      (cmd.cmd.count),
+    .cmd_chain_count(cmd.cmd.geometry.chain_count)
+);

@@ -1,0 +1,229 @@
+// Slice assembler. It places one 64-bit cluster per cycle into a two-slot
+// ping-pong, from the PRPG with the LBIST cell during the LBIST phase and from
+// the command FIFO afterwards. The LFSR steps once per cluster placed, and the
+// last LBIST cluster reseeds it with the stream seed in place of the step.
+module lnl_slice_assembler
+  import lnl_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst,
+          lnl_session_if.unit   session,
+    // The configuration bus is shared, and we read only the seeds and the LBIST cell
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lnl_cfg_t             cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+          lnl_cmd_if.consumer   cmd,
+          lnl_slice_if.producer slice
+);
+
+  localparam int unsigned SLOTS = 2;
+
+  typedef enum logic [1:0] {
+    PHASE_IDLE   = 2'd0,
+    PHASE_LBIST  = 2'd1,
+    PHASE_STREAM = 2'd2
+  } phase_e;
+
+  typedef logic [LNL_CLUSTERS_PER_SLICE-1:0][LNL_CLUSTER_BITS-1:0] slot_t;
+
+  phase_e                         phase;
+  logic   [            SLOTS-1:0] full;
+  logic                           fill_slot;
+  logic   [LNL_CLUSTER_IDX_W-1:0] fill_index;
+  logic                           take_slot;
+  slot_t                          slot_data         [SLOTS];
+
+  logic   [                 15:0] patterns_left;
+  logic   [  LNL_CHAIN_LEN_W-1:0] lbist_slice;
+  logic   [      LNL_GROUP_W-1:0] group_done;
+  logic   [LNL_CLUSTER_IDX_W-1:0] stream_last_index;
+  logic   [ LNL_CLUSTER_BITS-1:0] stream_last_mask;
+
+  // Slice shape from a chain count: index of the last cluster and its bit mask
+  function automatic logic [LNL_CLUSTER_IDX_W-1:0] last_index_of(
+      logic [LNL_CHAIN_COUNT_W-1:0] chain_count);
+    logic [LNL_CHAIN_COUNT_W-7:0] whole;
+    whole = chain_count[LNL_CHAIN_COUNT_W-1:6];
+    if (chain_count[5:0] == '0) begin
+      whole = whole - 1'b1;
+    end
+    return LNL_CLUSTER_IDX_W'(whole);
+  endfunction
+
+  function automatic logic [LNL_CLUSTER_BITS-1:0] last_mask_of(logic [5:0] width);
+    logic [LNL_CLUSTER_BITS-1:0] mask;
+    for (int b = 0; b < LNL_CLUSTER_BITS; b++) begin
+      mask[b] = (width == '0) || (6'(b) < width);
+    end
+    return mask;
+  endfunction
+
+  // Geometry in force
+  logic [LNL_CLUSTER_IDX_W-1:0] last_index;
+  logic [ LNL_CLUSTER_BITS-1:0] last_mask;
+  logic [  LNL_CHAIN_LEN_W-1:0] lbist_last_slice;
+
+  assign lbist_last_slice = session.lbist_geometry.chain_length - 1'b1;
+
+  always_comb begin
+    if (phase == PHASE_LBIST) begin
+      last_index = last_index_of(session.lbist_geometry.chain_count);
+      last_mask  = last_mask_of(session.lbist_geometry.chain_count[5:0]);
+    end else begin
+      last_index = stream_last_index;
+      last_mask  = stream_last_mask;
+    end
+  end
+
+  // Work decision
+  logic fill_free;
+  logic lbist_work;
+  logic stream_work;
+  logic is_group;
+  logic is_literal;
+  logic is_pattern;
+  logic group_last;
+  logic place;
+  logic slot_last;
+  logic lbist_final;
+  logic take_fire;
+
+  assign fill_free = !full[fill_slot] && !session.start && !session.stop && !rst;
+  assign lbist_work = (phase == PHASE_LBIST) && fill_free;
+  assign stream_work = (phase == PHASE_STREAM) && fill_free && cmd.valid;
+  assign is_group = (cmd.cmd.kind == LNL_CMD_GROUP);
+  assign is_literal = (cmd.cmd.kind == LNL_CMD_LITERAL);
+  assign is_pattern = (cmd.cmd.kind == LNL_CMD_PATTERN);
+  assign group_last = ({1'b0, group_done} + 1'b1) >= {1'b0, cmd.cmd.count};
+
+  assign place = lbist_work || (stream_work && (is_group || is_literal));
+  assign slot_last = (fill_index == last_index);
+  assign lbist_final = lbist_work && slot_last && (lbist_slice == lbist_last_slice)
+      && (patterns_left == 16'd1);
+  assign cmd.pop = stream_work && (!is_group || group_last);
+  assign take_fire = slice.take && full[take_slot];
+
+  // Pseudorandom generator
+  logic                             prpg_load;
+  logic      [      LNL_LFSR_W-1:0] prpg_seed;
+  lnl_cell_t                        prpg_cell;
+  logic      [LNL_CLUSTER_BITS-1:0] prpg_cluster;
+  logic      [      LNL_LFSR_W-1:0] prpg_state;
+
+  assign prpg_load = session.start || lbist_final;
+  assign prpg_seed = (session.start && (session.lbist_patterns != '0)) ? cfg.lbist_seed
+      : cfg.stream_seed;
+  assign prpg_cell = (phase == PHASE_LBIST) ? cfg.lbist_cell : cmd.cmd.cell_sel;
+
+  lnl_prpg u_prpg (
+      .clk     (clk),
+      .rst     (rst),
+      .load    (prpg_load),
+      .seed    (prpg_seed),
+      .step    (place),
+      .cell_sel(prpg_cell),
+      .cluster (prpg_cluster),
+      .state   (prpg_state)
+  );
+
+  // Cluster to place
+  logic [LNL_CLUSTER_BITS-1:0] cluster;
+
+  always_comb begin
+    cluster = prpg_cluster;
+    if ((phase == PHASE_STREAM) && is_literal) begin
+      cluster = cmd.literal;
+    end
+    if (slot_last) begin
+      cluster = cluster & last_mask;
+    end
+  end
+
+  // Phase, ping-pong and counters
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      phase             <= PHASE_IDLE;
+      full              <= '0;
+      fill_slot         <= 1'b0;
+      fill_index        <= '0;
+      take_slot         <= 1'b0;
+      patterns_left     <= '0;
+      lbist_slice       <= '0;
+      group_done        <= '0;
+      stream_last_index <= LNL_CLUSTER_IDX_W'(LNL_CLUSTERS_PER_SLICE - 1);
+      stream_last_mask  <= '1;
+    end else if (session.start) begin
+      phase         <= (session.lbist_patterns == '0) ? PHASE_STREAM : PHASE_LBIST;
+      full          <= '0;
+      fill_slot     <= 1'b0;
+      fill_index    <= '0;
+      take_slot     <= 1'b0;
+      patterns_left <= session.lbist_patterns;
+      lbist_slice   <= '0;
+      group_done    <= '0;
+    end else begin
+      if (session.stop) begin
+        phase <= PHASE_IDLE;
+      end else if (lbist_final) begin
+        phase <= PHASE_STREAM;
+      end
+
+      if (place) begin
+        fill_index <= slot_last ? '0 : fill_index + 1'b1;
+        if (slot_last) begin
+          fill_slot <= !fill_slot;
+        end
+      end
+
+      for (int s = 0; s < SLOTS; s++) begin
+        if (place && slot_last && (fill_slot == 1'(s))) begin
+          full[s] <= 1'b1;
+        end else if (take_fire && (take_slot == 1'(s))) begin
+          full[s] <= 1'b0;
+        end
+      end
+      if (take_fire) begin
+        take_slot <= !take_slot;
+      end
+
+      if (lbist_work && slot_last) begin
+        if (lbist_slice == lbist_last_slice) begin
+          lbist_slice   <= '0;
+          patterns_left <= patterns_left - 1'b1;
+        end else begin
+          lbist_slice <= lbist_slice + 1'b1;
+        end
+      end
+
+      if (stream_work && is_group) begin
+        group_done <= group_last ? '0 : group_done + 1'b1;
+      end
+
+      if (stream_work && is_pattern) begin
+        stream_last_index <= last_index_of(cmd.cmd.geometry.chain_count);
+        stream_last_mask  <= last_mask_of(cmd.cmd.geometry.chain_count[5:0]);
+      end
+    end
+  end
+
+  // Slot data. The first cluster of a slice zeroes the others, so clusters
+  // past the slice's count read as zero.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int c = 0; c < LNL_CLUSTERS_PER_SLICE; c++) begin
+        if (place && (fill_slot == 1'(s))) begin
+          if (fill_index == LNL_CLUSTER_IDX_W'(c)) begin
+            slot_data[s][c] <= cluster;
+          end else if (fill_index == '0) begin
+            slot_data[s][c] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // Take side
+  assign slice.valid = full[take_slot];
+  assign slice.data  = slot_data[take_slot];
+
+endmodule

@@ -2,14 +2,18 @@
 interface lnl_session_if;
   import lnl_pkg::*;
 
-  logic [LNL_PHASE_W-1:0] phase;
-  logic                   armed;
-  logic                   start;
-  logic                   running;
-  logic                   stop;
-  logic                   lbist_active;
-  logic [15:0]            lbist_patterns;
-  lnl_geometry_t          lbist_geometry;
+  logic          [LNL_PHASE_W-1:0] phase;
+  logic                            armed;
+  // start is high in cycle S only, and units clear their queues at its end
+  logic                            start;
+  logic                            running;
+  // stop rises the cycle after an error and stays high until CTRL.start arms
+  // the next session
+  logic                            stop;
+  // High from S + 1 until the LBIST golden compare, low throughout when N is 0
+  logic                            lbist_active;
+  logic          [           15:0] lbist_patterns;
+  lnl_geometry_t                   lbist_geometry;
 
   modport control(
       output phase,

@@ -1,0 +1,51 @@
+// Failure log invariants
+module lnl_fail_log_chk
+  import lnl_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst,
+    input logic                          clear,
+    input logic                          push,
+    input logic                          fifo_push,
+    input logic                          fifo_pop,
+    input logic                          full,
+    input logic                          empty,
+    input logic [LNL_FAIL_LOG_CNT_W-1:0] count,
+    input logic                          overflow,
+    input logic [                  15:0] dropped
+);
+
+  // FIFO handshake
+  a_no_push_full :
+  assert property (@(posedge clk) disable iff (rst) fifo_push |-> !full);
+  a_no_pop_empty :
+  assert property (@(posedge clk) disable iff (rst) fifo_pop |-> !empty);
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (rst) count <= LNL_FAIL_LOG_CNT_W'(LNL_FAIL_LOG_DEPTH));
+
+  // Overflow bookkeeping
+  a_drop_counted :
+  assert property (@(posedge clk) disable iff (rst)
+    push && full && !clear |=> overflow && (dropped != '0));
+  a_overflow_sticky :
+  assert property (@(posedge clk) disable iff (rst) overflow && !clear |=> overflow);
+  a_dropped_saturates :
+  assert property (@(posedge clk) disable iff (rst) (dropped == '1) && !clear |=> dropped == '1);
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (rst) clear |=> empty && !overflow && (dropped == '0));
+
+endmodule
+
+bind lnl_fail_log lnl_fail_log_chk u_lnl_fail_log_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .clear    (clear),
+    .push     (push),
+    .fifo_push(fifo_push),
+    .fifo_pop (fifo_pop),
+    .full     (full),
+    .empty    (empty),
+    .count    (count),
+    .overflow (overflow),
+    .dropped  (dropped)
+);

@@ -1,0 +1,34 @@
+// Response checker invariants
+module lnl_response_checker_chk
+  import lnl_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   mismatch_seen,
+    input logic                   start,
+    input logic                   log_push,
+    input logic [LNL_OUTPUTS-1:0] log_mismatch,
+    input logic                   response_fail
+);
+
+  a_entry_has_mismatch :
+  assert property (@(posedge clk) disable iff (rst) log_push |-> log_mismatch != '0);
+
+  a_mismatch_logged :
+  assert property (@(posedge clk) disable iff (rst)
+    mismatch_seen && !start |=> log_push && response_fail);
+
+  a_fail_cleared_at_start :
+  assert property (@(posedge clk) disable iff (rst) start |=> !response_fail);
+
+endmodule
+
+bind lnl_response_checker lnl_response_checker_chk u_lnl_response_checker_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .mismatch_seen(mismatch_seen),
+    .start        (session.start),
+    .log_push     (log_push),
+    .log_mismatch (log_entry.mismatch),
+    .response_fail(response_fail)
+);

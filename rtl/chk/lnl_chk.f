@@ -1,13 +1,16 @@
-rtl/chk/lnl_xmask_compactor_chk.sv
+rtl/chk/lnl_jtag_tap_chk.sv
+rtl/chk/lnl_tap_bridge_chk.sv
 rtl/chk/lnl_regfile_chk.sv
-rtl/chk/lnl_prpg_chk.sv
-rtl/chk/lnl_misr_chk.sv
-rtl/chk/lnl_profile_tables_chk.sv
-rtl/chk/lnl_decode_controller_chk.sv
-rtl/chk/lnl_decode_queues_chk.sv
+rtl/chk/lnl_xmask_compactor_chk.sv
+rtl/chk/lnl_response_checker_chk.sv
+rtl/chk/lnl_fail_log_chk.sv
+rtl/chk/lnl_session_controller_chk.sv
 rtl/chk/lnl_tester_ingress_chk.sv
 rtl/chk/lnl_bit_window_chk.sv
 rtl/chk/lnl_huffman_decoder_chk.sv
-rtl/chk/lnl_jtag_tap_chk.sv
-rtl/chk/lnl_tap_bridge_chk.sv
+rtl/chk/lnl_profile_tables_chk.sv
+rtl/chk/lnl_prpg_chk.sv
+rtl/chk/lnl_misr_chk.sv
 rtl/chk/lnl_slice_assembler_chk.sv
+rtl/chk/lnl_decode_controller_chk.sv
+rtl/chk/lnl_decode_queues_chk.sv

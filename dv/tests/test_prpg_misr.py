@@ -63,8 +63,15 @@ def make_vectors(rng):
         compare = rng.randrange(2)
         data = rng.getrandbits(16)
         enable = rng.getrandbits(16)
+        # Reset in mid-traffic, with a load and a response in the first cycle after it
+        reset = 1 if n in (240, 241, 330) else 0
+        if n in (242, 331):
+            load, valid = 1, 1
         rows.append((load, step, tap, inv, seed, state, phase_shift(state, tap, inv), clear,
-                     valid, compare, data, enable, sig))
+                     valid, compare, data, enable, sig, reset))
+        if reset:
+            state, sig = 0, 0
+            continue
         if load:
             state = seed
         elif step:

@@ -51,6 +51,7 @@ module tb_prpg_misr;
   logic [63:0] v_data;
   logic [63:0] v_enable;
   logic [63:0] v_signature;
+  logic [63:0] v_reset;
 
   int fd;
   int fields;
@@ -101,7 +102,7 @@ module tb_prpg_misr;
     )) begin
       fields = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           v_load,
           v_step,
           v_tap,
@@ -114,11 +115,13 @@ module tb_prpg_misr;
           v_compare,
           v_data,
           v_enable,
-          v_signature
+          v_signature,
+          v_reset
       );
-      if (fields != 13) begin
+      if (fields != 14) begin
         break;
       end
+      rst = v_reset[0];
       load = v_load[0];
       step = v_step[0];
       cell_sel.tap = v_tap[5:0];

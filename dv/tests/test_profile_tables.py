@@ -262,6 +262,10 @@ def valid_profiles(rng):
     for symbols in (2, 8, 16, 24, 31, 32):
         profiles.append(random_profile(rng, random_lengths(rng, symbols)))
         profiles.append(random_profile(rng, complete_lengths(rng, symbols)))
+    for _ in range(30):
+        symbols = rng.randint(1, 32)
+        lengths = rng.choice([random_lengths, complete_lengths]) if symbols > 1 else random_lengths
+        profiles.append(random_profile(rng, lengths(rng, symbols)))
     return profiles
 
 

@@ -421,7 +421,7 @@ module tb_session;
 
     // Watchdog timeout in cycle S + W
     for (int n = 0; n < 6; n++) begin
-      w = $urandom_range(2, 90);
+      w = (n == 0) ? 1 : $urandom_range(2, 90);
       cfg.watchdog = w;
       start_session(cycle, s);
       e = s + w;
@@ -461,6 +461,25 @@ module tb_session;
     unload_response(e, 1'b0, 1'b1);
     step();
     misr = cfg.golden_final;
+    abort_req = 1'b1;
+    check_stop(cycle, LNL_ERR_ABORT);
+
+    // Decode errors are ignored while only armed, abort in cycle S stops
+    clear_req = 1'b1;
+    step();
+    start_req = 1'b1;
+    step();
+    repeat (6) begin
+      error_valid = 1'b1;
+      error_code  = LNL_ERR_FRAMING;
+      step();
+    end
+    expect_bit("armed after a decode error", armed, 1'b1);
+    expect_bit("done after a decode error", done, 1'b0);
+    go_to(next_phase(cycle, 2));
+    sync_hit = 1'b1;
+    step();
+    expect_bit("start", session.start, 1'b1);
     abort_req = 1'b1;
     check_stop(cycle, LNL_ERR_ABORT);
 

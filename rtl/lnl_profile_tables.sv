@@ -62,7 +62,8 @@ module lnl_profile_tables
   assign hit_geometry = (cfg.addr == LNL_REG_PROF_GEOMETRY);
   assign hit_log2_len = (cfg.addr[11:2] == LNL_REG_PROF_LOG2_LEN[11:2]);
   assign hit_dict = (cfg.addr[11:3] == LNL_REG_PROF_DICT[11:3]);
-  assign hit_any = hit_len_count || hit_cell || hit_fail || hit_geometry || hit_log2_len || hit_dict;
+  assign hit_any = hit_len_count || hit_cell || hit_fail || hit_geometry || hit_log2_len
+      || hit_dict;
 
   // Request acceptance
   logic single_request;

@@ -21,7 +21,8 @@ module lnl_fail_log_chk
   a_no_pop_empty :
   assert property (@(posedge clk) disable iff (rst) fifo_pop |-> !empty);
   a_count_bound :
-  assert property (@(posedge clk) disable iff (rst) count <= LNL_FAIL_LOG_CNT_W'(LNL_FAIL_LOG_DEPTH));
+  assert property (@(posedge clk) disable iff (rst)
+    count <= LNL_FAIL_LOG_CNT_W'(LNL_FAIL_LOG_DEPTH));
 
   // Overflow bookkeeping
   a_drop_counted :
@@ -32,7 +33,8 @@ module lnl_fail_log_chk
   a_dropped_saturates :
   assert property (@(posedge clk) disable iff (rst) (dropped == '1) && !clear |=> dropped == '1);
   a_clear_empties :
-  assert property (@(posedge clk) disable iff (rst) clear |=> empty && !overflow && (dropped == '0));
+  assert property (@(posedge clk) disable iff (rst)
+    clear |=> empty && !overflow && (dropped == '0));
 
 endmodule
 

@@ -415,8 +415,11 @@ module tb_session;
     clear_req = 1'b1;
     step();
     expect_bit("done after clear", done, 1'b0);
-    if (error !== LNL_ERR_NONE || cycles !== 0 || shifts !== 0 || stalls !== 0 || patterns !== 0) begin
+    if (error !== LNL_ERR_NONE || cycles !== 0 || shifts !== 0) begin
       report_error("clear left status");
+    end
+    if (stalls !== 0 || patterns !== 0) begin
+      report_error("clear left counters");
     end
 
     // Watchdog timeout in cycle S + W

@@ -675,7 +675,9 @@ profile shadow, CTRL and the failure log stay writable during a session.
      - PROFILE_STATUS
      - RO
      - 1:0 shadow state (0 empty, 1 committing, 2 ready), 4 active bank,
-       8 last commit refused, 15:12 refusal reason
+       8 last commit refused, 15:12 refusal reason (1 symbol count, 2 Kraft
+       sum, 3 log2_len, 4 fail index, 5 chain_count, 6 chain_length, the
+       first that fails in this order)
    * - 0x080 to 0x083
      - PROF_LEN_COUNT
      - RW
@@ -702,7 +704,9 @@ profile shadow, CTRL and the failure log stay writable during a session.
      - dict[4i + b] in bits 8b + 7:8b at 0x0A0 + i
 
 Profile registers read and write the shadow bank. They are refused while the
-shadow is committing or ready. Commit is refused unless the shadow is empty.
+shadow is committing or ready. An address in the profile range that holds no
+register is refused, and so is a PROFILE_CTRL write with both commit and
+activate set. Commit is refused unless the shadow is empty.
 Activate swaps the banks when no session runs and the shadow is ready. After a
 swap the former active bank becomes an empty shadow that keeps its contents.
 

@@ -116,6 +116,17 @@ package lnl_pkg;
     LNL_SHADOW_READY      = 2'd2
   } lnl_shadow_state_e;
 
+  // Commit refusal reasons, checked in this order
+  typedef enum logic [3:0] {
+    LNL_COMMIT_OK           = 4'd0,
+    LNL_COMMIT_SYMBOLS      = 4'd1,
+    LNL_COMMIT_KRAFT        = 4'd2,
+    LNL_COMMIT_LOG2_LEN     = 4'd3,
+    LNL_COMMIT_FAIL_INDEX   = 4'd4,
+    LNL_COMMIT_CHAIN_COUNT  = 4'd5,
+    LNL_COMMIT_CHAIN_LENGTH = 4'd6
+  } lnl_commit_reason_e;
+
   typedef enum logic [1:0] {
     LNL_CMD_GROUP   = 2'd0,
     LNL_CMD_LITERAL = 2'd1,
@@ -317,6 +328,11 @@ package lnl_pkg;
     column[(r + 32'(LNL_COMPACT_D1[q])) % 16] = 1'b1;
     column[(r + 32'(LNL_COMPACT_D2[q])) % 16] = 1'b1;
     return column;
+  endfunction
+
+  function automatic logic [LNL_LFSR_W-1:0] lnl_lfsr_step(logic [LNL_LFSR_W-1:0] state,
+                                                          logic [LNL_LFSR_W-1:0] poly);
+    return {state[LNL_LFSR_W-2:0], 1'b0} ^ (state[LNL_LFSR_W-1] ? poly : '0);
   endfunction
 
   function automatic logic [3:0] lnl_header_check(logic [27:0] body);

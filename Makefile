@@ -3,17 +3,20 @@ SHELL := bash
 PY ?= python3
 TOP_TESTER := lnl_top_tester
 F_TESTER := rtl/lnl_tester.f
+SLANG_UNDRIVEN := -Wunassigned-variable -Wundriven-port -Werror
 
 .PHONY: all lint elab test ci
 
 all: lint elab test
 
 lint:
-	verilator --lint-only -Wall -f $(F_TESTER) --top-module $(TOP_TESTER)
+	verilator --lint-only -Wall syn/lint_waivers.vlt -f $(F_TESTER) --top-module $(TOP_TESTER)
 	slang --lint-only -f $(F_TESTER) --top $(TOP_TESTER)
 
 elab:
-	TMPDIR=/tmp yosys -q -s syn/elab.ys
+	slang $(SLANG_UNDRIVEN) -f $(F_TESTER) --top $(TOP_TESTER)
+	mkdir -p build/elab
+	TMPDIR=/tmp yosys -q -l build/elab/elab.log -s syn/elab.ys
 
 test:
 	$(PY) -m pytest -q dv/tests

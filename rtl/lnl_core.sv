@@ -1,0 +1,227 @@
+// Core shared by both builds: bit window, decoder, profile tables, decode
+// controller, slice assembler, scan sequencer, capture clocks, compactor, MISR,
+// response checker, failure log, session controller and register file. Stream
+// words come in from the build's own ingress, and configuration comes in on the
+// register bus from the build's own access bridge.
+module lnl_core
+  import lnl_pkg::*;
+#(
+    parameter int unsigned WORD_W = 16
+) (
+    input logic clk,
+    input logic rst,
+
+    // Stream ingress and session broadcast
+          lnl_word_if.sink words,
+          lnl_session_if   session,
+    input logic            sync_hit,
+    input logic            reader_idle,
+
+    // Register bus
+    lnl_reg_if.device bus,
+
+    // Partition and responses
+    output logic [ LNL_CHAINS-1:0] scan_in,
+    input  logic [ LNL_CHAINS-1:0] scan_out,
+    output logic                   scan_enable,
+    output logic [LNL_DOMAINS-1:0] domain_clk,
+    output logic [LNL_OUTPUTS-1:0] chan_out
+);
+
+  lnl_window_if window ();
+  lnl_dec_if dec ();
+  lnl_profile_if prof ();
+  lnl_profile_cfg_if prof_cfg ();
+  lnl_cmd_if commands ();
+  lnl_record_if rec ();
+  lnl_expect_if expect_q ();
+  lnl_slice_if slice ();
+  lnl_capture_if cap ();
+  lnl_unload_if unload ();
+  lnl_resp_if resp ();
+
+  lnl_cfg_t                         cfg;
+  lnl_status_t                      status;
+  logic                             start_req;
+  logic                             abort_req;
+  logic                             clear_req;
+  logic                             fail_log_pop;
+
+  logic                             decode_error;
+  lnl_error_e                       decode_error_code;
+  logic                             shift_tick;
+  logic                             stall_tick;
+  logic                             pattern_end;
+  logic                             response_fail;
+  logic                             log_push;
+  lnl_fail_entry_t                  log_entry;
+
+  logic            [LNL_LFSR_W-1:0] signature;
+
+  // Stream and decode
+  lnl_bit_window #(
+      .WORD_W(WORD_W)
+  ) u_bit_window (
+      .clk    (clk),
+      .rst    (rst),
+      .session(session),
+      .words  (words),
+      .window (window)
+  );
+
+  lnl_huffman_decoder u_huffman_decoder (
+      .window (window),
+      .dec    (dec),
+      .profile(prof)
+  );
+
+  lnl_profile_tables u_profile_tables (
+      .clk    (clk),
+      .rst    (rst),
+      .session(session),
+      .cfg    (prof_cfg),
+      .prof   (prof)
+  );
+
+  lnl_decode_controller u_decode_controller (
+      .clk        (clk),
+      .rst        (rst),
+      .session    (session),
+      .cfg        (cfg),
+      .dec        (dec),
+      .prof       (prof),
+      .cmd        (commands),
+      .rec        (rec),
+      .expect_q   (expect_q),
+      .error_valid(decode_error),
+      .error_code (decode_error_code)
+  );
+
+  // Slices and scan
+  lnl_slice_assembler u_slice_assembler (
+      .clk    (clk),
+      .rst    (rst),
+      .session(session),
+      .cfg    (cfg),
+      .cmd    (commands),
+      .slice  (slice)
+  );
+
+  lnl_scan_sequencer u_scan_sequencer (
+      .clk        (clk),
+      .rst        (rst),
+      .session    (session),
+      .cfg        (cfg),
+      .slice      (slice),
+      .rec        (rec),
+      .expect_q   (expect_q),
+      .cap        (cap),
+      .unload     (unload),
+      .scan_in    (scan_in),
+      .scan_enable(scan_enable),
+      .shift_tick (shift_tick),
+      .stall_tick (stall_tick)
+  );
+
+  lnl_capture_clock u_capture_clock (
+      .clk       (clk),
+      .rst       (rst),
+      .cap       (cap),
+      .domain_clk(domain_clk)
+  );
+
+  // Responses
+  lnl_xmask_compactor u_xmask_compactor (
+      .clk     (clk),
+      .rst     (rst),
+      .scan_out(scan_out),
+      .unload  (unload),
+      .resp    (resp),
+      .chan_out(chan_out)
+  );
+
+  lnl_misr u_misr (
+      .clk      (clk),
+      .rst      (rst),
+      .clear    (session.start),
+      .resp     (resp),
+      .signature(signature)
+  );
+
+  lnl_response_checker u_response_checker (
+      .clk          (clk),
+      .rst          (rst),
+      .session      (session),
+      .resp         (resp),
+      .log_push     (log_push),
+      .log_entry    (log_entry),
+      .response_fail(response_fail)
+  );
+
+  lnl_fail_log u_fail_log (
+      .clk       (clk),
+      .rst       (rst),
+      .clear     (session.start),
+      .push      (log_push),
+      .push_entry(log_entry),
+      .pop       (fail_log_pop),
+      .valid     (status.fail_log_valid),
+      .head      (status.fail_log_head),
+      .count     (status.fail_log_count),
+      .overflow  (status.fail_log_overflow),
+      .dropped   (status.fail_log_dropped)
+  );
+
+  // Session and registers
+  assign pattern_end = resp.valid && resp.last_shift;
+
+  lnl_session_controller u_session_controller (
+      .clk            (clk),
+      .rst            (rst),
+      .session        (session),
+      .start_req      (start_req),
+      .abort_req      (abort_req),
+      .clear_req      (clear_req),
+      .cfg            (cfg),
+      .active_geometry(prof.active.geometry),
+      .sync_hit       (sync_hit),
+      .error_valid    (decode_error),
+      .error_code     (decode_error_code),
+      .reader_idle    (reader_idle),
+      .shift_tick     (shift_tick),
+      .stall_tick     (stall_tick),
+      .pattern_end    (pattern_end),
+      .resp           (resp),
+      .misr           (signature),
+      .response_fail  (response_fail),
+      .armed          (status.armed),
+      .running        (status.running),
+      .done           (status.done),
+      .pass           (status.pass),
+      .fail           (status.fail),
+      .error          (status.error),
+      .lbist_match    (status.lbist_match),
+      .final_match    (status.final_match),
+      .cycles         (status.cycles),
+      .patterns       (status.patterns),
+      .stalls         (status.stalls),
+      .shifts         (status.shifts),
+      .lbist_misr     (status.lbist_misr)
+  );
+
+  assign status.misr = signature;
+
+  lnl_regfile u_regfile (
+      .clk         (clk),
+      .rst         (rst),
+      .bus         (bus),
+      .prof_cfg    (prof_cfg),
+      .cfg         (cfg),
+      .status      (status),
+      .start_req   (start_req),
+      .abort_req   (abort_req),
+      .clear_req   (clear_req),
+      .fail_log_pop(fail_log_pop)
+  );
+
+endmodule

@@ -1,0 +1,82 @@
+// Tester build: TAP access, 16-channel ingress and the shared core
+module lnl_top_tester
+  import lnl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic tck,
+    input  logic tms,
+    input  logic tdi,
+    output logic tdo,
+    input  logic trst_n,
+
+    input  logic [LNL_CHANNELS-1:0] chan_in,
+    output logic [ LNL_OUTPUTS-1:0] chan_out,
+
+    output logic [ LNL_CHAINS-1:0] scan_in,
+    input  logic [ LNL_CHAINS-1:0] scan_out,
+    output logic                   scan_enable,
+    output logic [LNL_DOMAINS-1:0] domain_clk
+);
+
+  logic rst;
+  logic sync_hit;
+
+  // Tick statistics for the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tick_taken;
+  logic tick_dropped;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lnl_word_if #(.WIDTH(LNL_CHANNELS)) words ();
+  lnl_session_if session ();
+  lnl_reg_if reg_bus ();
+
+  lnl_reset_sync u_reset_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .rst  (rst)
+  );
+
+  lnl_jtag_tap u_jtag_tap (
+      .clk   (clk),
+      .rst   (rst),
+      .rst_n (rst_n),
+      .tck   (tck),
+      .trst_n(trst_n),
+      .tms   (tms),
+      .tdi   (tdi),
+      .tdo   (tdo),
+      .bus   (reg_bus)
+  );
+
+  lnl_tester_ingress u_tester_ingress (
+      .clk     (clk),
+      .rst     (rst),
+      .chan_in (chan_in),
+      .session (session),
+      .sync_hit(sync_hit),
+      .taken   (tick_taken),
+      .dropped (tick_dropped),
+      .words   (words)
+  );
+
+  lnl_core #(
+      .WORD_W(LNL_CHANNELS)
+  ) u_core (
+      .clk        (clk),
+      .rst        (rst),
+      .words      (words),
+      .session    (session),
+      .sync_hit   (sync_hit),
+      .reader_idle(1'b1),
+      .bus        (reg_bus),
+      .scan_in    (scan_in),
+      .scan_out   (scan_out),
+      .scan_enable(scan_enable),
+      .domain_clk (domain_clk),
+      .chan_out   (chan_out)
+  );
+
+endmodule

@@ -1,0 +1,27 @@
+`verilator_config
+
+// The package also carries constants that only testbenches and the in-field
+// build read
+lint_off -rule UNUSEDPARAM -file "*rtl/lnl_pkg.sv"
+
+// The active profile view carries the whole bank, and each reader takes only
+// the fields it needs
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_profile_if.sv" -match "*'active'*"
+
+// lbist_active is broadcast for units that switch at the LBIST hand-over; no
+// unit of the tester build reads it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_session_if.sv" -match "*'lbist_active'*"
+
+// The decode controller takes the whole configuration and reads a few fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_controller.sv" -match "*'cfg'*"
+
+// Header decode reads the fields it checks here; the rest go into the record
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_controller.sv" -match "*'header'*"
+
+// Queue flags and pointers that only the bound checkers observe
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_queues.sv" -match "*'rec_full'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_queues.sv" -match "*'expect_full'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_queues.sv" -match "*'expect_write_ptr'*"
+
+// The LFSR state output of the PRPG is observed only by its checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_slice_assembler.sv" -match "*'prpg_state'*"

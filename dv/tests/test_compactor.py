@@ -50,3 +50,11 @@ def test_random_masks_latency_context(output):
     assert "TEST PASSED" in output
     checked = int(re.search(r"responses checked: (\d+)", output).group(1))
     assert checked > 30000
+
+
+def test_response_path_logs_failing_chains():
+    binary = sim.build("resp_response_path", "tb_response_path",
+                       sim.file_list("dv/unit/compactor/response_path.f"),
+                       extra=["--timescale", "1ns/10ps"])
+    out = sim.run(binary)
+    assert "entries checked:" in out

@@ -22,3 +22,8 @@ test:
 	$(PY) -m pytest -q dv/tests
 
 ci: lint elab test
+
+.PHONY: mutants
+
+mutants:
+	$(PY) dv/mutants/mutants.py run

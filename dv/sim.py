@@ -5,13 +5,26 @@ import pathlib
 import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
-BUILD = ROOT / "build" / "sim"
+
+# LNL_RTL_ROOT names a directory holding a copy of rtl/ (a mutant under test);
+# rtl/ sources then come from the copy and binaries are built beside it
+RTL_ROOT = pathlib.Path(os.environ.get("LNL_RTL_ROOT", ROOT)).resolve()
+BUILD = RTL_ROOT / "sim" if "LNL_RTL_ROOT" in os.environ else ROOT / "build" / "sim"
+
+
+def rtl_path(path):
+    """A source path, moved onto LNL_RTL_ROOT when it lies in rtl/."""
+    path = pathlib.Path(path)
+    relative = path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
+    if not relative.is_absolute() and relative.parts[:1] == ("rtl",):
+        return str(RTL_ROOT / relative)
+    return str(path)
 
 
 def file_list(name):
     """Paths of an rtl/ or dv/ .f list, relative to the repository root."""
     lines = (ROOT / name).read_text().split()
-    return [str(ROOT / line) for line in lines if line and not line.startswith("//")]
+    return [rtl_path(ROOT / line) for line in lines if line and not line.startswith("//")]
 
 
 def build(name, top, sources, defines=(), extra=()):
@@ -24,7 +37,7 @@ def build(name, top, sources, defines=(), extra=()):
         "--x-assign", "unique", "--x-initial", "unique",
         "-O2", "-CFLAGS", "-O1",
         "--top-module", top, "-Mdir", str(obj), "-o", "sim",
-        *[f"+define+{d}" for d in defines], *extra, *sources,
+        *[f"+define+{d}" for d in defines], *extra, *[rtl_path(s) for s in sources],
     ]
     res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     (obj / "build.log").write_text(res.stdout + res.stderr)

@@ -1,9 +1,8 @@
 // Session controller. It runs the tick phase counter, arms on CTRL.start and
-// starts the session on the phase-3 cycle after a sync hit. It stops the
-// session on the first error, makes the LBIST and final golden compares on the
-// MISR two cycles after the relevant unload shift, and keeps the session
-// status and counters. Done waits until the stream reader has no beat
-// outstanding, so a retried session never takes stale data.
+// starts the session on the phase-3 cycle after a sync hit. The first error
+// stops the session, and the golden compares read the MISR two cycles after
+// their unload shift. Done waits until the stream reader holds no beat, so a
+// retried session never takes stale data.
 module lnl_session_controller
   import lnl_pkg::*;
 #(

@@ -12,7 +12,10 @@ module lnl_decode_controller
     input logic rst,
 
     lnl_session_if.unit session,
+    // The configuration bus is shared, and we read only the static mask
+    /* verilator lint_off UNUSEDSIGNAL */
     input lnl_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     lnl_dec_if.controller  dec,
     lnl_profile_if.user    prof,
@@ -99,6 +102,8 @@ module lnl_decode_controller
     return 2'd0;
   endfunction
 
+  // The record takes only some header fields
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic lnl_record_t make_record(lnl_header_t header, logic [15:0] pattern,
                                               logic [LNL_CHAINS-1:0] mask);
     lnl_record_t record;
@@ -112,6 +117,7 @@ module lnl_decode_controller
     record.mask = mask;
     return record;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   state_e state;
   logic [7:0] seq_expected;
@@ -171,14 +177,33 @@ module lnl_decode_controller
     end
   end
 
-  // Group fit against the clusters left, one compare per length
-  logic [LengthsW-1:0] fits;
-  logic [LengthsW-1:0] fills;
+  // Outcome of a Length codeword for every group length, from registered state
+  // only. The codeword index arrives late in the cycle, so after it we only
+  // look up its length and select one of these.
+  localparam int unsigned Lengths = 1 << LNL_LOG2_W;
+
+  logic [Lengths-1:0][ClustersW-1:0] run_clusters;
+  logic [Lengths-1:0][ClustersW-1:0] run_placed;
+  logic [Lengths-1:0][LNL_GROUP_W-1:0] run_left;
+  logic [Lengths-1:0][1:0] run_pos;
+  logic [Lengths-1:0] run_done;
+  logic [Lengths-1:0] run_overrun;
 
   always_comb begin
-    for (int l = 0; l < LengthsW; l++) begin
-      fits[l]  = (pattern_left >= ClustersW'(1 << l));
-      fills[l] = (pattern_left == ClustersW'(1 << l));
+    for (int l = 0; l < Lengths; l++) begin
+      logic [ClustersW-1:0] size;
+      logic fits;
+      logic fills;
+      size = ClustersW'(1) << ((l < LengthsW) ? l : LNL_LOG2_LEN_MAX);
+      fits = (pattern_left >= size);
+      fills = (pattern_left == size);
+      run_clusters[l] = fits ? size : pattern_left;
+      run_placed[l] = placed + run_clusters[l];
+      run_left[l] = fits ? '0 : size - pattern_left;
+      run_done[l] = !fits || fills;
+      run_overrun[l] = !fits;
+      run_pos[l] = run_done[l] ? 2'd0 : advance_group(
+          slice_pos, LNL_LOG2_W'((l < LengthsW) ? l : LNL_LOG2_LEN_MAX), clusters_per_slice);
     end
   end
 
@@ -272,14 +297,8 @@ module lnl_decode_controller
 
   // Length codeword
   logic [LNL_LOG2_W-1:0] length_log2;
-  logic [LNL_GROUP_W-1:0] length_clusters;
-  logic length_fits;
-  logic length_fills;
 
   assign length_log2 = prof.active.log2_len[dec.index];
-  assign length_clusters = LNL_GROUP_W'(1) << length_log2;
-  assign length_fits = fits[length_log2];
-  assign length_fills = fills[length_log2];
 
   // Continuation of a split group
   logic continue_fits;
@@ -340,9 +359,9 @@ module lnl_decode_controller
       cmd_wanted = 1'b1;
       cmd_data.kind = LNL_CMD_GROUP;
       cmd_data.cell_sel = prof.active.cells[cell_index];
-      cmd_data.count = length_fits ? length_clusters : LNL_GROUP_W'(pattern_left);
-      pattern_done = !length_fits || length_fills;
-      group_overrun = !length_fits;
+      cmd_data.count = run_clusters[length_log2];
+      pattern_done = run_done[length_log2];
+      group_overrun = run_overrun[length_log2];
     end
     if (fire_block && last_block_now) begin
       cmd_wanted = 1'b1;
@@ -474,11 +493,9 @@ module lnl_decode_controller
 
       if (fire_length) begin
         group_cell <= prof.active.cells[cell_index];
-        group_left <= length_fits ? '0 : length_clusters - LNL_GROUP_W'(pattern_left);
-        placed <= placed + cmd_data.count;
-        slice_pos <= pattern_done ? 2'd0 : advance_group(
-            slice_pos, length_log2, clusters_per_slice
-        );
+        group_left <= run_left[length_log2];
+        placed <= run_placed[length_log2];
+        slice_pos <= run_pos[length_log2];
         state <= pattern_done ? after_pattern : ST_CELL;
       end
 

@@ -47,7 +47,10 @@ module lnl_decode_queues
 
   logic [RecW-1:0] rec_head;
   logic rec_empty;
+  // Room is checked on the registered counts, so the full flags go unused
+  /* verilator lint_off UNUSEDSIGNAL */
   logic rec_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RecAddrW-1:0] rec_write_ptr;
   logic [RecAddrW-1:0] rec_read_ptr;
 
@@ -214,8 +217,10 @@ module lnl_decode_queues
 
   // Expect queue
   logic expect_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic expect_full;
   logic [$clog2(LNL_EXPECT_DEPTH)-1:0] expect_write_ptr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   lnl_fifo #(
       .WIDTH(LNL_EXPECT_BITS),

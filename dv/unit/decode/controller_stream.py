@@ -89,6 +89,7 @@ class Options:
     error: str = ""
     first_log2: int = -1
     last_pos_fail: bool = False
+    swap_at: tuple = ()
 
 
 @dataclass
@@ -125,7 +126,7 @@ def generate(seed, profiles, opts, static_mask):
 
     for i in range(opts.patterns):
         last = int(i == opts.patterns - 1)
-        swap = int(rng.random() < opts.swap_rate)
+        swap = int(rng.random() < opts.swap_rate or i in opts.swap_at)
         mode = rng.choice(opts.modes)
         compare = int(rng.random() < opts.compare_rate)
         capture = rng.randrange(16)
@@ -231,8 +232,10 @@ def generate(seed, profiles, opts, static_mask):
                 choices = [n for n in range(32) if prof.log2_len[n] == opts.first_log2]
                 length_index = choices[0]
             first_group = False
-            if opts.error != "overrun":
-                spare = max(0, opts.patterns - 2 - i) * min_total + total - placed
+            spare = max(0, opts.patterns - 2 - i) * min_total + total - placed
+            if opts.error == "overrun":
+                spare = total - placed
+            if not (opts.error == "overrun" and last):
                 choices = [n for n in range(32) if 1 << prof.log2_len[n] <= spare]
                 if length_index not in choices:
                     length_index = rng.choice(choices)

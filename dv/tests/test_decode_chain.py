@@ -1,0 +1,130 @@
+"""Decode chain (window, decoder, profile tables, controller, assembler) against the model."""
+
+import json
+import sys
+
+import pytest
+
+from dv import sim
+
+ROOT = sim.ROOT
+sys.path.insert(0, str(ROOT / "dv" / "unit" / "decode_chain"))
+
+import chain_cases  # noqa: E402
+import controller_stream as stream  # noqa: E402
+
+SOURCES = [
+    "rtl/lnl_pkg.sv",
+    "rtl/lnl_session_if.sv",
+    "rtl/lnl_word_if.sv",
+    "rtl/lnl_window_if.sv",
+    "rtl/lnl_dec_if.sv",
+    "rtl/lnl_profile_if.sv",
+    "rtl/lnl_profile_cfg_if.sv",
+    "rtl/lnl_cmd_if.sv",
+    "rtl/lnl_record_if.sv",
+    "rtl/lnl_expect_if.sv",
+    "rtl/lnl_slice_if.sv",
+    "rtl/lnl_storage.sv",
+    "rtl/lnl_fifo.sv",
+    "rtl/lnl_bit_window.sv",
+    "rtl/lnl_huffman_decoder.sv",
+    "rtl/lnl_profile_tables.sv",
+    "rtl/lnl_prpg.sv",
+    "rtl/lnl_slice_assembler.sv",
+    "rtl/lnl_decode_queues.sv",
+    "rtl/lnl_decode_controller.sv",
+    "rtl/chk/lnl_bit_window_chk.sv",
+    "rtl/chk/lnl_huffman_decoder_chk.sv",
+    "rtl/chk/lnl_profile_tables_chk.sv",
+    "rtl/chk/lnl_prpg_chk.sv",
+    "rtl/chk/lnl_slice_assembler_chk.sv",
+    "rtl/chk/lnl_decode_queues_chk.sv",
+    "rtl/chk/lnl_decode_controller_chk.sv",
+    "dv/unit/decode_chain/tb_decode_chain.sv",
+]
+
+CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "decode_chain.json").read_text())
+SCRATCH = ROOT / "build" / "decode" / "chain"
+RUN_KEYS = ("word_pct", "take_pct", "rec_pop", "exp_pop", "reset_at")
+
+
+@pytest.fixture(scope="module")
+def binary():
+    return sim.build("decode_chain", "tb_decode_chain", [str(ROOT / s) for s in SOURCES])
+
+
+def run_case(binary, directory, case):
+    args = [f"+case={directory}"]
+    args += [f"+{key}={case[key]}" for key in RUN_KEYS if key in case]
+    return sim.run(binary, args, seed=case["seed"])
+
+
+def model_case(name, case):
+    directory = SCRATCH / name
+    summary = chain_cases.model_case(
+        directory, case["seed"], case["chains"], case["length"], case["patterns"],
+        lbist=case.get("lbist", 0), swap=case.get("swap", False),
+        fail_last=case.get("fail_last", False), compare=case.get("compare", False))
+    return directory, summary
+
+
+def crafted_case(name, case):
+    opts = stream.Options(
+        patterns=case["patterns"],
+        fail_rate=case.get("fail_rate", 0.3),
+        compare_rate=case.get("compare_rate", 0.3),
+        error=case.get("error", ""),
+        first_log2=case.get("first_log2", -1),
+        swap_at=tuple(case.get("swap_at", ())),
+        swap_ready=True,
+        swap_rearm=False,
+    )
+    directory = SCRATCH / name
+    codes = tuple(case.get("codes", ("flat", "flat")))
+    result = chain_cases.crafted_case(directory, case["seed"], case["chains"], case["length"],
+                                      opts, codes=codes, last_cell=case.get("last_cell", False))
+    return directory, result
+
+
+@pytest.mark.parametrize("name", sorted(CASES["model"]))
+def test_model_stream(binary, name):
+    case = CASES["model"][name]
+    directory, summary = model_case(name, case)
+    assert summary["codewords"] > 0
+    run_case(binary, directory, case)
+
+
+@pytest.mark.parametrize("count", sorted(CASES["last_cluster_width"], key=int))
+def test_last_cluster_width(binary, count):
+    """Failed clusters in the last slice position at chain counts around multiples of 64."""
+    case = {"seed": CASES["last_cluster_width"][count], "chains": int(count), "length": 16,
+            "patterns": 4, "fail_last": True}
+    directory, summary = model_case(f"last_cluster_width_{count}", case)
+    assert summary["codeword_counts"]["failed_cluster"] > 0
+    run_case(binary, directory, case)
+
+
+@pytest.mark.parametrize("name", sorted(CASES["crafted"]))
+def test_crafted_stream(binary, name):
+    case = CASES["crafted"][name]
+    directory, (expected, ser, decoded) = crafted_case(name, case)
+    tokens = expected.tokens
+    roles = [t[0] for t in tokens]
+    if "error" in case:
+        assert expected.error_code == stream.FRAMING, "case does not reach its error"
+    else:
+        assert expected.error_code == 0 and decoded is not None
+    if name == "group_crosses_slice_and_pattern":
+        assert roles.count(stream.CONTINUE) > 0
+    if name == "group_4096_one_slice_patterns":
+        assert roles.count(stream.CONTINUE) >= 1000
+    if name == "swap_codeword_in_swap_cycle":
+        # the codeword after the swap header follows it directly in the stream
+        first = roles.index(stream.HEADER, roles.index(stream.HEADER) + 1)
+        assert ser.swap_positions and roles[first] == stream.HEADER
+    if name == "last_cell_inverted":
+        assert any(t[0] == stream.CELL and t[2] == 31 for t in tokens)
+    if name == "raw_blocks_straddling_words":
+        assert any(p // 16 != (p + 7) // 16 for p in ser.raw_block_positions)
+    run_case(binary, directory, case)

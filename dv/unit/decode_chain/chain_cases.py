@@ -1,0 +1,201 @@
+"""Case files for the decode-chain testbench.
+
+Model cases come straight from lnl_model.cases. Crafted cases take a token
+stream from controller_stream, write it with a known code, and get their
+expected slices, records and expect words from the model's decoder.
+"""
+
+import json
+import os
+import pathlib
+import random
+import subprocess
+import sys
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+MODEL = ROOT / "dv" / "model"
+sys.path.insert(0, str(MODEL))
+sys.path.insert(0, str(ROOT / "dv" / "unit" / "decode"))
+
+import controller_stream as stream  # noqa: E402
+from lnl_model import decoder as model_decoder  # noqa: E402
+from lnl_model import profile as model_profile  # noqa: E402
+from lnl_model.bits import to_words  # noqa: E402
+from lnl_model.code import CanonicalCode  # noqa: E402
+
+# Codes of the crafted profiles, len_count[l] for l = 0 to 16
+CODES = {
+    "flat": [0] * 5 + [32] + [0] * 11,
+    "skewed": [0] * 4 + [8, 0, 24] + [0] * 10,
+}
+
+
+def slice_hex(row):
+    value = 0
+    for chain in np.flatnonzero(row):
+        value |= 1 << int(chain)
+    return f"{value:064x}"
+
+
+def write_lines(path, lines):
+    path.write_text("".join(line + "\n" for line in lines))
+
+
+def write_meta(out, meta):
+    keys = ("slices", "records", "expects", "codewords", "raw_blocks", "error_code",
+            "error_takes", "regs", "words")
+    write_lines(out / "meta.txt", [f"{meta[k]:x}" for k in keys])
+
+
+def model_case(out, seed, chains, length, patterns, lbist=0, swap=False, fail_last=False,
+               compare=False):
+    """Run the reference model's chain case writer; return the summary."""
+    out = pathlib.Path(out)
+    cmd = [sys.executable, "-m", "lnl_model.cases", "chain", "--seed", str(seed), "--chains",
+           str(chains), "--length", str(length), "--patterns", str(patterns), "--lbist",
+           str(lbist), "--out", str(out)]
+    if swap:
+        cmd.append("--swap")
+    if fail_last:
+        cmd.append("--fail-last")
+    if compare:
+        cmd.append("--compare")
+    env = {**os.environ, "PYTHONPATH": str(MODEL)}
+    subprocess.run(cmd, cwd=MODEL, check=True, capture_output=True, env=env)
+    summary = json.loads((out / "summary.json").read_text())
+
+    def count(name):
+        return len((out / name).read_text().split("\n")) - 1
+
+    write_meta(out, {
+        "slices": count("slices.hex"),
+        "records": count("records.txt"),
+        "expects": count("expect.hex"),
+        "codewords": summary["codewords"],
+        "raw_blocks": summary["codeword_counts"]["raw_block"],
+        "error_code": 0,
+        "error_takes": 0,
+        "regs": count("regs.txt"),
+        "words": count("stream.hex"),
+    })
+    return summary
+
+
+def model_profile_of(prof, code):
+    return model_profile.Profile(
+        len_count=list(CODES[code]), cells=list(prof.cells), fail_cluster=prof.fail_cluster,
+        log2_len=list(prof.log2_len), dictionary=list(prof.dictionary),
+        fail_block=prof.fail_block, chain_count=prof.chain_count,
+        chain_length=prof.chain_length)
+
+
+class Serialized:
+    def __init__(self):
+        self.bits = []
+        self.raw_block_positions = []
+        self.swap_positions = []
+
+    def raw(self, value, width):
+        self.bits.extend((value >> i) & 1 for i in range(width))
+
+    def codeword(self, value, length):
+        self.bits.extend((value >> (length - 1 - i)) & 1 for i in range(length))
+
+
+def serialize(tokens, codes, error_code):
+    """Stream bits of a token list; codes[bank] is the code of each bank."""
+    out = Serialized()
+    bank = 0
+    for n, (role, a, b, c) in enumerate(tokens):
+        code = CanonicalCode(CODES[codes[bank]])
+        if role in (stream.HEADER, stream.EXPECT):
+            out.raw(a, 32)
+            last_token = error_code and n == len(tokens) - 1
+            if role == stream.HEADER and (a >> 14) & 1 and not last_token:
+                bank ^= 1
+                out.swap_positions.append(len(out.bits))
+        elif role == stream.MASK:
+            out.raw(a, 64)
+        elif role in (stream.CELL, stream.LENGTH, stream.BLOCK):
+            out.codeword(*code.codeword(b))
+            if role == stream.BLOCK and c & 1:
+                out.raw_block_positions.append(len(out.bits))
+                out.raw(a, 8)
+        elif role == stream.INVALID:
+            out.codeword(code.limit[16], 16)
+    return out
+
+
+def crafted_case(out, seed, chains, lengths, opts, codes=("flat", "flat"), last_cell=False):
+    """Write a crafted case; return the token stream, serialization and decode."""
+    out = pathlib.Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    rng = random.Random(seed)
+    profiles = []
+    for count, length, code in zip(chains, lengths, codes):
+        prof = stream.random_profile(rng, count, length)
+        if opts.first_log2 >= 0:
+            prof.log2_len[1] = opts.first_log2
+        if opts.error == "overrun":
+            prof.log2_len[2] = 12
+        if last_cell:
+            prof.cells[31] = (63, 1)
+            if prof.fail_cluster == 31:
+                prof.fail_cluster = 30
+        profiles.append(prof)
+    static_mask = rng.getrandbits(256)
+    stream_seed = rng.getrandbits(63) | 1
+    expected = stream.generate(seed, profiles, opts, static_mask)
+    ser = serialize(expected.tokens, codes, expected.error_code)
+    bits = np.array(ser.bits, dtype=np.uint8)
+    words = to_words(bits)
+
+    models = [model_profile_of(p, c) for p, c in zip(profiles, codes)]
+    writes = models[0].registers()
+    writes += [(model_profile.REG_PROFILE_CTRL, model_profile.PROFILE_COMMIT),
+               (model_profile.REG_PROFILE_CTRL, model_profile.PROFILE_ACTIVATE)]
+    writes += models[1].registers()
+    writes.append((model_profile.REG_PROFILE_CTRL, model_profile.PROFILE_COMMIT))
+    writes.append((model_profile.REG_LBIST, 0))
+    for address, value in ((model_profile.REG_LBIST_SEED, 0),
+                           (model_profile.REG_STREAM_SEED, stream_seed)):
+        writes += [(address, value & 0xFFFFFFFF), (address + 1, value >> 32)]
+    for i in range(8):
+        writes.append((model_profile.REG_STATIC_MASK + i, (static_mask >> (32 * i)) & 0xFFFFFFFF))
+    write_lines(out / "regs.txt", [f"{a:03x} {d:08x}" for a, d in writes])
+    write_lines(out / "stream.hex", [f"{w:04x}" for w in words])
+
+    decoded = None
+    slices, records, expects = [], [], []
+    if not expected.error_code:
+        # The model takes one profile per swap, in order
+        order = [models[i % 2] for i in range(len(expected.records) + 2)]
+        decoded = model_decoder.decode(bits, order, stream_seed, static_mask)
+        slices = [slice_hex(row) for pattern in decoded.slices for row in pattern]
+        for i, record in enumerate(decoded.records):
+            records.append(" ".join(f"{v:x}" for v in (
+                i, record.seq, record.capture_code, int(record.compare), int(record.last),
+                record.chain_count, record.chain_length)) + f" {record.mask:064x}")
+        expects = [f"{w:08x}" for words_ in decoded.expect for w in words_]
+    write_lines(out / "slices.hex", slices)
+    write_lines(out / "records.txt", records)
+    write_lines(out / "expect.hex", expects)
+
+    roles = [t[0] for t in expected.tokens]
+    codewords = sum(r in (stream.CELL, stream.LENGTH, stream.BLOCK) for r in roles)
+    raw_blocks = sum(t[0] == stream.BLOCK and t[3] & 1 for t in expected.tokens)
+    takes = sum(r != stream.CONTINUE for r in roles[:max(expected.error_token, 0)])
+    write_meta(out, {
+        "slices": len(slices),
+        "records": len(records),
+        "expects": len(expects),
+        "codewords": codewords if decoded is None else decoded.counts["codewords"],
+        "raw_blocks": raw_blocks,
+        "error_code": expected.error_code,
+        "error_takes": takes,
+        "regs": len(writes),
+        "words": len(words),
+    })
+    return expected, ser, decoded

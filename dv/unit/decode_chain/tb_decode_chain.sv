@@ -1,0 +1,485 @@
+// Decode chain testbench: window, decoder, profile tables, controller and assembler
+module tb_decode_chain;
+  import lnl_pkg::*;
+
+  localparam int MaxWords = 1 << 18;
+  localparam int MaxSlices = 1 << 16;
+  localparam int MaxRecords = 1 << 13;
+  localparam int MaxRegs = 256;
+
+  typedef enum logic [2:0] {
+    TB_RESET,
+    TB_REGS,
+    TB_COMMIT,
+    TB_START,
+    TB_RUN,
+    TB_DRAIN
+  } tb_state_e;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+
+  always #5 clk = ~clk;
+
+  lnl_session_if session ();
+  lnl_word_if #(.WIDTH(16)) words ();
+  lnl_window_if window ();
+  lnl_dec_if dec ();
+  lnl_profile_if prof ();
+  lnl_profile_cfg_if pcfg ();
+  lnl_cmd_if cmd ();
+  lnl_record_if rec ();
+  lnl_expect_if expect_q ();
+  lnl_slice_if slice ();
+
+  lnl_cfg_t cfg;
+  logic error_valid;
+  lnl_error_e error_code;
+
+  lnl_bit_window #(
+      .WORD_W(16)
+  ) u_window (
+      .clk    (clk),
+      .rst    (rst),
+      .session(session),
+      .words  (words),
+      .window (window)
+  );
+
+  lnl_huffman_decoder u_decoder (
+      .window (window),
+      .dec    (dec),
+      .profile(prof)
+  );
+
+  lnl_profile_tables u_tables (
+      .clk    (clk),
+      .rst    (rst),
+      .session(session),
+      .cfg    (pcfg),
+      .prof   (prof)
+  );
+
+  lnl_decode_controller u_controller (
+      .clk        (clk),
+      .rst        (rst),
+      .session    (session),
+      .cfg        (cfg),
+      .dec        (dec),
+      .prof       (prof),
+      .cmd        (cmd),
+      .rec        (rec),
+      .expect_q   (expect_q),
+      .error_valid(error_valid),
+      .error_code (error_code)
+  );
+
+  lnl_slice_assembler u_assembler (
+      .clk    (clk),
+      .rst    (rst),
+      .session(session),
+      .cfg    (cfg),
+      .cmd    (cmd),
+      .slice  (slice)
+  );
+
+  // Case data
+  logic [11:0] reg_addr[MaxRegs];
+  logic [31:0] reg_data[MaxRegs];
+  logic [15:0] stream_words[MaxWords];
+  logic [255:0] exp_slice[MaxSlices];
+  logic [255:0] rec_mask[MaxRecords];
+  int rec_pattern[MaxRecords];
+  int rec_seq[MaxRecords];
+  int rec_capture[MaxRecords];
+  int rec_compare[MaxRecords];
+  int rec_last[MaxRecords];
+  int rec_cc[MaxRecords];
+  int rec_cl[MaxRecords];
+  logic [31:0] exp_word[MaxSlices];
+
+  int n_slices;
+  int n_records;
+  int n_expects;
+  int exp_codewords;
+  int exp_raw_blocks;
+  int exp_error;
+  int exp_error_takes;
+  int n_regs;
+  int n_words;
+
+  int word_pct = 100;
+  int take_pct = 50;
+  int rec_pop_pct = 50;
+  int exp_pop_pct = 50;
+  int reset_at = -1;
+  int max_cycles = 3000000;
+  string case_dir;
+
+  function automatic void fail(string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, reason);
+  endfunction
+
+  function automatic int open_case(string name);
+    int fd;
+    fd = $fopen({case_dir, "/", name}, "r");
+    if (fd == 0) fail({"cannot open ", name});
+    return fd;
+  endfunction
+
+  task automatic load_case();
+    int fd;
+    int n;
+    logic [255:0] wide;
+
+    fd = open_case("meta.txt");
+    n  = $fscanf(fd, "%h", n_slices);
+    n  = $fscanf(fd, "%h", n_records);
+    n  = $fscanf(fd, "%h", n_expects);
+    n  = $fscanf(fd, "%h", exp_codewords);
+    n  = $fscanf(fd, "%h", exp_raw_blocks);
+    n  = $fscanf(fd, "%h", exp_error);
+    n  = $fscanf(fd, "%h", exp_error_takes);
+    n  = $fscanf(fd, "%h", n_regs);
+    n  = $fscanf(fd, "%h", n_words);
+    if (n != 1) fail("short meta.txt");
+    $fclose(fd);
+    if (n_words > MaxWords || n_slices > MaxSlices || n_records > MaxRecords || n_regs > MaxRegs)
+      fail("case too large");
+
+    fd = open_case("regs.txt");
+    for (int i = 0; i < n_regs; i++) begin
+      n = $fscanf(fd, "%h %h", reg_addr[i], reg_data[i]);
+      if (n != 2) fail("short regs.txt");
+    end
+    $fclose(fd);
+
+    fd = open_case("stream.hex");
+    for (int i = 0; i < n_words; i++) begin
+      n = $fscanf(fd, "%h", stream_words[i]);
+      if (n != 1) fail("short stream.hex");
+    end
+    $fclose(fd);
+
+    fd = open_case("slices.hex");
+    for (int i = 0; i < n_slices; i++) begin
+      n = $fscanf(fd, "%h", wide);
+      if (n != 1) fail("short slices.hex");
+      exp_slice[i] = wide;
+    end
+    $fclose(fd);
+
+    fd = open_case("records.txt");
+    for (int i = 0; i < n_records; i++) begin
+      n = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h",
+          rec_pattern[i],
+          rec_seq[i],
+          rec_capture[i],
+          rec_compare[i],
+          rec_last[i],
+          rec_cc[i],
+          rec_cl[i],
+          wide
+      );
+      if (n != 8) fail("short records.txt");
+      rec_mask[i] = wide;
+    end
+    $fclose(fd);
+
+    fd = open_case("expect.hex");
+    for (int i = 0; i < n_expects; i++) begin
+      n = $fscanf(fd, "%h", exp_word[i]);
+      if (n != 1) fail("short expect.hex");
+    end
+    $fclose(fd);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("case=%s", case_dir)) fail("no +case");
+    void'($value$plusargs("word_pct=%d", word_pct));
+    void'($value$plusargs("take_pct=%d", take_pct));
+    void'($value$plusargs("rec_pop=%d", rec_pop_pct));
+    void'($value$plusargs("exp_pop=%d", exp_pop_pct));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    load_case();
+  end
+
+  // Session and configuration
+  tb_state_e tb_state;
+  logic start;
+  logic stop;
+  logic running;
+  logic [1:0] phase;
+  lnl_geometry_t lbist_geometry;
+
+  always_comb begin
+    session.phase = phase;
+    session.armed = 1'b0;
+    session.start = start;
+    session.running = running;
+    session.stop = stop;
+    session.lbist_active = running && (cfg.lbist_patterns != '0);
+    session.lbist_patterns = cfg.lbist_patterns;
+    session.lbist_geometry = lbist_geometry;
+  end
+
+  // Register requests
+  logic req_write;
+  logic req_commit;
+  logic req_activate;
+  logic [11:0] req_addr;
+  logic [31:0] req_data;
+
+  assign pcfg.write = req_write;
+  assign pcfg.commit = req_commit;
+  assign pcfg.activate = req_activate;
+  assign pcfg.addr = req_addr;
+  assign pcfg.wdata = req_data;
+
+  // Stream words
+  int   wp;
+  logic word_ok;
+
+  assign words.valid = (tb_state == TB_RUN || tb_state == TB_DRAIN) && (wp < n_words) && word_ok;
+  assign words.data  = stream_words[wp];
+
+  // Takers
+  logic take_want;
+  logic rec_want;
+  logic exp_want;
+
+  assign slice.take = take_want && slice.valid;
+  assign rec.pop = rec_want && rec.valid;
+  assign expect_q.pop = exp_want && expect_q.valid;
+
+  int ri;
+  int si;
+  int ei;
+  int pi;
+  int cycle;
+  int quiet;
+  int takes;
+  int codewords;
+  int raw_blocks;
+  logic error_seen;
+  logic did_reset;
+  int reset_hold;
+  lnl_record_t got_rec;
+
+  task automatic apply_reg(int i);
+    logic [11:0] a;
+    logic [31:0] d;
+    a = reg_addr[i];
+    d = reg_data[i];
+    if (a >= 12'h080 && a < 12'h100) begin
+      req_write <= 1'b1;
+      req_addr  <= a;
+      req_data  <= d;
+    end else if (a == LNL_REG_PROFILE_CTRL) begin
+      req_commit   <= d[0];
+      req_activate <= d[1];
+    end else if (a == LNL_REG_LBIST) begin
+      cfg.lbist_patterns <= d[15:0];
+      cfg.lbist_cell <= {d[22], d[21:16]};
+      cfg.lbist_capture_code <= d[27:24];
+    end else if (a == LNL_REG_LBIST_SEED_LO) begin
+      cfg.lbist_seed[31:0] <= d;
+    end else if (a == LNL_REG_LBIST_SEED_HI) begin
+      cfg.lbist_seed[63:32] <= d;
+    end else if (a == LNL_REG_STREAM_SEED_LO) begin
+      cfg.stream_seed[31:0] <= d;
+    end else if (a == LNL_REG_STREAM_SEED_HI) begin
+      cfg.stream_seed[63:32] <= d;
+    end else if (a >= LNL_REG_STATIC_MASK && a < LNL_REG_STATIC_MASK + 8) begin
+      cfg.static_mask[32*(a-LNL_REG_STATIC_MASK)+:32] <= d;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    phase <= phase + 1'b1;
+    word_ok <= ($urandom_range(99) < word_pct);
+    take_want <= ($urandom_range(99) < take_pct);
+    rec_want <= ($urandom_range(99) < rec_pop_pct);
+    exp_want <= ($urandom_range(99) < exp_pop_pct);
+    start <= 1'b0;
+    stop <= 1'b0;
+    req_write <= 1'b0;
+    req_commit <= 1'b0;
+    req_activate <= 1'b0;
+    if (cycle > max_cycles) fail("timeout");
+
+    // Requests of the last cycle must have been taken
+    if (!rst && (req_write || req_commit || req_activate) && !pcfg.accepted) begin
+      fail($sformatf("profile request %h refused", req_addr));
+    end
+
+    if (cycle == 0) begin
+      tb_state   <= TB_RESET;
+      reset_hold <= 4;
+      did_reset  <= 1'b0;
+    end else
+      case (tb_state)
+        TB_RESET: begin
+          reset_hold <= reset_hold - 1;
+          if (reset_hold <= 1) begin
+            rst <= 1'b0;
+            tb_state <= TB_REGS;
+            pi <= 0;
+          end
+          cfg <= '0;
+          running <= 1'b0;
+          wp <= 0;
+          si <= 0;
+          ri <= 0;
+          ei <= 0;
+          takes <= 0;
+          codewords <= 0;
+          raw_blocks <= 0;
+          quiet <= 0;
+          error_seen <= 1'b0;
+        end
+
+        TB_REGS: begin
+          // The first write lands in the first cycle after reset
+          if (pi >= n_regs) begin
+            tb_state <= TB_START;
+          end else begin
+            apply_reg(pi);
+            pi <= pi + 1;
+            if (reg_addr[pi] == LNL_REG_PROFILE_CTRL && reg_data[pi][0]) begin
+              tb_state <= TB_COMMIT;
+            end
+          end
+        end
+
+        TB_COMMIT: begin
+          if (pcfg.commit_error) fail($sformatf("commit refused, reason %0d", pcfg.commit_reason));
+          if (!req_commit && pcfg.shadow_state == LNL_SHADOW_READY) tb_state <= TB_REGS;
+        end
+
+        TB_START: begin
+          start <= 1'b1;
+          running <= 1'b1;
+          lbist_geometry <= prof.active.geometry;
+          tb_state <= TB_RUN;
+        end
+
+        default: begin
+          // Words, decoder takes and errors
+          if (words.valid && words.ready) wp <= wp + 1;
+          if (dec.go && dec.take) begin
+            if (error_seen) fail("decoder take after the error");
+            takes <= takes + 1;
+            if (dec.op == LNL_DEC_CODE || dec.op == LNL_DEC_BLOCK) codewords <= codewords + 1;
+            if (dec.fail_block) raw_blocks <= raw_blocks + 1;
+          end
+          if (error_valid) begin
+            if (exp_error == 0)
+              fail($sformatf("unexpected error %0d after %0d takes", error_code, takes));
+            if (int'(error_code) != exp_error || takes != exp_error_takes) begin
+              fail($sformatf(
+                   "error %0d after %0d takes, expected %0d after %0d",
+                   error_code,
+                   takes,
+                   exp_error,
+                   exp_error_takes
+                   ));
+            end
+            error_seen <= 1'b1;
+            stop <= 1'b1;
+            running <= 1'b0;
+          end
+
+          if (!did_reset && reset_at >= 0 && takes == reset_at) begin
+            did_reset <= 1'b1;
+            rst <= 1'b1;
+            reset_hold <= 3;
+            tb_state <= TB_RESET;
+          end
+
+          // Slices
+          if (slice.take) begin
+            if (exp_error == 0) begin
+              if (si >= n_slices) fail("extra slice");
+              if (slice.data != exp_slice[si]) begin
+                fail($sformatf(
+                     "slice %0d\n  got      %h\n  expected %h", si, slice.data, exp_slice[si]));
+              end
+            end
+            si <= si + 1;
+          end
+
+          // Records
+          if (rec.pop) begin
+            got_rec = rec.record;
+            if (exp_error == 0) begin
+              if (ri >= n_records) fail("extra record");
+              if (int'(got_rec.pattern) != rec_pattern[ri] || int'(got_rec.seq) != rec_seq[ri] ||
+                int'(got_rec.capture_code) != rec_capture[ri] ||
+                int'(got_rec.compare) != rec_compare[ri] || int'(got_rec.last) != rec_last[ri] ||
+                int'(got_rec.geometry.chain_count) != rec_cc[ri] ||
+                int'(got_rec.geometry.chain_length) != rec_cl[ri] || got_rec.lbist) begin
+                fail($sformatf("record %0d fields", ri));
+              end
+              if (got_rec.mask != rec_mask[ri]) begin
+                fail($sformatf("record %0d mask %h, expected %h", ri, got_rec.mask, rec_mask[ri]));
+              end
+            end
+            ri <= ri + 1;
+          end
+
+          // Expect words
+          if (expect_q.pop) begin
+            if (exp_error == 0) begin
+              if (ei >= n_expects) fail("extra expect word");
+              if (expect_q.word != exp_word[ei]) fail($sformatf("expect word %0d", ei));
+            end
+            ei <= ei + 1;
+          end
+
+          // End of case
+          if (exp_error == 0 && si == n_slices && ri == n_records && ei == n_expects) begin
+            quiet <= quiet + 1;
+            if (quiet == 32) begin
+              if (slice.valid || rec.valid || expect_q.valid || cmd.valid) fail("queues not empty");
+              if (wp != n_words || window.count >= 8'd16) begin
+                fail(
+                    $sformatf(
+                    "stream not consumed: word %0d of %0d, %0d bits left", wp, n_words, window.count
+                    ));
+              end
+              if (codewords != exp_codewords || raw_blocks != exp_raw_blocks) begin
+                fail($sformatf(
+                     "%0d codewords and %0d raw blocks, expected %0d and %0d",
+                     codewords,
+                     raw_blocks,
+                     exp_codewords,
+                     exp_raw_blocks
+                     ));
+              end
+              if (reset_at >= 0 && !did_reset) fail("reset point never reached");
+              $display("slices %0d records %0d expects %0d codewords %0d raw blocks %0d cycles %0d",
+                       si, ri, ei, codewords, raw_blocks, cycle);
+              $display("TEST PASSED");
+              $finish;
+            end
+          end else if (exp_error != 0 && error_seen) begin
+            quiet <= quiet + 1;
+            if (quiet == 32) begin
+              $display("error %0d after %0d takes, slices %0d", exp_error, takes, si);
+              $display("TEST PASSED");
+              $finish;
+            end
+          end else begin
+            quiet <= 0;
+          end
+        end
+      endcase
+  end
+
+endmodule

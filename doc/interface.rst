@@ -538,6 +538,20 @@ count (cycles since S) equals it.
      - Abort
      - CTRL.abort written
 
+The following rules settle the remaining corners of a session:
+
+* CTRL.abort while armed disarms the core and reports done with error 6.
+* An error in the cycle of the final compare wins, so neither pass nor fail
+  is set.
+* When several errors arrive in one cycle, a decode error wins over a
+  timeout, and a timeout over an abort. Later errors are ignored.
+* After an error the cycle count stays at e - S.
+* The LBIST pattern count is taken when CTRL.start is accepted.
+* A failure-log entry that arrives while the log is full is dropped and
+  counted, even if a pop happens in the same cycle. An entry is in the log two
+  cycles after its unload response.
+* CTRL.clear status leaves the two signature-match bits as they are.
+
 Capture descriptors
 -------------------
 

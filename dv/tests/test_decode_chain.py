@@ -55,8 +55,11 @@ def binary():
 
 
 def run_case(binary, directory, case):
+    """Cases with their own takers or a reset run free, the others on the predicted schedule."""
     args = [f"+case={directory}"]
     args += [f"+{key}={case[key]}" for key in RUN_KEYS if key in case]
+    if not any(key in case for key in RUN_KEYS) and "error" not in case:
+        args.append("+timed")
     return sim.run(binary, args, seed=case["seed"])
 
 

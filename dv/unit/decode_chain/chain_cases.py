@@ -5,11 +5,10 @@ stream from controller_stream, write it with a known code, and get their
 expected slices, records and expect words from the model's decoder.
 """
 
+import argparse
 import json
-import os
 import pathlib
 import random
-import subprocess
 import sys
 
 import numpy as np
@@ -20,8 +19,9 @@ sys.path.insert(0, str(MODEL))
 sys.path.insert(0, str(ROOT / "dv" / "unit" / "decode"))
 
 import controller_stream as stream  # noqa: E402
-from lnl_model import decoder as model_decoder  # noqa: E402
+from lnl_model import cases as model_cases  # noqa: E402
 from lnl_model import profile as model_profile  # noqa: E402
+from lnl_model import session as model_session  # noqa: E402
 from lnl_model.bits import to_words  # noqa: E402
 from lnl_model.code import CanonicalCode  # noqa: E402
 
@@ -45,26 +45,36 @@ def write_lines(path, lines):
 
 def write_meta(out, meta):
     keys = ("slices", "records", "expects", "codewords", "raw_blocks", "error_code",
-            "error_takes", "regs", "words")
+            "error_takes", "regs", "words", "actions", "pops")
     write_lines(out / "meta.txt", [f"{meta[k]:x}" for k in keys])
+
+
+def write_timing(out, result, lbist):
+    """Decoder action cycles and the sequencer's pops, counted from the start cycle."""
+    timing = result.timing
+    write_lines(out / "actions.txt", [f"{c:x}" for c in timing.action_cycles])
+    compare = [r.compare for r in result.decoded.records]
+    pops = []
+    for pulse, load, unload in timing.shifts:
+        slice_pop = load is not None
+        record_pop = load is not None and load[1] == 0 and load[0] >= lbist
+        expect_pop = unload is not None and unload[0] >= lbist and compare[unload[0] - lbist]
+        if slice_pop or record_pop or expect_pop:
+            pops.append(f"{pulse - 2:x} {int(slice_pop)} {int(record_pop)} {int(expect_pop)}")
+    write_lines(out / "pops.txt", pops)
+    return len(timing.action_cycles), len(pops)
 
 
 def model_case(out, seed, chains, length, patterns, lbist=0, swap=False, fail_last=False,
                compare=False):
     """Run the reference model's chain case writer; return the summary."""
     out = pathlib.Path(out)
-    cmd = [sys.executable, "-m", "lnl_model.cases", "chain", "--seed", str(seed), "--chains",
-           str(chains), "--length", str(length), "--patterns", str(patterns), "--lbist",
-           str(lbist), "--out", str(out)]
-    if swap:
-        cmd.append("--swap")
-    if fail_last:
-        cmd.append("--fail-last")
-    if compare:
-        cmd.append("--compare")
-    env = {**os.environ, "PYTHONPATH": str(MODEL)}
-    subprocess.run(cmd, cwd=MODEL, check=True, capture_output=True, env=env)
+    args = argparse.Namespace(seed=seed, chains=chains, length=length, patterns=patterns,
+                              lbist=lbist, swap=swap, fail_last=fail_last, compare=compare,
+                              setup=4, hold=4, capture="", x_chains="", out=str(out))
+    result = model_cases.write_chain(args)
     summary = json.loads((out / "summary.json").read_text())
+    actions, pops = write_timing(out, result, lbist)
 
     def count(name):
         return len((out / name).read_text().split("\n")) - 1
@@ -79,6 +89,8 @@ def model_case(out, seed, chains, length, patterns, lbist=0, swap=False, fail_la
         "error_takes": 0,
         "regs": count("regs.txt"),
         "words": count("stream.hex"),
+        "actions": actions,
+        "pops": pops,
     })
     return summary
 
@@ -169,10 +181,14 @@ def crafted_case(out, seed, chains, lengths, opts, codes=("flat", "flat"), last_
 
     decoded = None
     slices, records, expects = [], [], []
+    actions = pops = 0
     if not expected.error_code:
         # The model takes one profile per swap, in order
         order = [models[i % 2] for i in range(len(expected.records) + 2)]
-        decoded = model_decoder.decode(bits, order, stream_seed, static_mask)
+        config = model_session.SessionConfig(stream_seed=stream_seed, static_mask=static_mask)
+        result = model_session.run_session(config, bits, order)
+        decoded = result.decoded
+        actions, pops = write_timing(out, result, 0)
         slices = [slice_hex(row) for pattern in decoded.slices for row in pattern]
         for i, record in enumerate(decoded.records):
             records.append(" ".join(f"{v:x}" for v in (
@@ -197,5 +213,7 @@ def crafted_case(out, seed, chains, lengths, opts, codes=("flat", "flat"), last_
         "error_takes": takes,
         "regs": len(writes),
         "words": len(words),
+        "actions": actions,
+        "pops": pops,
     })
     return expected, ser, decoded

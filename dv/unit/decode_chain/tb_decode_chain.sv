@@ -107,6 +107,12 @@ module tb_decode_chain;
   int exp_error_takes;
   int n_regs;
   int n_words;
+  int n_actions;
+  int n_pops;
+  int act_cycle[MaxWords];
+  int pop_cycle[MaxSlices];
+  logic [2:0] pop_kind[MaxSlices];
+  logic timed;
 
   int word_pct = 100;
   int take_pct = 50;
@@ -143,6 +149,8 @@ module tb_decode_chain;
     n  = $fscanf(fd, "%h", exp_error_takes);
     n  = $fscanf(fd, "%h", n_regs);
     n  = $fscanf(fd, "%h", n_words);
+    n  = $fscanf(fd, "%h", n_actions);
+    n  = $fscanf(fd, "%h", n_pops);
     if (n != 1) fail("short meta.txt");
     $fclose(fd);
     if (n_words > MaxWords || n_slices > MaxSlices || n_records > MaxRecords || n_regs > MaxRegs)
@@ -195,6 +203,27 @@ module tb_decode_chain;
       if (n != 1) fail("short expect.hex");
     end
     $fclose(fd);
+
+    // Predicted schedule
+    if (timed) begin
+      if (n_actions == 0) fail("no predicted schedule for a timed run");
+      fd = open_case("actions.txt");
+      for (int i = 0; i < n_actions; i++) begin
+        n = $fscanf(fd, "%h", act_cycle[i]);
+        if (n != 1) fail("short actions.txt");
+      end
+      $fclose(fd);
+      fd = open_case("pops.txt");
+      for (int i = 0; i < n_pops; i++) begin
+        int slice_pop;
+        int record_pop;
+        int expect_pop;
+        n = $fscanf(fd, "%h %d %d %d", pop_cycle[i], slice_pop, record_pop, expect_pop);
+        if (n != 4) fail("short pops.txt");
+        pop_kind[i] = {1'(expect_pop), 1'(record_pop), 1'(slice_pop)};
+      end
+      $fclose(fd);
+    end
   endtask
 
   initial begin
@@ -205,6 +234,7 @@ module tb_decode_chain;
     void'($value$plusargs("exp_pop=%d", exp_pop_pct));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    timed = $test$plusargs("timed");
     load_case();
   end
 
@@ -240,27 +270,48 @@ module tb_decode_chain;
   assign pcfg.addr = req_addr;
   assign pcfg.wdata = req_data;
 
-  // Stream words
+  // Stream words. A timed run fills a 128-word stream FIFO in the phase-2 cycle
+  // of every tick, as the tester ingress does, with zero words past the stream.
   int   wp;
+  int   fifo_tail;
+  int   rel;
+  int   s_cycle;
+  int   cycle;
   logic word_ok;
+  logic running_phase;
 
-  assign words.valid = (tb_state == TB_RUN || tb_state == TB_DRAIN) && (wp < n_words) && word_ok;
-  assign words.data  = stream_words[wp];
+  assign running_phase = (tb_state == TB_RUN || tb_state == TB_DRAIN);
+  assign rel = cycle - s_cycle;
+
+  always_comb begin
+    if (timed) begin
+      words.valid = running_phase && (fifo_tail > wp);
+      words.data  = (wp < n_words) ? stream_words[wp] : '0;
+    end else begin
+      words.valid = running_phase && (wp < n_words) && word_ok;
+      words.data  = stream_words[wp];
+    end
+  end
 
   // Takers
   logic take_want;
   logic rec_want;
   logic exp_want;
 
-  assign slice.take = take_want && slice.valid;
-  assign rec.pop = rec_want && rec.valid;
-  assign expect_q.pop = exp_want && expect_q.valid;
+  int pp;
+  int ap;
+  int consumed;
+  logic [2:0] due;
+
+  assign due = (timed && running_phase && pp < n_pops && rel == pop_cycle[pp]) ? pop_kind[pp] : '0;
+  assign slice.take = timed ? due[0] : take_want && slice.valid;
+  assign rec.pop = timed ? due[1] : rec_want && rec.valid;
+  assign expect_q.pop = timed ? due[2] : exp_want && expect_q.valid;
 
   int ri;
   int si;
   int ei;
   int pi;
-  int cycle;
   int quiet;
   int takes;
   int codewords;
@@ -326,10 +377,12 @@ module tb_decode_chain;
       case (tb_state)
         TB_RESET: begin
           reset_hold <= reset_hold - 1;
+          // The first register write lands in the first cycle after reset
           if (reset_hold <= 1) begin
             rst <= 1'b0;
             tb_state <= TB_REGS;
-            pi <= 0;
+            apply_reg(0);
+            pi <= 1;
           end
           cfg <= '0;
           running <= 1'b0;
@@ -342,10 +395,12 @@ module tb_decode_chain;
           raw_blocks <= 0;
           quiet <= 0;
           error_seen <= 1'b0;
+          fifo_tail <= 0;
+          pp <= 0;
+          ap <= 0;
         end
 
         TB_REGS: begin
-          // The first write lands in the first cycle after reset
           if (pi >= n_regs) begin
             tb_state <= TB_START;
           end else begin
@@ -363,6 +418,7 @@ module tb_decode_chain;
         end
 
         TB_START: begin
+          s_cycle <= cycle + 1;
           start <= 1'b1;
           running <= 1'b1;
           lbist_geometry <= prof.active.geometry;
@@ -372,6 +428,27 @@ module tb_decode_chain;
         default: begin
           // Words, decoder takes and errors
           if (words.valid && words.ready) wp <= wp + 1;
+          if (timed && ((rel - 1) % 4 == 2) && (fifo_tail - wp < 128)) fifo_tail <= fifo_tail + 1;
+
+          // Predicted schedule
+          if (timed) begin
+            if ((dec.go && dec.take) || u_controller.fire_continue) begin
+              if (ap >= n_actions) fail("decoder action past the prediction");
+              else if (rel != act_cycle[ap]) begin
+                fail($sformatf(
+                     "decoder action %0d in cycle %0d, predicted %0d", ap, rel, act_cycle[ap]));
+              end
+              ap <= ap + 1;
+            end else if (ap < n_actions && rel == act_cycle[ap]) begin
+              fail($sformatf("decoder action %0d predicted in cycle %0d did not happen", ap, rel));
+            end
+            if (due != '0) begin
+              if (due[0] && !slice.valid) fail($sformatf("no slice in predicted cycle %0d", rel));
+              if (due[1] && !rec.valid) fail($sformatf("no record in predicted cycle %0d", rel));
+              if (due[2] && !expect_q.valid) fail($sformatf("no expect word in cycle %0d", rel));
+              pp <= pp + 1;
+            end
+          end
           if (dec.go && dec.take) begin
             if (error_seen) fail("decoder take after the error");
             takes <= takes + 1;
@@ -447,11 +524,10 @@ module tb_decode_chain;
             quiet <= quiet + 1;
             if (quiet == 32) begin
               if (slice.valid || rec.valid || expect_q.valid || cmd.valid) fail("queues not empty");
-              if (wp != n_words || window.count >= 8'd16) begin
-                fail(
-                    $sformatf(
-                    "stream not consumed: word %0d of %0d, %0d bits left", wp, n_words, window.count
-                    ));
+              // Every stream bit consumed, and no bit past the last word
+              consumed = 16 * wp - int'(window.count);
+              if (consumed <= 16 * (n_words - 1) || consumed > 16 * n_words) begin
+                fail($sformatf("%0d stream bits consumed of %0d words", consumed, n_words));
               end
               if (codewords != exp_codewords || raw_blocks != exp_raw_blocks) begin
                 fail($sformatf(
@@ -463,6 +539,10 @@ module tb_decode_chain;
                      ));
               end
               if (reset_at >= 0 && !did_reset) fail("reset point never reached");
+              if (timed && (ap != n_actions || pp != n_pops)) begin
+                fail($sformatf("%0d of %0d actions and %0d of %0d pops", ap, n_actions, pp, n_pops
+                     ));
+              end
               $display("slices %0d records %0d expects %0d codewords %0d raw blocks %0d cycles %0d",
                        si, ri, ei, codewords, raw_blocks, cycle);
               $display("TEST PASSED");

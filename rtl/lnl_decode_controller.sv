@@ -29,6 +29,9 @@ module lnl_decode_controller
 
   localparam int unsigned ClustersW = LNL_PATTERN_CLUSTERS_W;
   localparam int unsigned LengthsW = LNL_LOG2_LEN_MAX + 1;
+  localparam int unsigned ClusterLsbW = $clog2(LNL_CLUSTER_BITS);
+  localparam int unsigned HeaderBodyW = LNL_HEADER_BITS - 4;
+  localparam int unsigned MaskHeldW = LNL_CHAINS - LNL_WINDOW_VIEW;
   localparam logic [LNL_CMD_CNT_W-1:0] CmdDepth = LNL_CMD_CNT_W'(LNL_CMD_DEPTH);
   localparam logic [LNL_REC_CNT_W-1:0] RecDepth = LNL_REC_CNT_W'(LNL_REC_DEPTH);
   localparam logic [LNL_EXPECT_CNT_W-1:0] ExpectDepth = LNL_EXPECT_CNT_W'(LNL_EXPECT_DEPTH);
@@ -47,7 +50,8 @@ module lnl_decode_controller
 
   // Clusters of a slice, 1 to 4, and small modulo helpers
   function automatic logic [2:0] slice_clusters(logic [LNL_CHAIN_COUNT_W-1:0] chain_count);
-    return chain_count[8:6] + 3'(chain_count[5:0] != '0);
+    return 3'(chain_count[LNL_CHAIN_COUNT_W-1:ClusterLsbW]) +
+        3'(chain_count[ClusterLsbW-1:0] != '0);
   endfunction
 
   function automatic logic [1:0] mod3_small(logic [4:0] value);
@@ -167,9 +171,11 @@ module lnl_decode_controller
   assign pattern_left = pattern_clusters - placed;
 
   // Failed cluster width
-  assign at_last_pos  = (slice_pos == last_pos);
-  assign last_width   = {geometry.chain_count[5:0] == '0, geometry.chain_count[5:0]};
-  assign last_block   = at_last_pos ? 3'((last_width - 7'd1) >> 3) : FullLastBlock;
+  assign at_last_pos = (slice_pos == last_pos);
+  assign last_width = {
+    geometry.chain_count[ClusterLsbW-1:0] == '0, geometry.chain_count[ClusterLsbW-1:0]
+  };
+  assign last_block = at_last_pos ? 3'((last_width - 7'd1) >> 3) : FullLastBlock;
 
   always_comb begin
     for (int i = 0; i < LNL_CLUSTER_BITS; i++) begin
@@ -289,7 +295,7 @@ module lnl_decode_controller
 
   assign header = lnl_header_t'(dec.raw[LNL_HEADER_BITS-1:0]);
   assign header_valid = (header.check == lnl_header_check(
-      dec.raw[27:0]
+      dec.raw[HeaderBodyW-1:0]
   )) && (header.reserved == '0) && (header.seq == seq_expected);
   assign profile_fault = header.swap && !prof.swap_ok;
   assign header_accept = fire_header && header_valid && !profile_fault;
@@ -376,7 +382,7 @@ module lnl_decode_controller
 
   always_comb begin
     if (fire_mask) begin
-      rec_data = make_record(header_current, pattern_current, {dec.raw, new_mask[191:0]});
+      rec_data = make_record(header_current, pattern_current, {dec.raw, new_mask[MaskHeldW-1:0]});
     end else begin
       rec_data = make_record(header, pattern_next, header_mask);
     end

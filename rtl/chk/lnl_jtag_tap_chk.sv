@@ -14,14 +14,17 @@ module lnl_jtag_tap_chk
     input logic                      ack_sync
 );
 
-  // Synchronizer outputs are random until the first reset reaches them
-  bit reset_seen = 1'b0;
+  // Synchronizer outputs are random until the first reset reaches them, and
+  // $past looks one edge back, so we also wait one edge after every reset
+  bit   reset_seen = 1'b0;
+  logic reset_q;
   always_ff @(posedge tck) begin
+    reset_q <= tck_rst;
     if (tck_rst) begin
       reset_seen <= 1'b1;
     end
   end
-  wire inactive = tck_rst || !reset_seen;
+  wire inactive = tck_rst || reset_q || !reset_seen;
 
   // IEEE 1149.1 state table, written apart from the design
   localparam logic [3:0] RESET = 4'd0;

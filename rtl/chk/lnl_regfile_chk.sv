@@ -15,14 +15,17 @@ module lnl_regfile_chk
     input logic     fail_log_pop
 );
 
-  // Synchronizer outputs are random until the first reset reaches them
-  bit reset_seen = 1'b0;
+  // Synchronizer outputs are random until the first reset reaches them, and
+  // $past looks one edge back, so we also wait one edge after every reset
+  bit   reset_seen = 1'b0;
+  logic reset_q;
   always_ff @(posedge clk) begin
+    reset_q <= rst;
     if (rst) begin
       reset_seen <= 1'b1;
     end
   end
-  wire inactive = rst || !reset_seen;
+  wire inactive = rst || reset_q || !reset_seen;
 
   // Bus protocol
   a_one_outstanding :

@@ -8,14 +8,17 @@ module lnl_tap_bridge_chk (
     input logic bus_ack
 );
 
-  // Synchronizer outputs are random until the first reset reaches them
-  bit reset_seen = 1'b0;
+  // Synchronizer outputs are random until the first reset reaches them, and
+  // $past looks one edge back, so we also wait one edge after every reset
+  bit   reset_seen = 1'b0;
+  logic reset_q;
   always_ff @(posedge clk) begin
+    reset_q <= rst;
     if (rst) begin
       reset_seen <= 1'b1;
     end
   end
-  wire  inactive = rst || !reset_seen;
+  wire  inactive = rst || reset_q || !reset_seen;
 
   logic outstanding;
 

@@ -27,6 +27,32 @@ module tb_tap;
   end
   always #(TCK_HALF) tck = !tck;
 
+`ifdef LNL_TB_TOP
+  // Whole tester build behind the pins
+  logic [LNL_CHANNELS-1:0] chan_out;
+  logic [  LNL_CHAINS-1:0] scan_in;
+  logic                    scan_enable;
+  logic [ LNL_DOMAINS-1:0] domain_clk;
+
+  lnl_top_tester u_top (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tck        (tck),
+      .tms        (tms),
+      .tdi        (tdi),
+      .tdo        (tdo),
+      .trst_n     (trst_n),
+      .chan_in    ('0),
+      .chan_out   (chan_out),
+      .scan_in    (scan_in),
+      .scan_out   ('0),
+      .scan_enable(scan_enable),
+      .domain_clk (domain_clk)
+  );
+
+  assign rst = u_top.rst;
+  `define TAP_STATE u_top.u_jtag_tap.state
+`else
   lnl_reset_sync u_reset_sync (
       .clk  (clk),
       .rst_n(rst_n),
@@ -42,7 +68,7 @@ module tb_tap;
   logic        clear_req;
   logic        fail_log_pop;
 
-  lnl_jtag_tap dut (
+  lnl_jtag_tap u_tap (
       .clk   (clk),
       .rst   (rst),
       .rst_n (rst_n),
@@ -75,6 +101,9 @@ module tb_tap;
   assign prof_cfg.active_valid = 1'b0;
   assign prof_cfg.commit_error = 1'b0;
   assign prof_cfg.commit_reason = '0;
+
+  `define TAP_STATE u_tap.state
+`endif
 
   // TDO may only move on a falling tck edge or with TRST_N
   always @(tdo) begin
@@ -143,7 +172,7 @@ module tb_tap;
 
   task automatic check_state();
     string got;
-    got = dut.state.name();
+    got = `TAP_STATE.name();
     if (got != model_name(model)) begin
       $display("ERROR state %s, expected %s at %0t", got, model_name(model), $time);
       errors++;
@@ -266,9 +295,7 @@ module tb_tap;
 
   // Path from Test-Logic-Reset through every state: the TMS value of each step
   localparam int unsigned PATH_LEN = 21;
-  localparam bit PATH[PATH_LEN] = '{
-      0, 1, 0, 0, 1, 0, 1, 0, 1, 1, 1, 1, 0, 0, 1, 0, 1, 0, 1, 1, 0
-  };
+  localparam bit PATH[PATH_LEN] = '{0, 1, 0, 0, 1, 0, 1, 0, 1, 1, 1, 1, 0, 0, 1, 0, 1, 0, 1, 1, 0};
 
   task automatic go_to(input model_state_e target);
     int guard;
@@ -348,6 +375,15 @@ module tb_tap;
       reg_write(LNL_REG_STATIC_MASK + 12'(i), value, 1'b0);
       reg_expect(LNL_REG_STATIC_MASK + 12'(i), value);
     end
+
+`ifdef LNL_TB_TOP
+    // Profile shadow and start refusal through the whole build
+    reg_expect(LNL_REG_PROFILE_STATUS, 32'h0);
+    reg_write(LNL_REG_PROF_GEOMETRY, 32'h0040_0100, 1'b0);
+    reg_expect(LNL_REG_PROF_GEOMETRY, 32'h0040_0100);
+    reg_write(LNL_REG_CTRL, 32'h1, 1'b1);
+    reg_expect(LNL_REG_STATUS, 32'h0);
+`endif
 
     // A request while one is busy is refused
     clk_run = 1'b0;
@@ -437,6 +473,9 @@ module tb_tap;
     check("accepted in the first cycle out of reset", captured[2], 1'b0);
     check("first read after reset", captured[45:14], 32'h4C4E_4C31);
     reg_expect(LNL_REG_SE_TIMING, 32'h0000_0404);
+`ifdef LNL_TB_TOP
+    reg_expect(LNL_REG_PROF_GEOMETRY, 32'h0);
+`endif
 
     repeat (4) @(negedge tck);
     if (errors == 0) $display("TEST PASSED");

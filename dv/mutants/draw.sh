@@ -30,9 +30,9 @@ for class in control datapath; do
       fault=$(python3 "$helper" faults "$file" "$line" | shuf --random-source="$seed" -n 1)
 
       # Default catching test: the unit test that builds the file
-      test=$(git grep -l "$file" -- 'dv/tests/*.py' 'dv/unit/*.f' | head -n 1)
+      test=$(git grep -l "$file" -- 'dv/tests/*.py' 'dv/unit/*.f' | sed -n 1p)
       if [[ $test == *.f ]]; then
-        test=$(git grep -l "$test" -- 'dv/tests/*.py' | head -n 1)
+        test=$(git grep -l "$test" -- 'dv/tests/*.py' | sed -n 1p)
       fi
 
       next=$((next + 1))

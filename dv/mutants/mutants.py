@@ -20,9 +20,14 @@ MAX_WAIVERS = 2
 SKIP_START = ("module", "endmodule", "import", "parameter", "localparam", "input", "output",
               "inout", "logic", "wire", "typedef", "genvar", "for (", "$", "/*", "*")
 CONTROL = re.compile(r"\bif \(| == | != | < | > | >= |&&|\|\||!(?!=)")
-ASSIGN = re.compile(r"^\s*[\w.]+(\[[^\]]*\])*\s+<=\s")
+LABEL = r"^\s*(?:\w+\s*:\s*)?"
+ASSIGN = re.compile(LABEL + r"[\w.]+(\[[^\]]*\])*\s+<=\s")
+TARGET = re.compile(LABEL + r"(?:assign\s+)?([\w.]+)(\[[^\]]*\])*\s+[|&]?<?=\s")
 RESET_VALUE = re.compile(r"^\s*[\w.]+(\[[^\]]*\])*\s+<=\s+('[01]|\d+'[bhd][0-9a-fA-F_]+|\d+);$")
-FLAG_VALUE = re.compile(r"^\s*[\w.]+\s+<?=\s+1'b[01];$")
+FLAG_VALUE = re.compile(LABEL + r"[\w.]+\s+<?=\s+1'b[01];$")
+ENUM_MEMBER = re.compile(r"^[A-Z][A-Z0-9_]*\s+=\s")
+CONTROL_NAME = re.compile(r"state|count|ptr|pointer|valid|ready|enable|done|busy|stall|fail|hit|"
+                          r"take|last|first|start|stop|pending|full|empty|armed|running|ok\b|error|phase|mode")
 OPERAND = re.compile(r"\s*[!~]?\s*(\w[\w.']*(\([^()]*\))?(\[[^\]]*\])*|\((?:[^()]|\([^()]*\))*\))")
 OPEN, CLOSE = "([{", ")]}"
 
@@ -44,14 +49,17 @@ def code_part(text):
 
 def is_logic(text):
     code = code_part(text).strip()
-    return bool(code) and not code.startswith(SKIP_START) and "begin :" not in code
+    return (bool(code) and not code.startswith(SKIP_START) and not ENUM_MEMBER.match(code)
+            and "begin :" not in code)
 
 
 def classify(code):
-    lhs = re.match(r"^\s*(?:assign\s+)?([\w.]+)", code)
-    counter = ASSIGN.match(code) and lhs and re.search(
-        rf"<=\s+{re.escape(lhs.group(1))}\s+[+-]", code)
-    control = CONTROL.search(code) or RESET_VALUE.match(code) or FLAG_VALUE.match(code) or counter
+    """Conditions, counters, flags and state are control, the rest datapath."""
+    target = TARGET.match(code)
+    name = target.group(1) if target else ""
+    counter = name and re.search(rf"\b{re.escape(name)}\s+[+-]\s", code[target.end():])
+    control = (CONTROL.search(code) or RESET_VALUE.match(code) or FLAG_VALUE.match(code)
+               or counter or CONTROL_NAME.search(name.split(".")[-1]))
     return "control" if control else "datapath"
 
 
@@ -175,15 +183,17 @@ def candidates(files):
 # Table run
 
 def apply(row, copy):
+    """Plant the row's fault in the copy; on a mismatch name the lines that now hold it."""
     path = copy / row["file"]
     lines = path.read_text().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return False
+        moved = [str(n) for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
+        return f"line moved to {','.join(moved)}" if moved else "line gone"
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] if row["new"] else ""
     path.write_text("\n".join(lines))
-    return True
+    return None
 
 
 def run_test(name, test, mutate=None):
@@ -191,8 +201,9 @@ def run_test(name, test, mutate=None):
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", copy / "rtl")
-    if mutate and not apply(mutate, copy):
-        return "line-gone"
+    mismatch = apply(mutate, copy) if mutate else None
+    if mismatch:
+        return mismatch
     env = {**os.environ, "LNL_RTL_ROOT": str(copy)}
     cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", test]
     try:

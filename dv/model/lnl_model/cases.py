@@ -1,0 +1,206 @@
+"""Case files for the decode-chain unit testbench and the top-level testbench."""
+
+import argparse
+import importlib
+import json
+import pathlib
+
+import numpy as np
+
+from . import cubes, profile
+from .bits import to_words
+from .capture import standin_capture
+from .profile import Descriptor, clusters_per_slice, last_width
+from .session import SessionConfig, build_stream, run_session
+
+DESCRIPTORS = [
+    Descriptor(),
+    Descriptor(los=True),
+    Descriptor(domain_en=0b0101, pulses=[2, 1, 2, 1], order=[3, 2, 1, 0], gap=2),
+    Descriptor(los=True, domain_en=0b1011, pulses=[2, 1, 3, 4]),
+]
+
+
+def slice_hex(row):
+    value = 0
+    for chain in np.flatnonzero(row):
+        value |= 1 << int(chain)
+    return f"{value:064x}"
+
+
+def load_capture(spec):
+    if not spec:
+        return standin_capture
+    module, _, name = spec.partition(":")
+    return getattr(importlib.import_module(module), name)
+
+
+def make_session(args):
+    """Cubes, configuration and encoding for a case."""
+    rng = np.random.default_rng(args.seed)
+    stream_seed = int(rng.integers(1, 1 << 63))
+    lbist_seed = int(rng.integers(1, 1 << 63))
+    x_chains = [int(c) for c in args.x_chains.split(",")] if args.x_chains else []
+    static_mask = sum(1 << c for c in x_chains) | sum(1 << int(c) for c in rng.choice(256, 3, replace=False))
+
+    descriptors = [d.word() for d in DESCRIPTORS] + [profile.DEFAULT_DESCRIPTOR] * (16 - len(DESCRIPTORS))
+    config = SessionConfig(stream_seed=stream_seed, lbist_seed=lbist_seed, lbist_patterns=args.lbist,
+                           lbist_cell=(int(rng.integers(0, 64)), int(rng.integers(0, 2))),
+                           lbist_capture=int(rng.integers(0, len(DESCRIPTORS))),
+                           setup=args.setup, hold=args.hold, descriptors=descriptors, static_mask=static_mask)
+
+    patterns = cubes.uniform_cubes(args.patterns, args.chains, args.length, args.seed)
+    per_slice = clusters_per_slice(args.chains)
+    for i, cube in enumerate(patterns):
+        cube.capture_code = i % len(DESCRIPTORS)
+        cube.mask_mode = (i % 4) if not x_chains else 1 + i % 3
+        if cube.mask_mode == 1:
+            cube.mask = sum(1 << int(c) for c in rng.choice(args.chains, 2)) | sum(1 << c for c in x_chains)
+        cube.compare = args.compare and i % 2 == 1
+        cube.swap = args.swap and i == args.patterns // 2 and i > 0
+        if args.fail_last:
+            # dense last clusters in every fourth slice, sent as failed clusters
+            forced = np.zeros((args.length, per_slice), dtype=bool)
+            forced[::4, -1] = True
+            cube.forced_failures = forced
+            width = last_width(args.chains)
+            lo = args.chains - width
+            cube.care[::4, lo:] = 1
+            cube.value[::4, lo:] = rng.integers(0, 2, (len(cube.care[::4]), width))
+    capture = load_capture(args.capture)
+    encoding = build_stream(patterns, config, capture=capture)
+    return patterns, config, encoding, capture
+
+
+def register_writes(config, profiles, result):
+    writes = []
+    writes += profiles[0].registers()
+    writes += [(profile.REG_PROFILE_CTRL, profile.PROFILE_COMMIT), (profile.REG_PROFILE_CTRL, profile.PROFILE_ACTIVATE)]
+    for shadow in profiles[1:2]:
+        writes += shadow.registers()
+        writes.append((profile.REG_PROFILE_CTRL, profile.PROFILE_COMMIT))
+    tap, inverted = config.lbist_cell
+    writes.append((profile.REG_LBIST, config.lbist_patterns | tap << 16 | inverted << 22 | config.lbist_capture << 24))
+    writes.append((profile.REG_SE_TIMING, config.setup | config.hold << 8))
+    for address, value in ((profile.REG_LBIST_SEED, config.lbist_seed), (profile.REG_STREAM_SEED, config.stream_seed),
+                           (profile.REG_GOLDEN_LBIST, result.misr_lbist), (profile.REG_GOLDEN_FINAL, result.misr_final)):
+        writes += [(address, value & 0xFFFFFFFF), (address + 1, value >> 32)]
+    for i in range(8):
+        writes.append((profile.REG_STATIC_MASK + i, (config.static_mask >> (32 * i)) & 0xFFFFFFFF))
+    for i, word in enumerate(config.descriptors):
+        writes.append((profile.REG_DESC + i, word))
+    writes.append((profile.REG_CTRL, profile.CTRL_START))
+    return writes
+
+
+def write_lines(path, lines):
+    path.write_text("".join(line + "\n" for line in lines))
+
+
+def summary(args, patterns, encoding, result):
+    timing = result.timing
+    return {
+        "seed": args.seed,
+        "chain_count": args.chains,
+        "chain_length": args.length,
+        "stream_patterns": len(patterns),
+        "lbist_patterns": args.lbist,
+        "codewords": encoding.counts["codewords"],
+        "codeword_counts": {k: v for k, v in encoding.counts.items() if k not in ("codewords", "bits")},
+        "stream_bits": encoding.counts["bits"],
+        "stream_words": len(to_words(encoding.bits)),
+        "stream_seed": f"{result.config.stream_seed:016x}",
+        "lbist_seed": f"{result.config.lbist_seed:016x}",
+        "profiles": [vars(p) for p in result.profiles],
+        "cycles": timing.final_cycle,
+        "stall_ticks": timing.stall_ticks,
+        "shift_ticks": timing.shift_ticks,
+        "misr": f"{result.misr_final:016x}",
+        "lbist_misr": f"{result.misr_lbist:016x}",
+        "pass": result.passed,
+        "x_violations": len(result.x_violations),
+    }
+
+
+def write_chain(args):
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    patterns, config, encoding, capture = make_session(args)
+    result = run_session(config, encoding.bits, encoding.profiles, capture=capture)
+
+    write_lines(out / "regs.txt", [f"{a:03x} {d:08x}" for a, d in register_writes(config, encoding.profiles, result)])
+    write_lines(out / "stream.hex", [f"{w:04x}" for w in to_words(encoding.bits)])
+    write_lines(out / "slices.hex", [slice_hex(row) for pattern in result.loaded for row in pattern])
+    records = []
+    for i, record in enumerate(result.decoded.records):
+        records.append(" ".join(f"{v:x}" for v in (args.lbist + i, record.seq, record.capture_code, int(record.compare),
+                                                  int(record.last), record.chain_count, record.chain_length))
+                       + f" {record.mask:064x}")
+    write_lines(out / "records.txt", records)
+    write_lines(out / "expect.hex", [f"{w:08x}" for words in result.decoded.expect for w in words])
+    (out / "summary.json").write_text(json.dumps(summary(args, patterns, encoding, result), indent=1) + "\n")
+    return result
+
+
+def write_top(args):
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    patterns, config, encoding, capture = make_session(args)
+    result = run_session(config, encoding.bits, encoding.profiles, capture=capture)
+    timing = result.timing
+    words = to_words(encoding.bits)
+
+    write_lines(out / "regs.txt", [f"{a:03x} {d:08x}" for a, d in register_writes(config, encoding.profiles, result)])
+    write_lines(out / "stream.hex", [f"{w:04x}" for w in words])
+    write_lines(out / "ticks.txt", [f"{tick:x} {word:04x}" for (tick, _), word in zip(timing.taken_ticks, words)])
+    write_lines(out / "chan_out.txt", [f"{cycle:x} {p:x} {j:x} {value:04x} {enable:04x}"
+                                       for cycle, p, j, value, enable in result.chan_out])
+    write_lines(out / "shifts.txt", [f"{pulse:x} " + (f"{load[0]:x} {load[1]:x}" if load else "- -") + " "
+                                     + (f"{unload[0]:x} {unload[1]:x}" if unload else "- -")
+                                     for pulse, load, unload in timing.shifts])
+    write_lines(out / "captures.txt", [f"{cycle:x} {domain:x} {p:x}" for p, cycle, domain in timing.captures])
+    write_lines(out / "scan_enable.txt", [f"{cycle:x} {value:x}" for cycle, value in timing.scan_enable])
+    loaded = []
+    for index, rows in enumerate(result.loaded):
+        stream_index = index - args.lbist
+        for j, row in enumerate(rows):
+            if stream_index >= 0:
+                care = np.zeros(256, dtype=np.uint8)
+                care[:args.chains] = patterns[stream_index].care[j]
+            else:
+                care = np.zeros(256, dtype=np.uint8)
+            loaded.append(f"{index:x} {j:x} {slice_hex(row)} {slice_hex(care)}")
+    write_lines(out / "loaded.txt", loaded)
+    status = summary(args, patterns, encoding, result)
+    status.update({"fail": not result.passed, "patterns_done": len(result.patterns),
+                   "gates_open": timing.gates_open, "x_chains": args.x_chains})
+    (out / "status.json").write_text(json.dumps(status, indent=1) + "\n")
+    return result
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="lnl_model.cases")
+    commands = parser.add_subparsers(dest="command", required=True)
+    for name in ("chain", "top"):
+        sub = commands.add_parser(name)
+        sub.add_argument("--seed", type=int, required=True)
+        sub.add_argument("--chains", type=int, default=256)
+        sub.add_argument("--length", type=int, default=64)
+        sub.add_argument("--patterns", type=int, default=4)
+        sub.add_argument("--lbist", type=int, default=0)
+        sub.add_argument("--swap", action="store_true")
+        sub.add_argument("--fail-last", action="store_true")
+        sub.add_argument("--compare", action="store_true")
+        sub.add_argument("--setup", type=int, default=4)
+        sub.add_argument("--hold", type=int, default=4)
+        sub.add_argument("--capture", default="", help="module:function of the capture logic")
+        sub.add_argument("--x-chains", default="", help="comma-separated chains that can capture X")
+        sub.add_argument("--out", required=True)
+    args = parser.parse_args(argv)
+    result = (write_chain if args.command == "chain" else write_top)(args)
+    print(f"{args.out}: {result.timing.final_cycle} cycles, {len(result.chan_out)} unload shifts, "
+          f"{result.timing.stall_ticks} stall ticks")
+
+
+if __name__ == "__main__":
+    main()

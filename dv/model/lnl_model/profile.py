@@ -1,0 +1,167 @@
+"""Profiles, pattern headers, capture descriptors and register images."""
+
+from dataclasses import dataclass, field
+
+from .code import MAX_LENGTH, MAX_SYMBOLS, CanonicalCode
+
+CLUSTER_WIDTH = 64
+MAX_CHAINS = 256
+SYNC_WORD = 0xB38F
+DEFAULT_DESCRIPTOR = 0x001C801E
+
+# Register addresses
+REG_CTRL = 0x001
+REG_LBIST = 0x008
+REG_SE_TIMING = 0x009
+REG_WATCHDOG = 0x00A
+REG_LBIST_SEED = 0x00C
+REG_STREAM_SEED = 0x00E
+REG_GOLDEN_LBIST = 0x010
+REG_GOLDEN_FINAL = 0x012
+REG_STATIC_MASK = 0x018
+REG_DESC = 0x020
+REG_PROFILE_CTRL = 0x040
+REG_PROFILE_STATUS = 0x041
+REG_LEN_COUNT = 0x080
+REG_CELL = 0x088
+REG_FAIL = 0x090
+REG_GEOMETRY = 0x091
+REG_LOG2_LEN = 0x098
+REG_DICT = 0x0A0
+
+PROFILE_COMMIT = 0x1
+PROFILE_ACTIVATE = 0x2
+CTRL_START = 0x1
+
+
+def clusters_per_slice(chain_count):
+    return -(-chain_count // CLUSTER_WIDTH)
+
+
+def last_width(chain_count):
+    return chain_count - CLUSTER_WIDTH * (clusters_per_slice(chain_count) - 1)
+
+
+def cluster_widths(chain_count):
+    count = clusters_per_slice(chain_count)
+    return [CLUSTER_WIDTH] * (count - 1) + [last_width(chain_count)]
+
+
+@dataclass
+class Profile:
+    len_count: list
+    cells: list
+    fail_cluster: int
+    log2_len: list
+    dictionary: list
+    fail_block: int
+    chain_count: int
+    chain_length: int
+
+    def code(self):
+        return CanonicalCode(self.len_count)
+
+    @property
+    def clusters_per_slice(self):
+        return clusters_per_slice(self.chain_count)
+
+    @property
+    def pattern_clusters(self):
+        return self.chain_length * self.clusters_per_slice
+
+    def check(self):
+        code = self.code()
+        assert code.kraft_ok(), "Kraft sum exceeds one"
+        assert 1 <= code.symbols <= MAX_SYMBOLS, "symbol count out of range"
+        assert all(v <= 12 for v in self.log2_len[:code.symbols]), "group length too long"
+        assert self.fail_cluster < code.symbols and self.fail_block < code.symbols
+        assert 1 <= self.chain_count <= MAX_CHAINS and 1 <= self.chain_length <= 1024
+
+    def registers(self):
+        """Shadow register writes (address, data)."""
+        writes = []
+        counts = self.len_count + [0] * (MAX_LENGTH + 1 - len(self.len_count))
+        for i in range(4):
+            data = 0
+            for b in range(4):
+                data |= (counts[4 * i + b + 1] & 0x3F) << (8 * b)
+            writes.append((REG_LEN_COUNT + i, data))
+        cells = list(self.cells) + [(0, 0)] * (MAX_SYMBOLS - len(self.cells))
+        for i in range(8):
+            data = 0
+            for b in range(4):
+                tap, inverted = cells[4 * i + b]
+                data |= ((tap & 0x3F) | (inverted & 1) << 6) << (8 * b)
+            writes.append((REG_CELL + i, data))
+        writes.append((REG_FAIL, self.fail_cluster | self.fail_block << 8))
+        writes.append((REG_GEOMETRY, self.chain_count | self.chain_length << 16))
+        lengths = list(self.log2_len) + [0] * (MAX_SYMBOLS - len(self.log2_len))
+        for i in range(4):
+            data = 0
+            for b in range(8):
+                data |= (lengths[8 * i + b] & 0xF) << (4 * b)
+            writes.append((REG_LOG2_LEN + i, data))
+        blocks = list(self.dictionary) + [0] * (MAX_SYMBOLS - len(self.dictionary))
+        for i in range(8):
+            data = 0
+            for b in range(4):
+                data |= (blocks[4 * i + b] & 0xFF) << (8 * b)
+            writes.append((REG_DICT + i, data))
+        return writes
+
+
+@dataclass
+class Header:
+    seq: int
+    capture_code: int = 0
+    mask_mode: int = 0
+    swap: bool = False
+    compare: bool = False
+    last: bool = False
+
+    def word(self):
+        body = (self.seq & 0xFF) | (self.capture_code & 0xF) << 8 | (self.mask_mode & 3) << 12
+        body |= int(self.swap) << 14 | int(self.compare) << 15 | int(self.last) << 16
+        return body | header_check(body) << 28
+
+    @classmethod
+    def parse(cls, word):
+        body = word & 0x0FFFFFFF
+        valid = (word >> 28) == header_check(body) and (word >> 17) & 0x7FF == 0
+        header = cls(seq=word & 0xFF, capture_code=(word >> 8) & 0xF, mask_mode=(word >> 12) & 3,
+                     swap=bool(word >> 14 & 1), compare=bool(word >> 15 & 1), last=bool(word >> 16 & 1))
+        return header, valid
+
+
+def header_check(body):
+    check = 0xA
+    for nibble in range(7):
+        check ^= (body >> (4 * nibble)) & 0xF
+    return check
+
+
+@dataclass
+class Descriptor:
+    los: bool = False
+    domain_en: int = 0xF
+    pulses: list = field(default_factory=lambda: [1, 1, 1, 1])
+    order: list = field(default_factory=lambda: [0, 1, 2, 3])
+    gap: int = 0
+
+    def word(self):
+        word = int(self.los) | (self.domain_en & 0xF) << 1
+        for d in range(4):
+            word |= ((self.pulses[d] - 1) & 3) << (5 + 2 * d)
+        for i in range(4):
+            word |= (self.order[i] & 3) << (13 + 2 * i)
+        return word | (self.gap & 0xF) << 21
+
+    @classmethod
+    def parse(cls, word):
+        return cls(los=bool(word & 1), domain_en=(word >> 1) & 0xF,
+                   pulses=[((word >> (5 + 2 * d)) & 3) + 1 for d in range(4)],
+                   order=[(word >> (13 + 2 * i)) & 3 for i in range(4)],
+                   gap=(word >> 21) & 0xF)
+
+
+assert Descriptor().word() == DEFAULT_DESCRIPTOR

@@ -2,6 +2,7 @@ import pathlib
 import sys
 
 import numpy as np
+
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from lnl_model import compactor

@@ -3,6 +3,7 @@ import sys
 
 import numpy as np
 import pytest
+
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from lnl_model import cubes, prpg

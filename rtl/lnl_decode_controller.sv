@@ -395,8 +395,10 @@ module lnl_decode_controller
   assign overrun_error = group_overrun && header_current.last;
   assign framing_error = invalid_code || (fire_header && !header_valid) || overrun_error;
 
-  // A group that overruns the last pattern pushes nothing
-  assign cmd_push = cmd_wanted && !overrun_error;
+  // A group that overruns the last pattern still pushes its part. Gating the
+  // push with the overrun would put the codeword index on the FIFO write
+  // enable, and the session stops in the next cycle anyway.
+  assign cmd_push = cmd_wanted;
 
   always_comb begin
     error_valid = 1'b0;
@@ -540,7 +542,7 @@ module lnl_decode_controller
       .clear          (session.start),
       .cmd_push       (cmd_push),
       .cmd_data       (cmd_data),
-      .literal_push   (literal_push && cmd_push),
+      .literal_push   (literal_push),
       .literal_data   (literal_full),
       .cmd_count      (cmd_count),
       .rec_push       (rec_push),

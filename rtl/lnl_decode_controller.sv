@@ -458,8 +458,6 @@ module lnl_decode_controller
       slice_pos <= '0;
       group_left <= '0;
       block_index <= '0;
-    end else if (session.stop || error_valid) begin
-      state <= ST_IDLE;
     end else begin
       if (header_accept) begin
         seq_expected <= seq_expected + 8'd1;
@@ -525,6 +523,12 @@ module lnl_decode_controller
         if (expect_left == LNL_CHAIN_LEN_W'(1)) begin
           state <= header_current.last ? ST_IDLE : ST_HEADER;
         end
+      end
+
+      // An error only parks the state, so the late error decode drives no
+      // other enable
+      if (session.stop || error_valid) begin
+        state <= ST_IDLE;
       end
     end
   end

@@ -23,17 +23,79 @@ module lnl_regfile
 
   localparam int unsigned DATA_W = LNL_REG_DATA_W;
   localparam int unsigned ADDR_W = LNL_REG_ADDR_W;
-  localparam int unsigned SE_HOLD_LSB = 8;
-  localparam logic [31:0] SE_TIMING_RESET = 32'h0000_0404;
-  localparam logic [31:0] DESC_RESET = 32'h001C_801E;
+  localparam int unsigned MASK_WORD_W = 3;
+  localparam int unsigned DESC_INDEX_W = 4;
+  localparam logic [DATA_W-1:0] SE_TIMING_RESET = 32'h0000_0404;
+  localparam logic [DATA_W-1:0] DESC_RESET = 32'h001C_801E;
 
-  // CTRL and PROFILE_CTRL bits
-  localparam int unsigned CTRL_START = 0;
-  localparam int unsigned CTRL_ABORT = 1;
-  localparam int unsigned CTRL_CLEAR = 2;
-  localparam int unsigned CTRL_POP = 3;
-  localparam int unsigned PROFILE_COMMIT = 0;
-  localparam int unsigned PROFILE_ACTIVATE = 1;
+  // Register layouts
+  typedef struct packed {
+    logic [DATA_W-5:0] unused;
+    logic              pop_log;
+    logic              clear_status;
+    logic              abort_session;
+    logic              start_session;
+  } ctrl_reg_t;
+
+  typedef struct packed {
+    logic [DATA_W-3:0] unused;
+    logic              activate;
+    logic              commit;
+  } profile_ctrl_reg_t;
+
+  typedef struct packed {
+    logic [17:0] reserved_high;
+    logic        final_match;
+    logic        lbist_match;
+    lnl_error_e  error;
+    logic [2:0]  reserved_low;
+    logic        fail;
+    logic        pass;
+    logic        done;
+    logic        running;
+    logic        armed;
+  } status_reg_t;
+
+  typedef struct packed {
+    logic [3:0]                    reserved_high;
+    logic [LNL_CAPTURE_CODE_W-1:0] capture_code;
+    logic                          reserved_low;
+    lnl_cell_t                     lbist_cell;
+    logic [15:0]                   patterns;
+  } lbist_reg_t;
+
+  typedef struct packed {
+    logic [16:0]         reserved_high;
+    logic [LNL_SE_W-1:0] hold;
+    logic                reserved_low;
+    logic [LNL_SE_W-1:0] setup;
+  } se_timing_reg_t;
+
+  typedef struct packed {
+    logic                       valid;
+    logic [4:0]                 reserved;
+    logic [LNL_SLICE_IDX_W-1:0] slice;
+    logic [LNL_OUTPUTS-1:0]     mismatch;
+  } fail_log0_reg_t;
+
+  typedef struct packed {
+    logic [15:0]                   dropped;
+    logic [6:0]                    reserved_high;
+    logic                          overflow;
+    logic [2:0]                    reserved_low;
+    logic [LNL_FAIL_LOG_CNT_W-1:0] entries;
+  } fail_log_status_reg_t;
+
+  typedef struct packed {
+    logic [15:0]       reserved_high;
+    logic [3:0]        reason;
+    logic [2:0]        reserved_mid;
+    logic              refused;
+    logic [2:0]        reserved_low;
+    logic              active_bank;
+    logic [1:0]        reserved_state;
+    lnl_shadow_state_e shadow_state;
+  } profile_status_reg_t;
 
   // Address groups
   typedef enum logic [3:0] {
@@ -47,35 +109,52 @@ module lnl_regfile
     AREA_PROFILE_DATA
   } area_e;
 
-  logic      [  ADDR_W-1:0] addr;
-  logic      [  DATA_W-1:0] wdata;
-  logic                     write_req;
-  logic                     read_req;
-  area_e                    area;
-  logic                     session_busy;
+  logic                 [      ADDR_W-1:0] addr;
+  logic                 [      DATA_W-1:0] wdata;
+  logic                                    write_req;
+  logic                                    read_req;
+  area_e                                   area;
+  logic                                    session_busy;
+  logic                                    shadow_empty;
 
-  logic      [  DATA_W-1:0] read_value;
-  logic                     write_ok;
-  logic                     write_error;
-  logic                     read_error;
+  logic                 [      DATA_W-1:0] read_value;
+  logic                                    write_ok;
+  logic                                    write_error;
+  logic                                    read_error;
+  logic                                    ctrl_write;
 
-  lnl_cfg_t                 cfg_q;
+  lnl_cfg_t                                cfg_q;
 
-  logic                     desc_valid;
-  logic                     se_valid;
-  logic                     start_allowed;
-  logic                     profile_ctrl_ok;
+  ctrl_reg_t                               new_ctrl;
+  profile_ctrl_reg_t                       new_profile_ctrl;
+  se_timing_reg_t                          new_timing;
+  lbist_reg_t                              new_lbist;
+  lnl_desc_t                               new_desc;
+  logic                 [ LNL_DOMAINS-1:0] order_hit;
+  logic                                    desc_valid;
+  logic                                    se_valid;
+  logic                                    start_allowed;
+  logic                                    profile_ctrl_ok;
 
-  logic      [LNL_SE_W-1:0] new_setup;
-  logic      [LNL_SE_W-1:0] new_hold;
-  lnl_desc_t                new_desc;
-  logic      [         3:0] order_hit;
+  logic                 [ MASK_WORD_W-1:0] mask_word;
+  logic                 [DESC_INDEX_W-1:0] desc_index;
+
+  se_timing_reg_t                          se_timing_reset;
+  status_reg_t                             status_reg;
+  lbist_reg_t                              lbist_reg;
+  se_timing_reg_t                          se_timing_reg;
+  fail_log0_reg_t                          fail_log0_reg;
+  fail_log_status_reg_t                    fail_log_status_reg;
+  profile_status_reg_t                     profile_status_reg;
 
   assign addr = bus.addr;
   assign wdata = bus.wdata;
   assign write_req = bus.req && bus.write;
   assign read_req = bus.req && !bus.write;
   assign session_busy = status.armed || status.running;
+  assign shadow_empty = (prof_cfg.shadow_state == LNL_SHADOW_EMPTY);
+  assign mask_word = addr[MASK_WORD_W-1:0];
+  assign desc_index = addr[DESC_INDEX_W-1:0];
 
   // Address decode
   always_comb begin
@@ -105,12 +184,16 @@ module lnl_regfile
   end
 
   // Write checks
-  assign new_setup = wdata[LNL_SE_W-1:0];
-  assign new_hold = wdata[SE_HOLD_LSB+:LNL_SE_W];
-  assign se_valid = (new_setup >= LNL_SE_W'(LNL_SE_MIN)) && (new_setup <= LNL_SE_W'(LNL_SE_MAX))
-      && (new_hold >= LNL_SE_W'(LNL_SE_MIN)) && (new_hold <= LNL_SE_W'(LNL_SE_MAX));
-
+  assign new_ctrl = wdata;
+  assign new_profile_ctrl = wdata;
+  assign new_timing = wdata;
+  assign new_lbist = wdata;
   assign new_desc = wdata[LNL_DESC_W-1:0];
+
+  assign se_valid = (new_timing.setup >= LNL_SE_W'(LNL_SE_MIN))
+      && (new_timing.setup <= LNL_SE_W'(LNL_SE_MAX)) && (new_timing.hold >= LNL_SE_W'(LNL_SE_MIN))
+      && (new_timing.hold <= LNL_SE_W'(LNL_SE_MAX));
+
   always_comb begin
     order_hit = '0;
     for (int i = 0; i < LNL_DOMAINS; i++) begin
@@ -123,11 +206,11 @@ module lnl_regfile
 
   always_comb begin
     profile_ctrl_ok = 1'b1;
-    if (wdata[PROFILE_COMMIT] && wdata[PROFILE_ACTIVATE]) begin
+    if (new_profile_ctrl.commit && new_profile_ctrl.activate) begin
       profile_ctrl_ok = 1'b0;
-    end else if (wdata[PROFILE_COMMIT]) begin
-      profile_ctrl_ok = (prof_cfg.shadow_state == LNL_SHADOW_EMPTY);
-    end else if (wdata[PROFILE_ACTIVATE]) begin
+    end else if (new_profile_ctrl.commit) begin
+      profile_ctrl_ok = shadow_empty;
+    end else if (new_profile_ctrl.activate) begin
       profile_ctrl_ok = (prof_cfg.shadow_state == LNL_SHADOW_READY) && !session_busy;
     end
   end
@@ -135,29 +218,68 @@ module lnl_regfile
   always_comb begin
     write_ok = 1'b0;
     unique case (area)
-      AREA_CTRL: write_ok = !wdata[CTRL_START] || start_allowed;
+      AREA_CTRL: write_ok = !new_ctrl.start_session || start_allowed;
       AREA_CONFIG: write_ok = !session_busy && ((addr != LNL_REG_SE_TIMING) || se_valid);
       AREA_STATIC_MASK: write_ok = !session_busy;
       AREA_DESC: write_ok = !session_busy && desc_valid;
       AREA_PROFILE_CTRL: write_ok = profile_ctrl_ok;
-      AREA_PROFILE_DATA:
-      write_ok = (prof_cfg.shadow_state == LNL_SHADOW_EMPTY) && prof_cfg.accepted;
+      AREA_PROFILE_DATA: write_ok = shadow_empty && prof_cfg.accepted;
       default: write_ok = 1'b0;
     endcase
   end
 
   assign write_error = !write_ok;
   assign read_error = (area == AREA_NONE);
+  assign ctrl_write = write_req && (area == AREA_CTRL) && write_ok;
 
   // Profile forwarding
   assign prof_cfg.addr = addr;
   assign prof_cfg.wdata = wdata;
-  assign prof_cfg.write = write_req && (area == AREA_PROFILE_DATA)
-      && (prof_cfg.shadow_state == LNL_SHADOW_EMPTY);
+  assign prof_cfg.write = write_req && (area == AREA_PROFILE_DATA) && shadow_empty;
   assign prof_cfg.commit = write_req && (area == AREA_PROFILE_CTRL) && profile_ctrl_ok
-      && wdata[PROFILE_COMMIT];
+      && new_profile_ctrl.commit;
   assign prof_cfg.activate = write_req && (area == AREA_PROFILE_CTRL) && profile_ctrl_ok
-      && wdata[PROFILE_ACTIVATE];
+      && new_profile_ctrl.activate;
+
+  // Register views
+  assign se_timing_reset = SE_TIMING_RESET;
+
+  always_comb begin
+    status_reg = '0;
+    status_reg.armed = status.armed;
+    status_reg.running = status.running;
+    status_reg.done = status.done;
+    status_reg.pass = status.pass;
+    status_reg.fail = status.fail;
+    status_reg.error = status.error;
+    status_reg.lbist_match = status.lbist_match;
+    status_reg.final_match = status.final_match;
+
+    fail_log0_reg = '0;
+    fail_log0_reg.valid = status.fail_log_valid;
+    fail_log0_reg.slice = status.fail_log_head.slice;
+    fail_log0_reg.mismatch = status.fail_log_head.mismatch;
+
+    fail_log_status_reg = '0;
+    fail_log_status_reg.dropped = status.fail_log_dropped;
+    fail_log_status_reg.overflow = status.fail_log_overflow;
+    fail_log_status_reg.entries = status.fail_log_count;
+
+    profile_status_reg = '0;
+    profile_status_reg.shadow_state = prof_cfg.shadow_state;
+    profile_status_reg.active_bank = prof_cfg.active_bank;
+    profile_status_reg.refused = prof_cfg.commit_error;
+    profile_status_reg.reason = prof_cfg.commit_reason;
+
+    lbist_reg = '0;
+    lbist_reg.patterns = cfg_q.lbist_patterns;
+    lbist_reg.lbist_cell = cfg_q.lbist_cell;
+    lbist_reg.capture_code = cfg_q.lbist_capture_code;
+
+    se_timing_reg = '0;
+    se_timing_reg.setup = cfg_q.se_setup;
+    se_timing_reg.hold = cfg_q.se_hold;
+  end
 
   // Read mux
   always_comb begin
@@ -166,16 +288,7 @@ module lnl_regfile
       AREA_RO: begin
         unique case (addr)
           LNL_REG_ID: read_value = LNL_BLOCK_ID;
-          LNL_REG_STATUS: begin
-            read_value[0] = status.armed;
-            read_value[1] = status.running;
-            read_value[2] = status.done;
-            read_value[3] = status.pass;
-            read_value[4] = status.fail;
-            read_value[11:8] = status.error;
-            read_value[12] = status.lbist_match;
-            read_value[13] = status.final_match;
-          end
+          LNL_REG_STATUS: read_value = status_reg;
           LNL_REG_CYCLES_LO: read_value = status.cycles[31:0];
           LNL_REG_CYCLES_HI: read_value = status.cycles[63:32];
           LNL_REG_PATTERNS: read_value = status.patterns;
@@ -185,38 +298,17 @@ module lnl_regfile
           LNL_REG_MISR_HI: read_value = status.misr[63:32];
           LNL_REG_LBIST_MISR_LO: read_value = status.lbist_misr[31:0];
           LNL_REG_LBIST_MISR_HI: read_value = status.lbist_misr[63:32];
-          LNL_REG_FAIL_LOG0: begin
-            read_value[15:0] = status.fail_log_head.mismatch;
-            read_value[16+:LNL_SLICE_IDX_W] = status.fail_log_head.slice;
-            read_value[31] = status.fail_log_valid;
-          end
-          LNL_REG_FAIL_LOG1: read_value[15:0] = status.fail_log_head.pattern;
-          LNL_REG_FAIL_LOG_STATUS: begin
-            read_value[LNL_FAIL_LOG_CNT_W-1:0] = status.fail_log_count;
-            read_value[8] = status.fail_log_overflow;
-            read_value[31:16] = status.fail_log_dropped;
-          end
-          LNL_REG_PROFILE_STATUS: begin
-            read_value[1:0] = prof_cfg.shadow_state;
-            read_value[4] = prof_cfg.active_bank;
-            read_value[8] = prof_cfg.commit_error;
-            read_value[15:12] = prof_cfg.commit_reason;
-          end
+          LNL_REG_FAIL_LOG0: read_value = fail_log0_reg;
+          LNL_REG_FAIL_LOG1: read_value = DATA_W'(status.fail_log_head.pattern);
+          LNL_REG_FAIL_LOG_STATUS: read_value = fail_log_status_reg;
+          LNL_REG_PROFILE_STATUS: read_value = profile_status_reg;
           default: read_value = '0;
         endcase
       end
       AREA_CONFIG: begin
         unique case (addr)
-          LNL_REG_LBIST: begin
-            read_value[15:0] = cfg_q.lbist_patterns;
-            read_value[16+:LNL_TAP_W] = cfg_q.lbist_cell.tap;
-            read_value[22] = cfg_q.lbist_cell.inverted;
-            read_value[24+:LNL_CAPTURE_CODE_W] = cfg_q.lbist_capture_code;
-          end
-          LNL_REG_SE_TIMING: begin
-            read_value[LNL_SE_W-1:0] = cfg_q.se_setup;
-            read_value[SE_HOLD_LSB+:LNL_SE_W] = cfg_q.se_hold;
-          end
+          LNL_REG_LBIST: read_value = lbist_reg;
+          LNL_REG_SE_TIMING: read_value = se_timing_reg;
           LNL_REG_WATCHDOG: read_value = cfg_q.watchdog;
           LNL_REG_LBIST_SEED_LO: read_value = cfg_q.lbist_seed[31:0];
           LNL_REG_LBIST_SEED_HI: read_value = cfg_q.lbist_seed[63:32];
@@ -229,8 +321,8 @@ module lnl_regfile
           default: read_value = '0;
         endcase
       end
-      AREA_STATIC_MASK: read_value = cfg_q.static_mask[addr[2:0]*DATA_W+:DATA_W];
-      AREA_DESC: read_value[LNL_DESC_W-1:0] = cfg_q.desc[addr[3:0]];
+      AREA_STATIC_MASK: read_value = cfg_q.static_mask[mask_word*DATA_W+:DATA_W];
+      AREA_DESC: read_value = DATA_W'(cfg_q.desc[desc_index]);
       AREA_PROFILE_DATA: read_value = prof_cfg.rdata;
       default: read_value = '0;
     endcase
@@ -240,8 +332,8 @@ module lnl_regfile
   always_ff @(posedge clk) begin
     if (rst) begin
       cfg_q <= '0;
-      cfg_q.se_setup <= SE_TIMING_RESET[LNL_SE_W-1:0];
-      cfg_q.se_hold <= SE_TIMING_RESET[SE_HOLD_LSB+:LNL_SE_W];
+      cfg_q.se_setup <= se_timing_reset.setup;
+      cfg_q.se_hold <= se_timing_reset.hold;
       for (int i = 0; i < LNL_DESCRIPTORS; i++) begin
         cfg_q.desc[i] <= DESC_RESET[LNL_DESC_W-1:0];
       end
@@ -250,14 +342,13 @@ module lnl_regfile
         AREA_CONFIG: begin
           unique case (addr)
             LNL_REG_LBIST: begin
-              cfg_q.lbist_patterns <= wdata[15:0];
-              cfg_q.lbist_cell.tap <= wdata[16+:LNL_TAP_W];
-              cfg_q.lbist_cell.inverted <= wdata[22];
-              cfg_q.lbist_capture_code <= wdata[24+:LNL_CAPTURE_CODE_W];
+              cfg_q.lbist_patterns <= new_lbist.patterns;
+              cfg_q.lbist_cell <= new_lbist.lbist_cell;
+              cfg_q.lbist_capture_code <= new_lbist.capture_code;
             end
             LNL_REG_SE_TIMING: begin
-              cfg_q.se_setup <= new_setup;
-              cfg_q.se_hold  <= new_hold;
+              cfg_q.se_setup <= new_timing.setup;
+              cfg_q.se_hold  <= new_timing.hold;
             end
             LNL_REG_WATCHDOG: cfg_q.watchdog <= wdata;
             LNL_REG_LBIST_SEED_LO: cfg_q.lbist_seed[31:0] <= wdata;
@@ -271,8 +362,8 @@ module lnl_regfile
             default: ;
           endcase
         end
-        AREA_STATIC_MASK: cfg_q.static_mask[addr[2:0]*DATA_W+:DATA_W] <= wdata;
-        AREA_DESC: cfg_q.desc[addr[3:0]] <= new_desc;
+        AREA_STATIC_MASK: cfg_q.static_mask[mask_word*DATA_W+:DATA_W] <= wdata;
+        AREA_DESC: cfg_q.desc[desc_index] <= new_desc;
         default: ;
       endcase
     end
@@ -294,11 +385,10 @@ module lnl_regfile
       bus.ack <= bus.req;
       bus.error <= bus.req && (bus.write ? write_error : read_error);
       bus.rdata <= read_req ? read_value : '0;
-      start_req <= write_req && (area == AREA_CTRL) && write_ok && wdata[CTRL_START];
-      abort_req <= write_req && (area == AREA_CTRL) && write_ok && wdata[CTRL_ABORT];
-      clear_req <= write_req && (area == AREA_CTRL) && write_ok && wdata[CTRL_CLEAR]
-          && !status.running;
-      fail_log_pop <= write_req && (area == AREA_CTRL) && write_ok && wdata[CTRL_POP];
+      start_req <= ctrl_write && new_ctrl.start_session;
+      abort_req <= ctrl_write && new_ctrl.abort_session;
+      clear_req <= ctrl_write && new_ctrl.clear_status && !status.running;
+      fail_log_pop <= ctrl_write && new_ctrl.pop_log;
     end
   end
 

@@ -24,10 +24,8 @@ module lnl_top_tester
   logic sync_hit;
 
   // Tick statistics for the testbench
-  /* verilator lint_off UNUSEDSIGNAL */
   logic tick_taken;
   logic tick_dropped;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   lnl_word_if #(.WIDTH(LNL_CHANNELS)) words ();
   lnl_session_if session ();

@@ -430,6 +430,31 @@ module tb_tap;
     poll(captured);
     reg_expect(LNL_REG_WATCHDOG, 32'h0000_0D02);
 
+`ifdef LNL_TB_TOP
+    // Commit and activate a small profile, then arm a session and find the
+    // configuration locked while the profile shadow stays writable
+    reg_write(LNL_REG_PROF_LEN_COUNT, 32'h0000_0002, 1'b0);
+    reg_write(LNL_REG_PROF_FAIL, 32'h0000_0101, 1'b0);
+    reg_write(LNL_REG_PROF_GEOMETRY, 32'h0004_0040, 1'b0);
+    reg_write(LNL_REG_PROFILE_CTRL, 32'h2, 1'b1);
+    reg_write(LNL_REG_PROFILE_CTRL, 32'h1, 1'b0);
+    reg_expect(LNL_REG_PROFILE_STATUS, 32'h0000_0002);
+    reg_write(LNL_REG_PROF_GEOMETRY, 32'h0004_0020, 1'b1);
+    reg_write(LNL_REG_PROFILE_CTRL, 32'h1, 1'b1);
+    reg_write(LNL_REG_PROFILE_CTRL, 32'h2, 1'b0);
+    reg_expect(LNL_REG_PROFILE_STATUS, 32'h0000_0010);
+    reg_write(LNL_REG_CTRL, 32'h1, 1'b0);
+    reg_expect(LNL_REG_STATUS, 32'h0000_0001);
+    reg_write(LNL_REG_WATCHDOG, 32'h0000_0100, 1'b1);
+    reg_write(LNL_REG_DESC + 12'h5, 32'h001C_801E, 1'b1);
+    reg_write(LNL_REG_SE_TIMING, 32'h0000_0808, 1'b1);
+    reg_write(LNL_REG_CTRL, 32'h1, 1'b1);
+    reg_write(LNL_REG_PROFILE_CTRL, 32'h2, 1'b1);
+    reg_write(LNL_REG_PROF_DICT, 32'h0403_0201, 1'b0);
+    reg_expect(LNL_REG_PROF_DICT, 32'h0403_0201);
+    reg_expect(LNL_REG_WATCHDOG, 32'h0000_0D02);
+`endif
+
     // Core reset alone in mid-request drops it
     clk_run = 1'b0;
     access_scan(access_word(1'b1, 1'b1, LNL_REG_WATCHDOG, 32'h0000_0E03), captured);

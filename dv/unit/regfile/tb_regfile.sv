@@ -445,6 +445,160 @@ module tb_regfile;
     prof_cfg.commit_error = 1'b0;
     read_expect(LNL_REG_PROFILE_STATUS, 32'h0000_9011);
 
+    // Random traffic against a model of the register map
+    set_status_idle();
+    prof_cfg.active_bank   = 1'b0;
+    prof_cfg.commit_error  = 1'b0;
+    prof_cfg.commit_reason = '0;
+    foreach (rw_regs[i]) begin
+      access (1'b0, rw_regs[i].addr, '0, error, rdata);
+      values[rw_regs[i].addr] = rdata;
+    end
+    for (int n = 0; n < 3000; n++) begin
+      int          pick;
+      logic        write;
+      logic [11:0] addr;
+      logic [31:0] data;
+      logic        want_error;
+      logic [31:0] want_data;
+      logic        busy;
+      logic        shadow_empty;
+      int          counts_before[6];
+      int          counts_want  [6];
+
+      if ($urandom_range(15, 0) == 0) begin
+        status.armed = 1'($urandom);
+        status.running = 1'($urandom);
+        prof_cfg.active_valid = 1'($urandom);
+        prof_cfg.shadow_state = lnl_shadow_state_e'($urandom_range(2, 0));
+      end
+      busy = status.armed || status.running;
+      shadow_empty = (prof_cfg.shadow_state == LNL_SHADOW_EMPTY);
+
+      pick = $urandom_range(5, 0);
+      write = 1'($urandom);
+      data = $urandom;
+      unique case (pick)
+        0: begin
+          int i;
+          i = $urandom_range(rw_regs.size() - 1, 0);
+          addr = rw_regs[i].addr;
+          if ($urandom_range(1, 0) == 0) data = random_value(addr, rw_regs[i].mask);
+        end
+        1: addr = ro_regs[$urandom_range(ro_regs.size()-1, 0)];
+        2: addr = unmapped[$urandom_range(unmapped.size()-1, 0)];
+        3: begin
+          addr = LNL_REG_CTRL;
+          data = 32'($urandom_range(15, 0));
+        end
+        4: begin
+          addr = LNL_REG_PROFILE_CTRL;
+          data = 32'($urandom_range(3, 0));
+        end
+        default: begin
+          int keys[$];
+          keys = '{
+              'h080,
+              'h081,
+              'h082,
+              'h083,
+              'h088,
+              'h08C,
+              'h08F,
+              'h090,
+              'h091,
+              'h098,
+              'h09B,
+              'h0A0,
+              'h0A7
+          };
+          addr = 12'(keys[$urandom_range(keys.size()-1, 0)]);
+        end
+      endcase
+
+      // Expected outcome from the register map rules
+      want_error = 1'b0;
+      want_data = '0;
+      counts_before = '{starts, aborts, clears, pops, prof_commits, prof_activates};
+      counts_want = counts_before;
+      if (pick == 0) begin
+        logic valid;
+        int   i;
+        foreach (rw_regs[k]) if (rw_regs[k].addr == addr) i = k;
+        valid = 1'b1;
+        if (addr == LNL_REG_SE_TIMING) begin
+          valid = (data[6:0] >= 4) && (data[6:0] <= 64) && (data[14:8] >= 4) && (data[14:8] <= 64);
+        end else if (addr >= LNL_REG_DESC && addr < LNL_REG_DESC + 16) begin
+          logic [3:0] seen;
+          seen = '0;
+          for (int d = 0; d < 4; d++) seen[data[13+2*d+:2]] = 1'b1;
+          valid = (data[4:1] != 0) && (seen == 4'hF);
+        end
+        if (write) begin
+          want_error = busy || !valid;
+          if (!want_error) values[addr] = data & rw_regs[i].mask;
+        end else begin
+          want_data = values[addr];
+        end
+      end else if (pick == 1) begin
+        want_error = write;
+        if (!write) begin
+          unique case (addr)
+            LNL_REG_ID: want_data = 32'h4C4E_4C31;
+            LNL_REG_STATUS: want_data = {30'd0, status.running, status.armed};
+            LNL_REG_PROFILE_STATUS: want_data = 32'(prof_cfg.shadow_state);
+            default: want_data = '0;
+          endcase
+        end
+      end else if (pick == 2) begin
+        want_error = 1'b1;
+      end else if (pick == 3) begin
+        if (write) begin
+          want_error = data[0] && (busy || !prof_cfg.active_valid);
+          if (!want_error) begin
+            counts_want[0] += 32'(data[0]);
+            counts_want[1] += 32'(data[1]);
+            counts_want[2] += 32'(data[2] && !status.running);
+            counts_want[3] += 32'(data[3]);
+          end
+        end
+      end else if (pick == 4) begin
+        if (write) begin
+          if (data[0] && data[1]) want_error = 1'b1;
+          else if (data[0]) want_error = !shadow_empty;
+          else if (data[1]) want_error = (prof_cfg.shadow_state != LNL_SHADOW_READY) || busy;
+          if (!want_error) begin
+            counts_want[4] += 32'(data[0]);
+            counts_want[5] += 32'(data[1]);
+          end
+        end
+      end else begin
+        if (write) begin
+          want_error = !shadow_empty;
+        end else begin
+          want_data = shadow_mem[addr[7:0]];
+        end
+      end
+
+      access (write, addr, data, error, rdata);
+      check($sformatf("random %s 0x%03h error", write ? "write" : "read", addr), error, want_error);
+      if (!write) check($sformatf("random read 0x%03h data", addr), rdata, want_data);
+      if (write && !want_error && pick == 5) begin
+        check("random profile write", shadow_mem[addr[7:0]], data);
+      end
+      check("random strobes", {
+            8'(starts), 8'(aborts), 8'(clears), 8'(pops), 8'(prof_commits), 8'(prof_activates)}, {
+            8'(counts_want[0]),
+            8'(counts_want[1]),
+            8'(counts_want[2]),
+            8'(counts_want[3]),
+            8'(counts_want[4]),
+            8'(counts_want[5])
+            });
+    end
+    set_status_idle();
+    prof_cfg.shadow_state = LNL_SHADOW_EMPTY;
+
     // Reset in mid-request: the write is lost and there is no ack
     @(negedge clk);
     bus.req = 1'b1;

@@ -1,0 +1,245 @@
+"""Gate-level forms of the partition's capture logic and its good-machine responses."""
+
+import json
+import pathlib
+import subprocess
+import sys
+
+import numpy as np
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+OUT = ROOT / "build" / "cloud"
+
+CHAINS = 256
+X_SOURCES = 4
+DOMAIN_CHAINS = 64
+
+# Yosys gate types after abc -g, as (bench gate, invert input B)
+GATES = {
+    "$_AND_": ("AND", False),
+    "$_NAND_": ("NAND", False),
+    "$_OR_": ("OR", False),
+    "$_NOR_": ("NOR", False),
+    "$_XOR_": ("XOR", False),
+    "$_XNOR_": ("XNOR", False),
+    "$_ANDNOT_": ("AND", True),
+    "$_ORNOT_": ("OR", True),
+    "$_NOT_": ("NOT", False),
+    "$_BUF_": ("BUF", False),
+}
+
+# Operation codes of the gate table, matched by lnl_tb_cloud_rows
+TABLE_OPS = {"AND": 0, "NAND": 1, "OR": 2, "NOR": 3, "XOR": 4, "XNOR": 5, "ANDNOT": 6,
+             "ORNOT": 7, "NOT": 8, "BUF": 9}
+
+
+class Netlist:
+    """Gates of the synthesized cloud in topological order over named nets."""
+
+    def __init__(self, path):
+        module = json.loads(pathlib.Path(path).read_text())["modules"]["lnl_tb_cloud"]
+        self.names = {}
+        ports = module["ports"]
+        for index, bit in enumerate(ports["cell_value"]["bits"]):
+            self.names[bit] = f"c{index}"
+        for index, bit in enumerate(ports["x_source"]["bits"]):
+            self.names[bit] = f"x{index}"
+        self.outputs = [self._net(bit) for bit in ports["capture_value"]["bits"]]
+        self.gates = []
+        for cell in module["cells"].values():
+            kind, invert_b = GATES[cell["type"]]
+            conn = cell["connections"]
+            ins = [self._net(conn["A"][0])]
+            if "B" in conn:
+                ins.append(self._net(conn["B"][0]))
+            self.gates.append((self._net(conn["Y"][0]), kind, ins, invert_b))
+        self.gates = self._sorted(self.gates)
+
+    def _net(self, bit):
+        if bit in ("0", "1", 0, 1):
+            return f"k{bit}"
+        return self.names.setdefault(bit, f"n{bit}")
+
+    @staticmethod
+    def _sorted(gates):
+        driver = {g[0]: g for g in gates}
+        done, order = set(), []
+        for gate in gates:
+            stack = [(gate, False)]
+            while stack:
+                node, expanded = stack.pop()
+                if node[0] in done:
+                    continue
+                if expanded:
+                    done.add(node[0])
+                    order.append(node)
+                    continue
+                stack.append((node, True))
+                for name in node[2]:
+                    if name in driver and name not in done:
+                        stack.append((driver[name], False))
+        return order
+
+    def bench(self):
+        """ISCAS89 text; constants and inverted inputs become explicit gates."""
+        lines = [f"INPUT(c{i})" for i in range(CHAINS)]
+        lines += [f"INPUT(x{i})" for i in range(X_SOURCES)]
+        lines += [f"OUTPUT(o{i})" for i in range(CHAINS)]
+        lines += ["k0 = XOR(c0, c0)", "k1 = XNOR(c0, c0)"]
+        for out, kind, ins, invert_b in self.gates:
+            if invert_b:
+                lines.append(f"{out}_b = NOT({ins[1]})")
+                ins = [ins[0], f"{out}_b"]
+            lines.append(f"{out} = {kind}({', '.join(ins)})")
+        lines += [f"o{i} = BUF({net})" for i, net in enumerate(self.outputs)]
+        return "\n".join(lines) + "\n"
+
+    def gate_table(self):
+        """Gate table read by the partition model, one [ROWS-1:0] vector per net.
+
+        Nets 0 to 255 are the chains, 256 to 259 the X sources, 260 and 261 the
+        constants 0 and 1, and every gate output follows.
+        """
+        index = {f"c{i}": i for i in range(CHAINS)}
+        index.update({f"x{i}": CHAINS + i for i in range(X_SOURCES)})
+        index.update({"k0": CHAINS + X_SOURCES, "k1": CHAINS + X_SOURCES + 1})
+        for out, _, _, _ in self.gates:
+            index.setdefault(out, len(index))
+        lines = [f"nets {len(index)}"]
+        for out, kind, ins, invert_b in self.gates:
+            code = TABLE_OPS[kind + ("NOT" if invert_b else "")]
+            b = index[ins[1]] if len(ins) > 1 else 0
+            lines.append(f"gate {code} {index[out]} {index[ins[0]]} {b}")
+        lines += [f"out {i} {index[net]}" for i, net in enumerate(self.outputs)]
+        return "\n".join(lines) + "\n"
+
+    def support(self):
+        """Cone inputs of every output, as sets of input names (cN, xN)."""
+        cone = {}
+        for out, _, ins, _ in self.gates:
+            cone[out] = set().union(*({name} if name[0] in "cx" else cone.get(name, set())
+                                      for name in ins))
+        return [{net} if net[0] in "cx" else cone.get(net, set()) for net in self.outputs]
+
+    def x_chains(self):
+        """Chains whose capture cone contains an X source."""
+        return [i for i, names in enumerate(self.support()) if any(n[0] == "x" for n in names)]
+
+
+def ensure_built(out=OUT):
+    """Run the cloud make target unless its products are current."""
+    subprocess.run(["make", "-s", "-C", str(HERE), f"OUT={out}"], check=True)
+    return pathlib.Path(out)
+
+
+_SIM = {}
+
+
+def _simulator(rows):
+    if rows not in _SIM:
+        from kyupy import bench
+        from kyupy.logic_sim import LogicSim
+
+        out = ensure_built()
+        circuit = bench.load(str(out / "cloud_netlist.bench"), name="lnl_tb_cloud")
+        _SIM[rows] = (circuit, LogicSim(circuit, sims=rows, m=2))
+    return _SIM[rows]
+
+
+def responses(rows, xsources=None):
+    """Captured values of every chain for each cell row, simulated by kyupy.
+
+    rows is (R, 256) of 0/1, xsources (R, 4) of 0/1 (zero when omitted).
+    Returns (R, 256) uint8.
+    """
+    rows = np.asarray(rows, dtype=np.uint8)
+    count = rows.shape[0]
+    if xsources is None:
+        xsources = np.zeros((count, X_SOURCES), dtype=np.uint8)
+    xsources = np.asarray(xsources, dtype=np.uint8)
+    circuit, sim = _simulator(count)
+    values = np.concatenate([rows, xsources], axis=1)
+    names = [f"c{i}" for i in range(CHAINS)] + [f"x{i}" for i in range(X_SOURCES)]
+    position = {node.name: index for index, node in enumerate(circuit.io_nodes)}
+    sim.s[0] = 0
+    for column, name in enumerate(names):
+        packed = np.packbits(values[:, column], bitorder="little")
+        sim.s[0, position[name], 0, :packed.size] = packed
+    sim.s_to_c()
+    sim.c_prop()
+    sim.c_to_s()
+    result = np.zeros((count, CHAINS), dtype=np.uint8)
+    for chain in range(CHAINS):
+        packed = sim.s[1, position[f"o{chain}"], 0]
+        result[:, chain] = np.unpackbits(packed, bitorder="little")[:count]
+    return result
+
+
+def x_chains():
+    """Chains that can capture an X (planted X sources); the encoder masks them."""
+    out = ensure_built()
+    return Netlist(out / "cloud_netlist.json").x_chains()
+
+
+def capture(cells, steps, chain_count=CHAINS, xsource_fn=None):
+    """Apply a capture burst to the partition state.
+
+    cells is (R, 256), the loaded cell rows. steps lists, in order, the set of
+    domains pulsed in each capture cycle; every chain of a pulsed domain takes
+    the cloud's value computed from the state before that cycle. Chains at or
+    above chain_count are absent from the partition and read as zero.
+    xsource_fn() returns the (R, 4) X-source values of one cycle (zero when
+    omitted).
+    """
+    state = np.array(cells, dtype=np.uint8, copy=True)
+    state[:, chain_count:] = 0
+    for domains in steps:
+        xs = None if xsource_fn is None else xsource_fn()
+        captured = responses(state, xs)
+        for domain in domains:
+            span = slice(domain * DOMAIN_CHAINS, (domain + 1) * DOMAIN_CHAINS)
+            state[:, span] = captured[:, span]
+        state[:, chain_count:] = 0
+    return state
+
+
+def x_chains_after(steps, chain_count=CHAINS):
+    """Chains that can hold an X after a capture burst, X spreading through later pulses."""
+    support = Netlist(ensure_built() / "cloud_netlist.json").support()
+    holding = set()
+    for domains in steps:
+        now = set(holding)
+        for domain in domains:
+            for chain in range(domain * DOMAIN_CHAINS, (domain + 1) * DOMAIN_CHAINS):
+                names = support[chain]
+                dirty = any(n[0] == "x" or (n[0] == "c" and int(n[1:]) in holding) for n in names)
+                now.discard(chain)
+                if dirty and chain < chain_count:
+                    now.add(chain)
+        holding = now
+    return sorted(holding)
+
+
+def capture_steps(descriptor):
+    """Capture cycles of a descriptor as lists of pulsed domains, gaps left out."""
+    mode = descriptor & 1
+    enabled = (descriptor >> 1) & 0xF
+    pulses = [((descriptor >> (5 + 2 * d)) & 3) + 1 for d in range(4)]
+    if mode:
+        depth = max(pulses[d] for d in range(4) if enabled >> d & 1)
+        return [[d for d in range(4) if enabled >> d & 1 and pulses[d] > n] for n in range(depth)]
+    order = [(descriptor >> (13 + 2 * i)) & 3 for i in range(4)]
+    return [[d] for d in order if enabled >> d & 1 for _ in range(pulses[d])]
+
+
+def main(out):
+    out = pathlib.Path(out)
+    netlist = Netlist(out / "cloud_netlist.json")
+    (out / "cloud_netlist.bench").write_text(netlist.bench())
+    (out / "cloud_gates.txt").write_text(netlist.gate_table())
+    (out / "x_chains.txt").write_text("\n".join(map(str, netlist.x_chains())) + "\n")
+
+
+if __name__ == "__main__":
+    main(sys.argv[1] if len(sys.argv) > 1 else OUT)

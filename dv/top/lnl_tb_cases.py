@@ -1,0 +1,157 @@
+"""Case files of the top-level testbench, and the bring-up case for the stand-in top.
+
+A case directory holds config.txt and final.txt (register operations through
+the TAP), stream.txt (tick after the sync tick, stream word), events.txt
+(cycles counted from the start cycle S) and load_N.txt (slice j of pattern N
+on line j, chain c in bit c).
+"""
+
+import pathlib
+import sys
+
+import numpy as np
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent / "cloud"))
+
+import lnl_cloud  # noqa: E402
+
+CHAINS = 256
+OUTPUTS = 16
+SYNC_WORD = 0xB38F
+
+REG_CTRL = 0x001
+REG_STATUS = 0x002
+REG_CYCLES_LO = 0x004
+REG_SE_TIMING = 0x009
+REG_STATIC_MASK = 0x018
+REG_PROF_GEOMETRY = 0x091
+
+D1 = [1] * 13 + [2, 2, 2]
+D2 = [q + 2 for q in range(13)] + [4, 5, 6]
+
+
+def compact_column(chain):
+    q, r = divmod(chain, 16)
+    return (1 << r) ^ (1 << (r + D1[q]) % 16) ^ (1 << (r + D2[q]) % 16)
+
+
+def compact(bits, mask=None):
+    """16 compacted outputs of one unload shift; bits and mask are 256 0/1 values."""
+    out = 0
+    for chain in range(CHAINS):
+        if bits[chain] and not (mask is not None and mask[chain]):
+            out ^= compact_column(chain)
+    return out
+
+
+class TopCase:
+    """Builder of one case directory."""
+
+    def __init__(self):
+        self.config = []
+        self.final = []
+        self.stream = []
+        self.events = []
+        self.loads = {}
+        self.first_count = CHAINS
+        self.first_length = 1
+        self.end = 0
+        self.free = 0
+
+    def write_reg(self, ops, addr, data):
+        ops.append(f"write {addr:03x} {data & 0xFFFFFFFF:08x}")
+
+    def read_reg(self, ops, addr, data, mask=0xFFFFFFFF):
+        ops.append(f"read {addr:03x} {data & 0xFFFFFFFF:08x} {mask:08x}")
+
+    def poll_reg(self, ops, addr, data, mask):
+        ops.append(f"poll {addr:03x} {data:08x} {mask:08x}")
+
+    def load(self, cycle, pattern, chain_count, slices):
+        slices = np.asarray(slices, dtype=np.uint8)
+        self.loads[pattern] = slices
+        self.events.append((cycle, f"load {cycle} {pattern} {chain_count} {len(slices)}"))
+
+    def write(self, directory):
+        path = pathlib.Path(directory)
+        path.mkdir(parents=True, exist_ok=True)
+        (path / "config.txt").write_text("\n".join(self.config) + "\n")
+        (path / "final.txt").write_text("\n".join(self.final) + "\n")
+        (path / "stream.txt").write_text("".join(f"{t} {w:04x}\n" for t, w in self.stream))
+        lines = [f"geometry {self.first_count} {self.first_length}"]
+        lines += [text for _, text in sorted(self.events, key=lambda e: e[0])]
+        lines += [f"end {self.end}", f"free {self.free}"]
+        (path / "events.txt").write_text("\n".join(lines) + "\n")
+        for pattern, slices in self.loads.items():
+            weights = 1 << np.arange(4, dtype=np.uint64)
+            rows = []
+            for slice_bits in slices:
+                nibbles = slice_bits.reshape(-1, 4).astype(np.uint64) @ weights
+                rows.append("".join(f"{int(n):x}" for n in nibbles[::-1]))
+            (path / f"load_{pattern}.txt").write_text("\n".join(rows) + "\n")
+        return path
+
+
+def first_shift_from(earliest):
+    """First phase-2 cycle (S + 3 mod 4) at or after a cycle counted from S."""
+    return earliest + (7 - earliest % 4) % 4
+
+
+def stub_case(directory, chain_count=64, chain_length=16, setup=4, hold=4, seed=1):
+    """One uncompressed LOC pattern as the stand-in top runs it."""
+    rng = np.random.default_rng(seed)
+    case = TopCase()
+    x_chains = lnl_cloud.x_chains_after([[0], [1], [2], [3]], chain_count)
+    mask = np.zeros(CHAINS, dtype=np.uint8)
+    mask[x_chains] = 1
+    mask[chain_count:] = 1
+
+    case.write_reg(case.config, REG_PROF_GEOMETRY, chain_count | chain_length << 16)
+    case.write_reg(case.config, REG_SE_TIMING, setup | hold << 8)
+    for word in range(8):
+        bits = mask[32 * word:32 * word + 32]
+        case.write_reg(case.config, REG_STATIC_MASK + word, int(bits @ (1 << np.arange(32))))
+    case.read_reg(case.config, REG_PROF_GEOMETRY, chain_count | chain_length << 16)
+    case.write_reg(case.config, REG_CTRL, 1)
+
+    words = rng.integers(0, 1 << 16, chain_length)
+    case.stream = [(j + 1, int(w)) for j, w in enumerate(words)]
+    slices = np.array([[(int(w) >> (c % 16)) & 1 for c in range(CHAINS)] for w in words],
+                      dtype=np.uint8)
+
+    case.first_count = chain_count
+    case.first_length = chain_length
+    case.events.append((1, "se 1 1"))
+    load_end = 4 * chain_length + 3
+    for j in range(chain_length):
+        case.events.append((4 * j + 7, f"shift {4 * j + 7}"))
+    capture_first = load_end + hold + setup
+    case.events.append((load_end + hold, f"se {load_end + hold} 0"))
+    case.load(capture_first, 0, chain_count, slices)
+    for domain in range(4):
+        case.events.append((capture_first + domain,
+                            f"capture {capture_first + domain} {1 << domain:x}"))
+    last_capture = capture_first + 3
+    case.events.append((last_capture + hold, f"se {last_capture + hold} 1"))
+
+    cells = slices[::-1].copy()
+    captured = lnl_cloud.capture(cells, [[0], [1], [2], [3]], chain_count)
+    unload_first = first_shift_from(last_capture + hold + setup)
+    for i in range(chain_length):
+        pulse = unload_first + 4 * i
+        case.events.append((pulse, f"shift {pulse}"))
+        value = compact(captured[chain_length - 1 - i], mask)
+        case.events.append((pulse + 1, f"out {pulse + 1} {pulse + 4} {value:04x} ffff"))
+    unload_last = unload_first + 4 * (chain_length - 1)
+    case.events.append((unload_last + hold, f"se {unload_last + hold} 0"))
+    case.free = unload_last + hold + 1
+    case.end = case.free + 4
+
+    case.poll_reg(case.final, REG_STATUS, 0x4, 0x4)
+    case.read_reg(case.final, REG_CYCLES_LO, unload_last + 2)
+    return case.write(directory)
+
+
+if __name__ == "__main__":
+    stub_case(sys.argv[1])

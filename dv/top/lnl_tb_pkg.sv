@@ -1,0 +1,230 @@
+// Case data and shared state of the top-level testbench.
+package lnl_tb_pkg;
+
+  localparam int unsigned CHAINS = 256;
+  localparam int unsigned ROWS = 1024;
+  localparam int unsigned DOMAINS = 4;
+  localparam int unsigned CHANNELS = 16;
+  localparam int unsigned REG_DR_W = 46;
+  localparam int unsigned MAX_PRINTED_ERRORS = 30;
+  localparam logic [15:0] SYNC_WORD = 16'hB38F;
+
+  typedef enum int {
+    OP_WRITE,
+    OP_READ,
+    OP_POLL,
+    OP_REFUSED
+  } op_kind_e;
+
+  // One register operation through the TAP
+  typedef struct {
+    op_kind_e    kind;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+  } reg_op_t;
+
+  typedef struct {
+    logic [15:0] value;
+    logic [15:0] enable;
+    int          last;
+  } out_check_t;
+
+  typedef struct {
+    int pattern;
+    int chain_count;
+    int chain_length;
+  } load_check_t;
+
+  int error_count = 0;
+  int check_count = 0;
+
+  function automatic void fail(string message);
+    error_count++;
+    if (error_count <= MAX_PRINTED_ERRORS) begin
+      $display("ERROR: %s", message);
+    end
+  endfunction
+
+  function automatic void expect_equal(string what, longint unsigned seen,
+                                       longint unsigned expected);
+    check_count++;
+    if (seen != expected) begin
+      fail($sformatf("%s: expected 0x%0h, seen 0x%0h", what, expected, seen));
+    end
+  endfunction
+
+  // Expected behaviour of one case, with cycles counted from the start cycle S
+  class lnl_tb_case;
+    string directory;
+    reg_op_t config_ops[$];
+    reg_op_t final_ops[$];
+    int stream_tick[$];
+    logic [15:0] stream_word[$];
+    logic [3:0] shift_mask[int];
+    logic [3:0] capture_mask[int];
+    logic se_value[int];
+    out_check_t out_checks[int];
+    load_check_t load_checks[int];
+    logic [CHAINS-1:0] load_slices[int][$];
+    int first_count = CHAINS;
+    int first_length = 1;
+    int end_cycle = 0;
+    int free_cycle = 0;
+
+    function new(string directory);
+      this.directory = directory;
+    endfunction
+
+    local function int open(string name, bit required);
+      int fd;
+      fd = $fopen({directory, "/", name}, "r");
+      if (fd == 0 && required) begin
+        $fatal(1, "TEST FAILED: cannot open %s/%s", directory, name);
+      end
+      return fd;
+    endfunction
+
+    local function void read_ops(string name, ref reg_op_t ops[$]);
+      int fd;
+      string line;
+      string word;
+      reg_op_t op;
+      fd = open(name, 1);
+      while ($fgets(
+          line, fd
+      )) begin
+        op.data = '0;
+        op.mask = '1;
+        if ($sscanf(line, "%s", word) != 1 || word[0] == "#") continue;
+        case (word)
+          "write": begin
+            void'($sscanf(line, "%s %h %h", word, op.addr, op.data));
+            op.kind = OP_WRITE;
+          end
+          "read": begin
+            void'($sscanf(line, "%s %h %h %h", word, op.addr, op.data, op.mask));
+            op.kind = OP_READ;
+          end
+          "poll": begin
+            void'($sscanf(line, "%s %h %h %h", word, op.addr, op.data, op.mask));
+            op.kind = OP_POLL;
+          end
+          "refused": begin
+            void'($sscanf(line, "%s %h %h", word, op.addr, op.data));
+            op.kind = OP_REFUSED;
+          end
+          default: $fatal(1, "TEST FAILED: bad line in %s: %s", name, line);
+        endcase
+        ops.push_back(op);
+      end
+      $fclose(fd);
+    endfunction
+
+    local function void read_stream();
+      int fd;
+      int tick;
+      logic [15:0] word;
+      fd = open("stream.txt", 1);
+      while ($fscanf(
+          fd, "%d %h", tick, word
+      ) == 2) begin
+        stream_tick.push_back(tick);
+        stream_word.push_back(word);
+      end
+      $fclose(fd);
+    endfunction
+
+    local function void read_load(int pattern, int length);
+      int fd;
+      logic [CHAINS-1:0] slice;
+      fd = open($sformatf("load_%0d.txt", pattern), 1);
+      while ($fscanf(
+          fd, "%h", slice
+      ) == 1) begin
+        load_slices[pattern].push_back(slice);
+      end
+      $fclose(fd);
+      if (load_slices[pattern].size() != length) begin
+        $fatal(1, "TEST FAILED: load_%0d.txt has %0d slices, expected %0d", pattern,
+               load_slices[pattern].size(), length);
+      end
+    endfunction
+
+    local function void read_events();
+      int fd;
+      string line;
+      string word;
+      int cycle;
+      int last;
+      int value;
+      logic [15:0] out_value;
+      logic [15:0] out_enable;
+      load_check_t load;
+      fd = open("events.txt", 1);
+      while ($fgets(
+          line, fd
+      )) begin
+        if ($sscanf(line, "%s %d", word, cycle) != 2 || word[0] == "#") continue;
+        case (word)
+          "shift": shift_mask[cycle] = 4'hF;
+          "capture": begin
+            void'($sscanf(line, "%s %d %h", word, cycle, value));
+            capture_mask[cycle] = capture_mask.exists(cycle) ? capture_mask[cycle] | 4'(value) :
+                4'(value);
+          end
+          "se": begin
+            void'($sscanf(line, "%s %d %d", word, cycle, value));
+            se_value[cycle] = value[0];
+          end
+          "out": begin
+            void'($sscanf(line, "%s %d %d %h %h", word, cycle, last, out_value, out_enable));
+            out_checks[cycle] = '{value: out_value, enable: out_enable, last: last};
+          end
+          "load": begin
+            void'($sscanf(
+                line,
+                "%s %d %d %d %d",
+                word,
+                cycle,
+                load.pattern,
+                load.chain_count,
+                load.chain_length
+            ));
+            load_checks[cycle] = load;
+            read_load(load.pattern, load.chain_length);
+          end
+          "geometry": void'($sscanf(line, "%s %d %d", word, first_count, first_length));
+          "end": end_cycle = cycle;
+          "free": free_cycle = cycle;
+          default: $fatal(1, "TEST FAILED: bad line in events.txt: %s", line);
+        endcase
+      end
+      $fclose(fd);
+    endfunction
+
+    function void read();
+      read_ops("config.txt", config_ops);
+      read_ops("final.txt", final_ops);
+      read_stream();
+      read_events();
+      $display("case %s: %0d config ops, %0d stream words, %0d shifts, %0d loads, end %0d",
+               directory, config_ops.size(), stream_word.size(), shift_mask.size(),
+               load_checks.size(), end_cycle);
+    endfunction
+  endclass
+
+  // Session anchor and counters shared by the test program, tester and monitors
+  lnl_tb_case active_case;
+  int sync_tick = -1;
+  int start_cycle = -1;
+  bit session_checks = 0;
+  bit free_running_checks = 1;
+  int words_driven = 0;
+  int shift_pulses_seen = 0;
+  int capture_pulses_seen = 0;
+  int loads_checked = 0;
+  int unsigned partition_count = CHAINS;
+  int unsigned partition_length = ROWS;
+
+endpackage

@@ -1,0 +1,44 @@
+"""Build and run helpers of the top-level testbench."""
+
+import pathlib
+import subprocess
+import sys
+
+from dv import sim
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+BUILD = ROOT / "build" / "top"
+
+
+def cloud_table():
+    subprocess.run(["make", "-s", "-C", str(ROOT / "dv" / "cloud")], check=True)
+    return ROOT / "build" / "cloud" / "cloud_gates.txt"
+
+
+def testbench_sources():
+    return sim.file_list("dv/top/lnl_tb.f")
+
+
+def build_stub():
+    """Testbench around the stand-in top, for bring-up of the models."""
+    sources = [str(ROOT / "rtl" / "lnl_pkg.sv"), str(HERE / "stub" / "lnl_top_tester.sv")]
+    return sim.build("top_stub", "lnl_tb_top", sources + testbench_sources(),
+                     extra=["--timescale", "1ns/1ps"])
+
+
+def build_design():
+    """Testbench around the tester build with its bound checkers."""
+    sources = sim.file_list("rtl/lnl_tester.f")
+    checkers = ROOT / "rtl" / "chk" / "lnl_chk.f"
+    if checkers.exists():
+        sources += sim.file_list("rtl/chk/lnl_chk.f")
+    return sim.build("top_tester", "lnl_tb_top", sources + testbench_sources(),
+                     extra=["--timescale", "1ns/1ps"])
+
+
+def run_case(binary, case_dir, scenario="normal", seed=1, event_offset=None, timeout=1800):
+    args = [f"+case={case_dir}", f"+scenario={scenario}", f"+cloud_table={cloud_table()}"]
+    if event_offset is not None:
+        args.append(f"+event_offset={event_offset}")
+    return sim.run(binary, args, timeout=timeout, seed=seed)

@@ -1,0 +1,164 @@
+// Test program of the top-level testbench: configuration, sessions and resets.
+package lnl_tb_test_pkg;
+
+  import lnl_tb_pkg::*;
+  import lnl_tb_jtag_pkg::*;
+
+  localparam int unsigned RESET_CYCLES = 12;
+  localparam int unsigned SYNC_MARGIN_TICKS = 4;
+  localparam int unsigned END_MARGIN_CYCLES = 8;
+  localparam logic [31:0] IDCODE = 32'h1A4E_1C01;
+  localparam logic [31:0] BLOCK_ID = 32'h4C4E_4C31;
+
+  class lnl_tb_test;
+    virtual lnl_tb_if pins;
+    lnl_tb_jtag jtag;
+    lnl_tb_case the_case;
+
+    function new(virtual lnl_tb_if pins, lnl_tb_case the_case);
+      this.pins = pins;
+      this.the_case = the_case;
+      jtag = new(pins);
+    endfunction
+
+    task wait_cycle(int target);
+      while (pins.cycle < target) @(posedge pins.clk);
+    endtask
+
+    task expect_idcode(string when);
+      logic [31:0] idcode;
+      jtag.read_idcode(idcode);
+      expect_equal({"IDCODE ", when}, 64'(idcode), 64'(IDCODE));
+    endtask
+
+    task power_up();
+      pins.rst_n = 1'b0;
+      repeat (RESET_CYCLES) @(posedge pins.clk);
+      @(negedge pins.clk);
+      pins.rst_n = 1'b1;
+      jtag.reset_trst();
+      jtag.reset_tms();
+      expect_idcode("after power-up");
+    endtask
+
+    // Core reset, long enough for both clock domains, checking the outputs held in reset
+    task core_reset();
+      session_checks = 1'b0;
+      free_running_checks = 1'b0;
+      @(negedge pins.clk);
+      pins.rst_n = 1'b0;
+      repeat (4) @(posedge pins.clk);
+      for (int n = 4; n < RESET_CYCLES; n++) begin
+        #0.5ns;
+        check_count++;
+        if (pins.scan_enable !== 1'b0 || pins.scan_in !== '0 || pins.chan_out !== '0 ||
+            pins.domain_clk !== '1) begin
+          fail($sformatf(
+               "in reset: scan_enable %b, scan_in %0s, chan_out %h, domain_clk %b",
+               pins.scan_enable,
+               pins.scan_in === '0 ? "zero" : "not zero",
+               pins.chan_out,
+               pins.domain_clk
+               ));
+        end
+        @(posedge pins.clk);
+      end
+      @(negedge pins.clk);
+      pins.rst_n = 1'b1;
+    endtask
+
+    // Sync words in the first ticks after a reset must start nothing
+    task sync_after_reset();
+      active_case = null;
+      sync_tick = 0;
+      free_running_checks = 1'b1;
+      wait_cycle(12);
+      sync_tick = -1;
+    endtask
+
+    // Configure and arm, then run the case to its final register checks
+    task run_session(int reset_offset, string reset_kind);
+      int tick;
+      active_case = the_case;
+      sync_tick = -1;
+      start_cycle = -1;
+      free_running_checks = 1'b1;
+      jtag.run_ops(the_case.config_ops);
+
+      tick = (pins.cycle + 1) / 4 + SYNC_MARGIN_TICKS;
+      start_cycle = 4 * tick + 4;
+      partition_count = the_case.first_count;
+      partition_length = the_case.first_length;
+      session_checks = 1'b1;
+      sync_tick = tick;
+      $display("sync word on tick %0d, start cycle S = %0d", tick, start_cycle);
+
+      if (reset_offset >= 0) begin
+        wait_cycle(start_cycle + reset_offset);
+        $display("%s reset in cycle S+%0d", reset_kind, pins.cycle - start_cycle);
+        if (reset_kind == "core") return;
+        if (reset_kind == "trst") jtag.reset_trst();
+        else jtag.reset_tms();
+        expect_idcode("in the first tck cycle after the TAP reset");
+        jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h0, mask: 32'h0});
+      end
+
+      wait_cycle(start_cycle + the_case.end_cycle + END_MARGIN_CYCLES);
+      jtag.run_ops(the_case.final_ops);
+      $display("session done: %0d shift and %0d capture pulses, %0d loads checked, %0d words",
+               shift_pulses_seen, capture_pulses_seen, loads_checked, words_driven);
+      if (words_driven != the_case.stream_word.size()) begin
+        fail($sformatf(
+             "only %0d of %0d stream words were driven", words_driven, the_case.stream_word.size()
+             ));
+      end
+    endtask
+
+    // Request whose Update-DR meets the first tck cycle after the core reset ends
+    task request_at_reset_release();
+      logic [63:0] out;
+      bit seen;
+      session_checks = 1'b0;
+      free_running_checks = 1'b0;
+      @(negedge pins.clk);
+      pins.rst_n = 1'b0;
+      jtag.shift_request_to_pause({32'h0, 12'h002, 1'b0, 1'b1});
+      repeat (RESET_CYCLES) @(posedge pins.clk);
+      jtag.step(1'b1, 1'b0, seen);
+      @(negedge pins.tck);
+      pins.rst_n = 1'b1;
+      jtag.drive(1'b1, 1'b0);
+      @(posedge pins.tck);
+      jtag.step(1'b0, 1'b0, seen);
+      jtag.dr_scan(REG_DR_W, '0, out);
+      check_count++;
+      if (!out[2]) fail("request in the first tck cycle after the core reset was not refused");
+      jtag.idle(4);
+    endtask
+
+    task run(string scenario, int event_offset);
+      power_up();
+      case (scenario)
+        "normal": run_session(-1, "");
+        "core_reset": begin
+          run_session(event_offset, "core");
+          core_reset();
+          sync_after_reset();
+          jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h0, mask: 32'hFFFF_FFFF});
+          jtag.run_op('{kind: OP_READ, addr: 12'h041, data: 32'h0, mask: 32'h3});
+          run_session(-1, "");
+        end
+        "tap_reset_trst": run_session(event_offset, "trst");
+        "tap_reset_tms": run_session(event_offset, "tms");
+        "reset_access": begin
+          request_at_reset_release();
+          sync_after_reset();
+          jtag.run_op('{kind: OP_READ, addr: 12'h000, data: BLOCK_ID, mask: 32'hFFFF_FFFF});
+          run_session(-1, "");
+        end
+        default: $fatal(1, "TEST FAILED: unknown scenario %s", scenario);
+      endcase
+    endtask
+  endclass
+
+endpackage

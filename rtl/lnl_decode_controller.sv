@@ -87,7 +87,6 @@ module lnl_decode_controller
   function automatic logic [1:0] advance_group(logic [1:0] pos, logic [LNL_LOG2_W-1:0] log2,
                                                logic [2:0] k);
     logic [1:0] step;
-    step = 2'd0;
     case (k)
       3'd2: step = (log2 == '0) ? 2'd1 : 2'd0;
       3'd3: step = log2[0] ? 2'd2 : 2'd1;
@@ -451,13 +450,8 @@ module lnl_decode_controller
       state <= ST_HEADER;
       seq_expected <= '0;
       pattern_next <= session.lbist_patterns;
-      header_current <= '0;
       new_mask <= '0;
-      mask_word <= '0;
-      placed <= '0;
-      slice_pos <= '0;
       group_left <= '0;
-      block_index <= '0;
     end else begin
       if (header_accept) begin
         seq_expected <= seq_expected + 8'd1;

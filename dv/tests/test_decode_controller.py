@@ -83,6 +83,13 @@ def test_decode_controller(binary, name):
     for key in ("avail", "cmd_pop", "rec_pop", "exp_pop", "reset_at"):
         if key in case:
             args.append(f"+{key}={case[key]}")
+    if case.get("restart") == "mask":
+        # stop and start again between two words of a new mask
+        roles = [t[0] for t in expected.tokens]
+        points = [k for k in range(1, len(roles))
+                  if roles[k] == stream.MASK and roles[k - 1] == stream.MASK]
+        assert points, "case has no new mask"
+        args.append(f"+restart_at={points[len(points) // 2]}")
     sim.run(binary, args, seed=case["seed"])
 
 

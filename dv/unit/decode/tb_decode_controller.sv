@@ -84,6 +84,7 @@ module tb_decode_controller;
   int rec_pop_pct = 50;
   int exp_pop_pct = 50;
   int reset_at = -1;
+  int restart_at = -1;
   int max_cycles = 2000000;
 
   string case_dir;
@@ -233,9 +234,9 @@ module tb_decode_controller;
   logic rec_want;
   logic exp_want;
 
-  assign cmd.pop = cmd_want && cmd.valid;
-  assign rec.pop = rec_want && rec.valid;
-  assign expect_q.pop = exp_want && expect_q.valid;
+  assign cmd.pop = cmd_want && cmd.valid && !start;
+  assign rec.pop = rec_want && rec.valid && !start;
+  assign expect_q.pop = exp_want && expect_q.valid && !start;
 
   // Conditions of the expected action
   function automatic logic role_ready(int r, int b, int c);
@@ -269,6 +270,9 @@ module tb_decode_controller;
   int   quiet;
   logic error_seen;
   logic did_reset;
+  logic did_restart;
+  logic restarting;
+  logic from_reset;
   int   reset_hold;
   int   takes;
   logic debug = 1'b0;
@@ -280,6 +284,7 @@ module tb_decode_controller;
     void'($value$plusargs("rec_pop=%d", rec_pop_pct));
     void'($value$plusargs("exp_pop=%d", exp_pop_pct));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("restart_at=%d", restart_at));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     debug = $test$plusargs("debug");
     load_case();
@@ -305,12 +310,17 @@ module tb_decode_controller;
       rst <= 1'b1;
       reset_hold <= 4;
       did_reset <= 1'b0;
-    end else if (reset_hold > 0) begin
+      did_restart <= 1'b0;
+      restarting <= 1'b0;
+    end else if (reset_hold > 0 || restarting) begin
+      // Out of reset, or one cycle after a stop, the session starts again
       reset_hold <= reset_hold - 1;
-      if (reset_hold == 1) begin
+      if (reset_hold == 1 || restarting) begin
         rst   <= 1'b0;
         start <= 1'b1;
       end
+      from_reset <= !restarting;
+      restarting <= 1'b0;
       tp <= 0;
       ci <= 0;
       ri <= 0;
@@ -323,9 +333,17 @@ module tb_decode_controller;
       shadow_ready <= 1'(swap_ready_init);
     end else if (start) begin
       // First cycle after reset: nothing may be visible yet
-      if (cmd.valid || rec.valid || expect_q.valid || dec.go) fail("queue visible after reset");
+      if (from_reset && (cmd.valid || rec.valid || expect_q.valid))
+        fail("queue visible after reset");
+      if (dec.go) fail("decoder request in the start cycle");
     end else begin
       if (cycle > max_cycles) fail("timeout");
+
+      if (!did_restart && restart_at >= 0 && takes == restart_at) begin
+        stop <= 1'b1;
+        restarting <= 1'b1;
+        did_restart <= 1'b1;
+      end
 
       if (!did_reset && reset_at >= 0 && takes == reset_at) begin
         rst <= 1'b1;
@@ -468,6 +486,7 @@ module tb_decode_controller;
           end
           if ((exp_error != 0) != error_seen) fail("expected error not seen");
           if (reset_at >= 0 && !did_reset) fail("reset point never reached");
+          if (restart_at >= 0 && !did_restart) fail("restart point never reached");
           $display("tokens %0d commands %0d records %0d expects %0d cycles %0d", n_tokens, ci, ri,
                    ei, cycle);
           $display("TEST PASSED");

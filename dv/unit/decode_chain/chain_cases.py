@@ -5,7 +5,8 @@ stream from controller_stream, write it with a known code, and get their
 expected slices, records and expect words from the model's decoder.
 """
 
-import argparse
+import contextlib
+import io
 import json
 import pathlib
 import random
@@ -69,10 +70,26 @@ def model_case(out, seed, chains, length, patterns, lbist=0, swap=False, fail_la
                compare=False):
     """Run the reference model's chain case writer; return the summary."""
     out = pathlib.Path(out)
-    args = argparse.Namespace(seed=seed, chains=chains, length=length, patterns=patterns,
-                              lbist=lbist, swap=swap, fail_last=fail_last, compare=compare,
-                              setup=4, hold=4, capture="", x_chains="", out=str(out))
-    result = model_cases.write_chain(args)
+    argv = ["chain", "--seed", str(seed), "--chains", str(chains), "--length", str(length),
+            "--patterns", str(patterns), "--lbist", str(lbist), "--out", str(out)]
+    argv += [flag for flag, on in (("--swap", swap), ("--fail-last", fail_last),
+                                   ("--compare", compare)) if on]
+
+    # Run the model's own command line, keeping its session result for the timing
+    kept = {}
+    writer = model_cases.write_chain
+
+    def keep(args):
+        kept["result"] = writer(args)
+        return kept["result"]
+
+    model_cases.write_chain = keep
+    try:
+        with contextlib.redirect_stdout(io.StringIO()):
+            model_cases.main(argv)
+    finally:
+        model_cases.write_chain = writer
+    result = kept["result"]
     summary = json.loads((out / "summary.json").read_text())
     actions, pops = write_timing(out, result, lbist)
 

@@ -47,24 +47,57 @@ def test_chain_case_files(tmp_path, chains):
     assert rebuilt == stream_slices
 
 
-def test_top_case_files(tmp_path):
+def parse_ops(path):
+    return [line.split() for line in path.read_text().splitlines()]
+
+
+def top_case(tmp_path, extra, chains=200):
     out = tmp_path / "top"
-    cases.main(["top", "--seed", "9", "--chains", "200", "--length", "20", "--patterns", "4", "--lbist", "1",
-                "--compare", "--x-chains", "201,214", "--setup", "6", "--hold", "5", "--out", str(out)])
-    status = json.loads((out / "status.json").read_text())
+    cases.main(["top", "--seed", "9", "--chains", str(chains), "--length", "20", "--patterns", "4", "--lbist", "1",
+                "--compare", "--setup", "6", "--hold", "5", "--out", str(out)] + extra)
+    return out, json.loads((out / "status.json").read_text())
+
+
+def test_top_case_files(tmp_path):
+    out, status = top_case(tmp_path, ["--capture", "standin", "--x-chains", "201,214"])
     assert status["pass"] and not status["fail"] and status["x_violations"] == 0
-    ticks = [line.split() for line in (out / "ticks.txt").read_text().splitlines()]
-    assert [int(w, 16) for _, w in ticks] == read_hex(out / "stream.hex")
-    chan_out = [line.split() for line in (out / "chan_out.txt").read_text().splitlines()]
-    assert len(chan_out) == 20 * 5
-    shifts = [line.split() for line in (out / "shifts.txt").read_text().splitlines()]
-    assert len(shifts) == status["shift_ticks"]
-    assert int(chan_out[-1][0], 16) + 1 == status["cycles"]
-    loaded = (out / "loaded.txt").read_text().splitlines()
-    assert len(loaded) == 20 * 5
-    edges = [tuple(int(v, 16) for v in line.split()) for line in (out / "scan_enable.txt").read_text().splitlines()]
-    assert edges[0] == (1, 1) and edges[-1][1] == 0
-    regs = dict(tuple(int(v, 16) for v in line.split()) for line in (out / "regs.txt").read_text().splitlines())
-    assert regs[0x012] | regs[0x013] << 32 == int(status["misr"], 16)
-    assert regs[0x010] | regs[0x011] << 32 == int(status["lbist_misr"], 16)
-    assert regs[0x009] == 6 | 5 << 8
+    stream = [line.split() for line in (out / "stream.txt").read_text().splitlines()]
+    ticks = [int(t) for t, _ in stream]
+    assert ticks[0] == 1 and ticks == sorted(set(ticks))
+    assert len(stream) == status["stream_words"]
+
+    events = [line.split() for line in (out / "events.txt").read_text().splitlines()]
+    assert events[0] == ["geometry", "200", "20"]
+    kinds = [e[0] for e in events]
+    assert kinds.count("shift") == status["shift_ticks"]
+    assert kinds.count("out") == 20 * 5 and kinds.count("load") == 5
+    outs = [e for e in events if e[0] == "out"]
+    assert int(outs[-1][1]) + 1 == status["cycles"]
+    assert all(int(a[2]) + 1 == int(b[1]) for a, b in zip(outs, outs[1:]))
+    cycles = [int(e[1]) for e in events[1:-2]]
+    assert cycles == sorted(cycles)
+    assert events[-1][0] == "free" and events[-2][0] == "end"
+    for e in events:
+        if e[0] == "load":
+            rows = (out / f"load_{e[2]}.txt").read_text().split()
+            assert len(rows) == int(e[4]) and all(int(r, 16) >> 200 == 0 for r in rows)
+
+    ops = parse_ops(out / "config.txt")
+    assert ops[-1] == ["write", "001", "00000001"]
+    assert ["write", "040", "00000001"] in ops
+    final = {op[1]: int(op[2], 16) for op in parse_ops(out / "final.txt") if op[0] == "read"}
+    assert final["004"] == status["cycles"]
+    assert final["014"] | final["015"] << 32 == int(status["misr"], 16)
+    assert final["016"] | final["017"] << 32 == int(status["lbist_misr"], 16)
+    writes = {op[1]: int(op[2], 16) for op in ops if op[0] == "write"}
+    assert writes["012"] | writes["013"] << 32 == int(status["misr"], 16)
+    assert writes["009"] == 6 | 5 << 8
+
+
+def test_top_case_with_cloud(tmp_path):
+    out, status = top_case(tmp_path, [], chains=256)
+    assert status["pass"] and status["x_violations"] == 0
+    assert {201, 214, 230, 231, 255} <= set(status["x_chains"])
+    # the X chains are masked in every non-compare pattern and hidden in compare patterns
+    outs = [line.split() for line in (out / "events.txt").read_text().splitlines() if line.startswith("out")]
+    assert any(int(e[4], 16) != 0xFFFF for e in outs)

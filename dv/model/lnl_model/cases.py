@@ -29,10 +29,22 @@ def slice_hex(row):
 
 
 def load_capture(spec):
-    if not spec:
+    if spec == "standin":
         return standin_capture
+    if spec == "cloud":
+        from .cloud import cloud_capture
+        return cloud_capture
     module, _, name = spec.partition(":")
     return getattr(importlib.import_module(module), name)
+
+
+def resolve_x_chains(args, descriptors):
+    if args.x_chains:
+        return [int(c) for c in args.x_chains.split(",")]
+    if args.capture == "cloud":
+        from .cloud import x_chains_of
+        return x_chains_of(descriptors, args.chains)
+    return []
 
 
 def make_session(args):
@@ -40,10 +52,10 @@ def make_session(args):
     rng = np.random.default_rng(args.seed)
     stream_seed = int(rng.integers(1, 1 << 63))
     lbist_seed = int(rng.integers(1, 1 << 63))
-    x_chains = [int(c) for c in args.x_chains.split(",")] if args.x_chains else []
+    descriptors = [d.word() for d in DESCRIPTORS] + [profile.DEFAULT_DESCRIPTOR] * (16 - len(DESCRIPTORS))
+    x_chains = resolve_x_chains(args, descriptors[:len(DESCRIPTORS)])
     static_mask = sum(1 << c for c in x_chains) | sum(1 << int(c) for c in rng.choice(256, 3, replace=False))
 
-    descriptors = [d.word() for d in DESCRIPTORS] + [profile.DEFAULT_DESCRIPTOR] * (16 - len(DESCRIPTORS))
     config = SessionConfig(stream_seed=stream_seed, lbist_seed=lbist_seed, lbist_patterns=args.lbist,
                            lbist_cell=(int(rng.integers(0, 64)), int(rng.integers(0, 2))),
                            lbist_capture=int(rng.integers(0, len(DESCRIPTORS))),
@@ -57,6 +69,9 @@ def make_session(args):
         if cube.mask_mode == 1:
             cube.mask = sum(1 << int(c) for c in rng.choice(args.chains, 2)) | sum(1 << c for c in x_chains)
         cube.compare = args.compare and i % 2 == 1
+        if cube.compare and x_chains:
+            # leave the X chains to the compare enables
+            cube.mask_mode = 0
         cube.swap = args.swap and i == args.patterns // 2 and i > 0
         if args.fail_last:
             # dense last clusters in every fourth slice, sent as failed clusters
@@ -69,6 +84,7 @@ def make_session(args):
             cube.value[::4, lo:] = rng.integers(0, 2, (len(cube.care[::4]), width))
     capture = load_capture(args.capture)
     encoding = build_stream(patterns, config, capture=capture)
+    args.resolved_x_chains = x_chains
     return patterns, config, encoding, capture
 
 
@@ -142,6 +158,53 @@ def write_chain(args):
     return result
 
 
+def top_operations(config, profiles, result):
+    """Register operations before the start and checks after done."""
+    setup = []
+    for address, data in register_writes(config, profiles, result):
+        setup.append(f"write {address:03x} {data:08x}")
+        if address == profile.REG_PROFILE_CTRL:
+            state = 2 if data == profile.PROFILE_COMMIT else 0
+            setup.append(f"poll {profile.REG_PROFILE_STATUS:03x} {state:08x} 00000003")
+
+    timing = result.timing
+    status = 0x4 | (0x8 if result.passed else 0x10) | 1 << 13
+    status_mask = 0x3F1F
+    if config.lbist_patterns:
+        status |= 1 << 12
+    else:
+        status_mask &= ~(1 << 12)
+    final = [f"poll {0x002:03x} 00000004 00000004", f"read {0x002:03x} {status:08x} {status_mask:08x}"]
+    reads = [(0x004, timing.final_cycle), (0x005, 0), (0x006, len(result.patterns)),
+             (0x007, timing.stall_ticks), (0x00B, timing.shift_ticks),
+             (0x014, result.misr_final & 0xFFFFFFFF), (0x015, result.misr_final >> 32)]
+    if config.lbist_patterns:
+        reads += [(0x016, result.misr_lbist & 0xFFFFFFFF), (0x017, result.misr_lbist >> 32)]
+    final += [f"read {address:03x} {data:08x} ffffffff" for address, data in reads]
+    return setup, final
+
+
+def top_events(result):
+    timing = result.timing
+    events = [(cycle, f"se {cycle} {value}") for cycle, value in timing.scan_enable]
+    events += [(pulse, f"shift {pulse}") for pulse, _, _ in timing.shifts]
+    by_cycle = {}
+    first_capture = {}
+    for pattern, cycle, domain in timing.captures:
+        by_cycle[cycle] = by_cycle.get(cycle, 0) | 1 << domain
+        first_capture[pattern] = min(cycle, first_capture.get(pattern, cycle))
+    events += [(cycle, f"capture {cycle} {mask:x}") for cycle, mask in by_cycle.items()]
+    for pattern, cycle in first_capture.items():
+        counts = result.patterns[pattern]
+        chain_count = result.loaded_chain_counts[pattern]
+        events.append((cycle, f"load {cycle} {pattern} {chain_count} {counts.length}"))
+    unloads = result.chan_out
+    for n, (cycle, _, _, value, enable) in enumerate(unloads):
+        last = unloads[n + 1][0] - 1 if n + 1 < len(unloads) else cycle + 3
+        events.append((cycle, f"out {cycle} {last} {value:04x} {enable:04x}"))
+    return [text for _, text in sorted(events, key=lambda e: e[0])]
+
+
 def write_top(args):
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -150,30 +213,20 @@ def write_top(args):
     timing = result.timing
     words = to_words(encoding.bits)
 
-    write_lines(out / "regs.txt", [f"{a:03x} {d:08x}" for a, d in register_writes(config, encoding.profiles, result)])
-    write_lines(out / "stream.hex", [f"{w:04x}" for w in words])
-    write_lines(out / "ticks.txt", [f"{tick:x} {word:04x}" for (tick, _), word in zip(timing.taken_ticks, words)])
-    write_lines(out / "chan_out.txt", [f"{cycle:x} {p:x} {j:x} {value:04x} {enable:04x}"
-                                       for cycle, p, j, value, enable in result.chan_out])
-    write_lines(out / "shifts.txt", [f"{pulse:x} " + (f"{load[0]:x} {load[1]:x}" if load else "- -") + " "
-                                     + (f"{unload[0]:x} {unload[1]:x}" if unload else "- -")
-                                     for pulse, load, unload in timing.shifts])
-    write_lines(out / "captures.txt", [f"{cycle:x} {domain:x} {p:x}" for p, cycle, domain in timing.captures])
-    write_lines(out / "scan_enable.txt", [f"{cycle:x} {value:x}" for cycle, value in timing.scan_enable])
-    loaded = []
+    setup, final = top_operations(config, encoding.profiles, result)
+    write_lines(out / "config.txt", setup)
+    write_lines(out / "final.txt", final)
+    write_lines(out / "stream.txt", [f"{tick} {word:04x}" for (tick, _), word in zip(timing.taken_ticks, words)])
+    first = result.patterns[0]
+    events = [f"geometry {result.loaded_chain_counts[0]} {first.length}"] + top_events(result)
+    end = max(timing.final_cycle, timing.gates_open) + 4
+    events += [f"end {end}", f"free {timing.gates_open}"]
+    write_lines(out / "events.txt", events)
     for index, rows in enumerate(result.loaded):
-        stream_index = index - args.lbist
-        for j, row in enumerate(rows):
-            if stream_index >= 0:
-                care = np.zeros(256, dtype=np.uint8)
-                care[:args.chains] = patterns[stream_index].care[j]
-            else:
-                care = np.zeros(256, dtype=np.uint8)
-            loaded.append(f"{index:x} {j:x} {slice_hex(row)} {slice_hex(care)}")
-    write_lines(out / "loaded.txt", loaded)
+        write_lines(out / f"load_{index}.txt", [slice_hex(row) for row in rows])
     status = summary(args, patterns, encoding, result)
     status.update({"fail": not result.passed, "patterns_done": len(result.patterns),
-                   "gates_open": timing.gates_open, "x_chains": args.x_chains})
+                   "gates_open": timing.gates_open, "x_chains": args.resolved_x_chains})
     (out / "status.json").write_text(json.dumps(status, indent=1) + "\n")
     return result
 
@@ -193,7 +246,8 @@ def main(argv=None):
         sub.add_argument("--compare", action="store_true")
         sub.add_argument("--setup", type=int, default=4)
         sub.add_argument("--hold", type=int, default=4)
-        sub.add_argument("--capture", default="", help="module:function of the capture logic")
+        sub.add_argument("--capture", default="cloud" if name == "top" else "standin",
+                         help="standin, cloud or module:function")
         sub.add_argument("--x-chains", default="", help="comma-separated chains that can capture X")
         sub.add_argument("--out", required=True)
     args = parser.parse_args(argv)

@@ -44,6 +44,7 @@ class SessionResult:
     misr_lbist: int
     x_violations: list
     expect_mismatches: list
+    loaded_chain_counts: list
 
     @property
     def passed(self):
@@ -66,11 +67,15 @@ def lbist_slices(config, chain_count, chain_length):
     return slices
 
 
-def apply_capture(capture, slices, descriptor, setup=4, hold=4):
-    """Captured values and X flags of a loaded pattern (rows in slice order)."""
+def apply_capture(capture, slices, descriptor, chain_count=MAX_CHAINS):
+    """Captured values and X flags of a loaded pattern (rows in slice order).
+
+    Chains at or above the chain count are not part of the partition and read
+    as zero in every capture cycle.
+    """
     values = slices.astype(bool)
     unknown = np.zeros_like(values)
-    _, pulses, _ = capture_schedule(descriptor, 0, setup, hold)
+    _, pulses, _ = capture_schedule(descriptor, 0, 4, 4)
     by_cycle = {}
     for cycle, domain in pulses:
         by_cycle.setdefault(cycle, []).append(domain)
@@ -81,6 +86,8 @@ def apply_capture(capture, slices, descriptor, setup=4, hold=4):
             chains = slice(DOMAIN_CHAINS * domain, DOMAIN_CHAINS * (domain + 1))
             values[:, chains] = new_values[:, chains]
             unknown[:, chains] = new_unknown[:, chains]
+        values[:, chain_count:] = False
+        unknown[:, chain_count:] = False
     return values, unknown
 
 
@@ -106,7 +113,7 @@ def build_stream(cubes, config, capture=standin_capture, **options):
     def expect(index, slices):
         cube = cubes[index]
         descriptor = Descriptor.parse(config.descriptors[cube.capture_code])
-        values, unknown = apply_capture(capture, slices, descriptor)
+        values, unknown = apply_capture(capture, slices, descriptor, cube.chain_count)
         words, x_words = compactor.compact(values, masks[index], unknown)
         return expect_words(words, x_words)
 
@@ -118,7 +125,7 @@ def run_session(config, bits, profiles, capture=standin_capture):
     lbist_geometry = profiles[0]
 
     # session patterns
-    patterns, loaded, masks, compares = [], [], [], []
+    patterns, loaded, masks, compares, counts = [], [], [], [], []
     if config.lbist_patterns:
         descriptor = Descriptor.parse(config.descriptors[config.lbist_capture])
         per_slice = clusters_per_slice(lbist_geometry.chain_count)
@@ -126,6 +133,7 @@ def run_session(config, bits, profiles, capture=standin_capture):
             patterns.append(SessionPattern(lbist_geometry.chain_length, per_slice, False, False, False, descriptor))
             loaded.append(slices)
             masks.append(config.static_mask | mask_above(lbist_geometry.chain_count))
+            counts.append(lbist_geometry.chain_count)
             compares.append(None)
     for record, slices, words in zip(decoded.records, decoded.slices, decoded.expect):
         descriptor = Descriptor.parse(config.descriptors[record.capture_code])
@@ -133,6 +141,7 @@ def run_session(config, bits, profiles, capture=standin_capture):
                                        record.compare, record.last, True, descriptor))
         loaded.append(slices)
         masks.append(record.mask)
+        counts.append(record.chain_count)
         compares.append(words if record.compare else None)
 
     stream_words = -(-decoded.bits_used // 16)
@@ -144,7 +153,7 @@ def run_session(config, bits, profiles, capture=standin_capture):
     x_violations, mismatches = [], []
     misr_inputs = []
     for index, pattern in enumerate(patterns):
-        values, unknown = apply_capture(capture, loaded[index], pattern.descriptor)
+        values, unknown = apply_capture(capture, loaded[index], pattern.descriptor, counts[index])
         words, x_words = compactor.compact(values, masks[index], unknown)
         captured.append((values, unknown))
         unload_words.append(words)
@@ -178,4 +187,4 @@ def run_session(config, bits, profiles, capture=standin_capture):
                          captured=captured, unload_words=unload_words, unload_x=unload_x,
                          compare_enables=enables, timing=timing, chan_out=chan_out,
                          misr_final=misr_state, misr_lbist=misr_lbist, x_violations=x_violations,
-                         expect_mismatches=mismatches)
+                         expect_mismatches=mismatches, loaded_chain_counts=counts)

@@ -18,6 +18,7 @@ module lnl_decode_controller_chk
     input logic                               header_accept,
     input logic                               header_new_mask,
     input logic                               cmd_push,
+    input lnl_cmd_t                           cmd_data,
     input logic        [   LNL_CMD_CNT_W-1:0] cmd_count,
     input logic                               rec_push,
     input logic        [   LNL_REC_CNT_W-1:0] rec_count,
@@ -30,6 +31,8 @@ module lnl_decode_controller_chk
   localparam logic [2:0] StIdle = 3'd0;
   localparam logic [2:0] StHeader = 3'd1;
   localparam logic [2:0] StContinue = 3'd3;
+  localparam logic [2:0] StExpect = 3'd7;
+  localparam int unsigned GroupMax = 1 << LNL_LOG2_LEN_MAX;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -93,6 +96,17 @@ module lnl_decode_controller_chk
   a_record_per_header :
   assert property (rec_push |-> (header_accept && !header_new_mask) ^ record_owed);
 
+  a_group_size :
+  assert property (cmd_push && cmd_data.kind == LNL_CMD_GROUP |->
+                   cmd_data.count != '0 && cmd_data.count <= LNL_GROUP_W'(GroupMax));
+
+  a_kind_known :
+  assert property (cmd_push |-> cmd_data.kind inside {LNL_CMD_GROUP, LNL_CMD_LITERAL,
+                                                      LNL_CMD_PATTERN});
+
+  a_expect_in_expect_state :
+  assert property (expect_push |-> state == StExpect);
+
   a_header_pushes_pattern :
   assert property (header_accept |-> cmd_push);
 
@@ -122,6 +136,7 @@ bind lnl_decode_controller lnl_decode_controller_chk u_decode_controller_chk (
     .header_accept  (header_accept),
     .header_new_mask(header.mask_mode == lnl_pkg::LNL_MASK_NEW),
     .cmd_push       (cmd_push),
+    .cmd_data       (cmd_data),
     .cmd_count      (cmd_count),
     .rec_push       (rec_push),
     .rec_count      (rec_count),

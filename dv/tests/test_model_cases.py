@@ -101,3 +101,11 @@ def test_top_case_with_cloud(tmp_path):
     # the X chains are masked in every non-compare pattern and hidden in compare patterns
     outs = [line.split() for line in (out / "events.txt").read_text().splitlines() if line.startswith("out")]
     assert any(int(e[4], 16) != 0xFFFF for e in outs)
+
+
+@pytest.mark.parametrize("name", sorted(cases.named_cases()))
+def test_named_case_builds(tmp_path, name):
+    cases.main(["named", name, "--out", str(tmp_path / name)])
+    summary = tmp_path / name / ("summary.json" if name.startswith("chain") else "status.json")
+    status = json.loads(summary.read_text())
+    assert status["pass"] and status["x_violations"] == 0

@@ -4,6 +4,7 @@ import argparse
 import importlib
 import json
 import pathlib
+import sys
 
 import numpy as np
 
@@ -231,7 +232,16 @@ def write_top(args):
     return result
 
 
+def named_cases():
+    return json.loads((cubes.CASES / "model_cases.json").read_text())
+
+
 def main(argv=None):
+    argv = list(argv) if argv is not None else sys.argv[1:]
+    if argv[:1] == ["named"]:
+        if len(argv) != 4 or argv[2] != "--out":
+            raise SystemExit("usage: lnl_model.cases named NAME --out DIR")
+        return main(named_cases()[argv[1]] + ["--out", argv[3]])
     parser = argparse.ArgumentParser(prog="lnl_model.cases")
     commands = parser.add_subparsers(dest="command", required=True)
     for name in ("chain", "top"):

@@ -123,9 +123,12 @@ def test_crafted_stream(binary, name):
     if name == "group_4096_one_slice_patterns":
         assert roles.count(stream.CONTINUE) >= 1000
     if name == "swap_codeword_in_swap_cycle":
-        # the codeword after the swap header follows it directly in the stream
-        first = roles.index(stream.HEADER, roles.index(stream.HEADER) + 1)
-        assert ser.swap_positions and roles[first] == stream.HEADER
+        # A Cell codeword follows the swap header and is predicted in the very
+        # next cycle, so its bits sit in the window while the banks swap
+        cycles = [int(line, 16) for line in (directory / "actions.txt").read_text().split()]
+        swaps = [k for k, t in enumerate(tokens) if t[0] == stream.HEADER and (t[1] >> 14) & 1]
+        assert swaps and all(roles[k + 1] == stream.CELL and cycles[k + 1] == cycles[k] + 1
+                             for k in swaps)
     if name == "last_cell_inverted":
         assert any(t[0] == stream.CELL and t[2] == 31 for t in tokens)
     if name == "raw_blocks_straddling_words":

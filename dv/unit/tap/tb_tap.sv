@@ -361,6 +361,8 @@ module tb_tap;
 
     // Register access through the register file
     set_ir(LNL_IR_REG_ACCESS);
+    access_scan('0, captured);
+    check("status before any request", captured, '0);
     reg_expect(LNL_REG_ID, 32'h4C4E_4C31);
     reg_expect(LNL_REG_WATCHDOG, 32'h0);
     reg_write(LNL_REG_WATCHDOG, 32'h1357_2468, 1'b0);
@@ -463,6 +465,8 @@ module tb_tap;
     clk_run = 1'b1;
     access_scan(access_word(1'b1, 1'b0, LNL_REG_ID, '0), captured);
     check("pending request dropped", captured[0], 1'b0);
+    check("core reset clears the last error", captured[1], 1'b0);
+    check("core reset clears the last read data", captured[45:14], '0);
     access_scan('0, captured);
     check("refused in core reset", captured[2], 1'b1);
     check("not busy in core reset", captured[0], 1'b0);

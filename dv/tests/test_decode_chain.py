@@ -98,6 +98,15 @@ def test_model_stream(binary, name):
     run_case(binary, directory, case)
 
 
+@pytest.mark.parametrize("name", sorted(chain_cases.named_chain_cases()))
+def test_named_model_case(binary, name):
+    """The reference model's own named chain cases, on the predicted schedule."""
+    directory = SCRATCH / name
+    summary = chain_cases.named_case(directory, name)
+    assert summary["codewords"] > 0
+    run_case(binary, directory, {"seed": summary["seed"]})
+
+
 @pytest.mark.parametrize("count", sorted(CASES["last_cluster_width"], key=int))
 def test_last_cluster_width(binary, count):
     """Failed clusters in the last slice position at chain counts around multiples of 64."""

@@ -66,19 +66,13 @@ def write_timing(out, result, lbist):
     return len(timing.action_cycles), len(pops)
 
 
-def model_case(out, seed, chains, length, patterns, lbist=0, swap=False, fail_last=False,
-               compare=False):
-    """Run the reference model's chain case writer; return the summary."""
+def run_model(out, argv):
+    """Run the model's own command line; return its summary with the meta and timing written."""
     out = pathlib.Path(out)
-    argv = ["chain", "--seed", str(seed), "--chains", str(chains), "--length", str(length),
-            "--patterns", str(patterns), "--lbist", str(lbist), "--out", str(out)]
-    argv += [flag for flag, on in (("--swap", swap), ("--fail-last", fail_last),
-                                   ("--compare", compare)) if on]
-
-    # Run the model's own command line, keeping its session result for the timing
     kept = {}
     writer = model_cases.write_chain
 
+    # Keep the session result of the case writer for the timing
     def keep(args):
         kept["result"] = writer(args)
         return kept["result"]
@@ -86,12 +80,12 @@ def model_case(out, seed, chains, length, patterns, lbist=0, swap=False, fail_la
     model_cases.write_chain = keep
     try:
         with contextlib.redirect_stdout(io.StringIO()):
-            model_cases.main(argv)
+            model_cases.main(list(argv) + ["--out", str(out)])
     finally:
         model_cases.write_chain = writer
     result = kept["result"]
     summary = json.loads((out / "summary.json").read_text())
-    actions, pops = write_timing(out, result, lbist)
+    actions, pops = write_timing(out, result, summary["lbist_patterns"])
 
     def count(name):
         return len((out / name).read_text().split("\n")) - 1
@@ -110,6 +104,24 @@ def model_case(out, seed, chains, length, patterns, lbist=0, swap=False, fail_la
         "pops": pops,
     })
     return summary
+
+
+def model_case(out, seed, chains, length, patterns, lbist=0, swap=False, fail_last=False,
+               compare=False):
+    argv = ["chain", "--seed", str(seed), "--chains", str(chains), "--length", str(length),
+            "--patterns", str(patterns), "--lbist", str(lbist)]
+    argv += [flag for flag, on in (("--swap", swap), ("--fail-last", fail_last),
+                                   ("--compare", compare)) if on]
+    return run_model(out, argv)
+
+
+def named_chain_cases():
+    """The model's own named chain cases."""
+    return {name: argv for name, argv in model_cases.named_cases().items() if argv[0] == "chain"}
+
+
+def named_case(out, name):
+    return run_model(out, named_chain_cases()[name])
 
 
 def model_profile_of(prof, code):

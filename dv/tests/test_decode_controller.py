@@ -49,7 +49,7 @@ def make_case(name, case):
         profile = stream.random_profile(rng, chains, length)
         if first_log2 >= 0:
             profile.log2_len[1] = first_log2
-        if case.get("error") == "overrun":
+        if case.get("error", "").startswith("overrun"):
             profile.log2_len[2] = 12
         profiles.append(profile)
     opts = stream.Options(
@@ -99,6 +99,13 @@ def test_group_spans_patterns():
                             CASES["long_group_one_slice_patterns"])
     roles = [t[0] for t in expected.tokens]
     assert roles.count(stream.CONTINUE) >= 1000
+
+
+def test_overrun_by_continuation():
+    """The group-past-last case fails on a continuation, not on a Length codeword."""
+    _, expected = make_case("group_past_last_by_continuation",
+                            CASES["group_past_last_by_continuation"])
+    assert expected.tokens[expected.error_token][0] == stream.CONTINUE
 
 
 def test_last_position_blocks():

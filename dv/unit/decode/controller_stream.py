@@ -233,14 +233,15 @@ def generate(seed, profiles, opts, static_mask):
                 length_index = choices[0]
             first_group = False
             spare = max(0, opts.patterns - 2 - i) * min_total + total - placed
-            if opts.error == "overrun":
+            if opts.error in ("overrun", "overrun_continue"):
                 spare = total - placed
             if not (opts.error == "overrun" and last):
                 choices = [n for n in range(32) if 1 << prof.log2_len[n] <= spare]
                 if length_index not in choices:
                     length_index = rng.choice(choices)
             size = 1 << prof.log2_len[length_index]
-            if opts.error == "overrun" and last:
+            carry = opts.error == "overrun_continue" and i == opts.patterns - 2
+            if (opts.error == "overrun" and last) or carry:
                 length_index = max(range(32), key=lambda n: prof.log2_len[n])
                 size = 1 << prof.log2_len[length_index]
             out.tokens.append((LENGTH, 0, length_index, 0))

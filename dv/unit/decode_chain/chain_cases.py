@@ -179,7 +179,7 @@ def crafted_case(out, seed, chains, lengths, opts, codes=("flat", "flat"), last_
         prof = stream.random_profile(rng, count, length)
         if opts.first_log2 >= 0:
             prof.log2_len[1] = opts.first_log2
-        if opts.error == "overrun":
+        if opts.error.startswith("overrun"):
             prof.log2_len[2] = 12
         if last_cell:
             prof.cells[31] = (63, 1)

@@ -117,6 +117,25 @@ module lnl_decode_controller_chk
   a_error_stops :
   assert property (error_valid && !start |=> state == StIdle);
 
+  // Coverage
+  c_continuation :
+  cover property (fire_continue);
+
+  c_cmd_full_wait :
+  cover property (state != StIdle && !dec_go && cmd_count == LNL_CMD_CNT_W'(LNL_CMD_DEPTH));
+
+  c_record_full_wait :
+  cover property (state == StHeader && rec_count == LNL_REC_CNT_W'(LNL_REC_DEPTH));
+
+  c_expect_full_wait :
+  cover property (state == StExpect && expect_count == LNL_EXPECT_CNT_W'(LNL_EXPECT_DEPTH));
+
+  c_framing_error :
+  cover property (error_valid && error_code == LNL_ERR_FRAMING);
+
+  c_profile_error :
+  cover property (error_valid && error_code == LNL_ERR_PROFILE);
+
 endmodule
 
 bind lnl_decode_controller lnl_decode_controller_chk u_decode_controller_chk (

@@ -85,8 +85,23 @@ def make_session(args):
             cube.value[::4, lo:] = rng.integers(0, 2, (len(cube.care[::4]), width))
     capture = load_capture(args.capture)
     encoding = build_stream(patterns, config, capture=capture)
+    if args.error:
+        plant_error(encoding, args.error)
     args.resolved_x_chains = x_chains
     return patterns, config, encoding, capture
+
+
+def plant_error(encoding, kind):
+    """Rewrite the last header so that the core stops with a framing or profile error."""
+    index = len(encoding.headers) - 1
+    header = encoding.headers[index]
+    if kind == "header":
+        word = header.word() ^ 1 << 20
+    else:
+        header.swap = True
+        word = header.word()
+    position = encoding.header_positions[index]
+    encoding.bits[position:position + 32] = [(word >> i) & 1 for i in range(32)]
 
 
 def register_writes(config, profiles, result):
@@ -134,8 +149,11 @@ def summary(args, patterns, encoding, result):
         "shift_ticks": timing.shift_ticks,
         "misr": f"{result.misr_final:016x}",
         "lbist_misr": f"{result.misr_lbist:016x}",
-        "pass": result.passed,
+        "pass": result.passed and not result.decoded.error,
         "x_violations": len(result.x_violations),
+        "error_code": result.decoded.error[0] if result.decoded.error else 0,
+        "error_cycle": timing.error_cycle,
+        "done_cycle": timing.done_cycle,
     }
 
 
@@ -143,7 +161,7 @@ def write_chain(args):
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     patterns, config, encoding, capture = make_session(args)
-    result = run_session(config, encoding.bits, encoding.profiles, capture=capture)
+    result = run_session(config, encoding.bits, encoding.profiles, capture=capture, report_errors=True)
 
     write_lines(out / "regs.txt", [f"{a:03x} {d:08x}" for a, d in register_writes(config, encoding.profiles, result)])
     write_lines(out / "stream.hex", [f"{w:04x}" for w in to_words(encoding.bits)])
@@ -169,13 +187,17 @@ def top_operations(config, profiles, result):
             setup.append(f"poll {profile.REG_PROFILE_STATUS:03x} {state:08x} 00000003")
 
     timing = result.timing
+    final = [f"poll {0x002:03x} 00000004 00000004"]
+    if result.decoded.error:
+        code = result.decoded.error[0]
+        return setup, final + [f"read {0x002:03x} {0x4 | code << 8:08x} 00000f1c"]
     status = 0x4 | (0x8 if result.passed else 0x10) | 1 << 13
     status_mask = 0x3F1F
     if config.lbist_patterns:
         status |= 1 << 12
     else:
         status_mask &= ~(1 << 12)
-    final = [f"poll {0x002:03x} 00000004 00000004", f"read {0x002:03x} {status:08x} {status_mask:08x}"]
+    final.append(f"read {0x002:03x} {status:08x} {status_mask:08x}")
     reads = [(0x004, timing.final_cycle), (0x005, 0), (0x006, len(result.patterns)),
              (0x007, timing.stall_ticks), (0x00B, timing.shift_ticks),
              (0x014, result.misr_final & 0xFFFFFFFF), (0x015, result.misr_final >> 32)]
@@ -210,7 +232,7 @@ def write_top(args):
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     patterns, config, encoding, capture = make_session(args)
-    result = run_session(config, encoding.bits, encoding.profiles, capture=capture)
+    result = run_session(config, encoding.bits, encoding.profiles, capture=capture, report_errors=True)
     timing = result.timing
     words = to_words(encoding.bits)
 
@@ -220,7 +242,7 @@ def write_top(args):
     write_lines(out / "stream.txt", [f"{tick} {word:04x}" for (tick, _), word in zip(timing.taken_ticks, words)])
     first = result.patterns[0]
     events = [f"geometry {result.loaded_chain_counts[0]} {first.length}"] + top_events(result)
-    end = max(timing.final_cycle, timing.gates_open) + 4
+    end = max(timing.final_cycle, timing.gates_open, timing.done_cycle) + 4
     events += [f"end {end}", f"free {timing.gates_open}"]
     write_lines(out / "events.txt", events)
     for index, rows in enumerate(result.loaded):
@@ -259,11 +281,14 @@ def main(argv=None):
         sub.add_argument("--capture", default="cloud" if name == "top" else "standin",
                          help="standin, cloud or module:function")
         sub.add_argument("--x-chains", default="", help="comma-separated chains that can capture X")
+        sub.add_argument("--error", choices=("header", "swap"), help="corrupt the last header")
         sub.add_argument("--out", required=True)
     args = parser.parse_args(argv)
     result = (write_chain if args.command == "chain" else write_top)(args)
-    print(f"{args.out}: {result.timing.final_cycle} cycles, {len(result.chan_out)} unload shifts, "
-          f"{result.timing.stall_ticks} stall ticks")
+    timing = result.timing
+    ending = f"error {result.decoded.error[0]} in cycle {timing.error_cycle}" if result.decoded.error \
+        else f"{timing.final_cycle} cycles"
+    print(f"{args.out}: {ending}, {len(result.chan_out)} unload shifts, {timing.stall_ticks} stall ticks")
 
 
 if __name__ == "__main__":

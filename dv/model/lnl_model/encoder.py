@@ -43,6 +43,7 @@ class Encoding:
     slices: list
     expect: list
     counts: dict = field(default_factory=dict)
+    header_positions: list = field(default_factory=list)
 
 
 def cluster_rows(array, chain_count):
@@ -278,6 +279,7 @@ class Encoder:
         # stream
         writer = BitWriter()
         headers = []
+        header_positions = []
         step_index = 0
         counts = dict(cell=0, length=0, block=0, raw_block=0, failed_cluster=0, group=0)
         for i, p in enumerate(patterns):
@@ -287,6 +289,7 @@ class Encoder:
             header = Header(seq=i & 0xFF, capture_code=p.capture_code, mask_mode=p.mask_mode,
                             swap=p.swap and i > 0, compare=p.compare, last=i == len(patterns) - 1)
             headers.append(header)
+            header_positions.append(len(writer))
             writer.raw(header.word(), 32)
             if p.mask_mode == 1:
                 writer.raw(p.mask, 256)
@@ -313,7 +316,7 @@ class Encoder:
         counts["codewords"] = counts["cell"] + counts["length"] + counts["block"]
         counts["bits"] = len(writer)
         return Encoding(bits=writer.array(), profiles=profiles, headers=headers, slices=slices,
-                        expect=expect_words, counts=counts)
+                        expect=expect_words, counts=counts, header_positions=header_positions)
 
 
 def encode(patterns, stream_seed, expect=None, **options):

@@ -7,7 +7,8 @@ the phase-0 cycle of the first tick after the sync tick (tick 1).
 from collections import deque
 from dataclasses import dataclass, field
 
-from .decoder import COND_COMMAND, COND_EXPECT, COND_HEADER, COND_NONE, PATTERN_COMMAND
+from .decoder import (COND_COMMAND, COND_ERROR, COND_EXPECT, COND_HEADER, COND_NONE, ERROR_COMMAND,
+                      NO_COMMAND, PATTERN_COMMAND)
 
 STREAM_FIFO_WORDS = 128
 WINDOW_BITS = 128
@@ -40,6 +41,8 @@ class Timing:
     shift_ticks: int = 0
     final_cycle: int = 0
     gates_open: int = 0
+    error_cycle: int = None
+    done_cycle: int = 0
 
     @property
     def cycle_count(self):
@@ -102,8 +105,11 @@ def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0):
     last_progress = 0
 
     cycle = 0
+    error_cycle = None
     while mode != "done":
         cycle += 1
+        if error_cycle is not None and cycle > error_cycle + 1:
+            break
         phase = (cycle - 1) & 3
         if cycle - last_progress > DEADLOCK_CYCLES:
             raise RuntimeError(f"no progress since cycle {last_progress}")
@@ -126,6 +132,8 @@ def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0):
                     act = actions[next_action] if ready else None
                 elif cond == COND_EXPECT:
                     act = actions[next_action] if expects < EXPECT_QUEUE else None
+                elif cond == COND_ERROR:
+                    act = actions[next_action]
 
         # assembler
         place = False
@@ -151,8 +159,8 @@ def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0):
                 if current.compare or current.last:
                     mode = "unload"
                 else:
-                    upcoming = patterns[unload_pattern + 1]
-                    if upcoming.stream and records == 0:
+                    upcoming = patterns[unload_pattern + 1] if unload_pattern + 1 < len(patterns) else None
+                    if upcoming is None or upcoming.stream and records == 0:
                         ready = False
                     else:
                         mode = "overlap" if upcoming.length == current.length else "unload"
@@ -190,10 +198,15 @@ def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0):
                 timing.word_cycles.append(cycle)
 
         # end of cycle: decoder
+        if act is not None and act[2] == ERROR_COMMAND:
+            error_cycle = cycle
+            action_cycles[next_action] = cycle
+            next_action = action_count
+            act = None
         if act is not None:
             nbits, cond, command, record_push, expect_push = act
             window -= nbits
-            if command != -2:
+            if command != NO_COMMAND:
                 commands.append(command)
             records += record_push
             expects += expect_push
@@ -256,4 +269,26 @@ def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0):
                     load_pattern, load_index = unload_pattern + 1, 0
 
     timing.action_cycles = action_cycles[:next_action]
+    if error_cycle is not None:
+        stop_after_error(timing, error_cycle, hold)
+    else:
+        timing.done_cycle = timing.final_cycle + 1
     return timing
+
+
+def stop_after_error(timing, error_cycle, hold):
+    """Drop what the error cancels: pulses after e + 1, and close scan enable and the gates."""
+    limit = error_cycle + 1
+    timing.shifts = [s for s in timing.shifts if s[0] <= limit]
+    timing.captures = [c for c in timing.captures if c[1] <= limit]
+    timing.scan_enable = [e for e in timing.scan_enable if e[0] <= limit]
+    pulses = [s[0] for s in timing.shifts] + [c[1] for c in timing.captures]
+    last_pulse = max(pulses) if pulses else 0
+    low_from = max(error_cycle + 2, last_pulse + hold)
+    if timing.scan_enable[-1][1] == 1:
+        timing.scan_enable.append((low_from, 0))
+    timing.shift_ticks = len(timing.shifts)
+    timing.error_cycle = error_cycle
+    timing.done_cycle = error_cycle + 2
+    timing.gates_open = low_from + 1
+    timing.final_cycle = 0

@@ -120,8 +120,9 @@ def build_stream(cubes, config, capture=standin_capture, **options):
     return encode(cubes, config.stream_seed, expect=expect, **options)
 
 
-def run_session(config, bits, profiles, capture=standin_capture):
-    decoded = decode(bits, profiles, config.stream_seed, static_mask=config.static_mask)
+def run_session(config, bits, profiles, capture=standin_capture, report_errors=False):
+    decoded = decode(bits, profiles, config.stream_seed, static_mask=config.static_mask,
+                     report_errors=report_errors)
     lbist_geometry = profiles[0]
 
     # session patterns
@@ -172,10 +173,12 @@ def run_session(config, bits, profiles, capture=standin_capture):
 
     misr_state = 0
     misr_lbist = 0
-    for index, words in enumerate(misr_inputs):
-        misr_state = compactor.misr(words, misr_state)
-        if index == config.lbist_patterns - 1:
-            misr_lbist = misr_state
+    for pulse, _, unload in timing.shifts:
+        if unload is not None:
+            p, j = unload
+            misr_state = prpg.misr_step(misr_state, int(misr_inputs[p][j]))
+            if p == config.lbist_patterns - 1 and j == patterns[p].length - 1:
+                misr_lbist = misr_state
 
     chan_out = []
     for pulse, _, unload in timing.shifts:

@@ -19,7 +19,11 @@ files=()
 for module in "$@"; do
   files+=("rtl/$module.sv")
 done
-next=$(grep -c '^m[0-9]' "$table" || true)
+last_id() {
+  awk -F'\t' '/^m[0-9]/ { n = substr($1, 2) + 0 } END { print n + 0 }' "$table"
+}
+
+next=$(last_id)
 candidates=$(python3 "$helper" candidates "${files[@]}")
 
 # Lines from control logic and from datapath
@@ -38,5 +42,5 @@ for class in control datapath; do
       next=$((next + 1))
       printf 'm%02d\t%s\t%s\t%s\t%s\t%s\tdrawn\n' "$next" "$file" "$line" "$text" "$fault" "$test" >>"$table"
     done
-  next=$(grep -c '^m[0-9]' "$table")
+  next=$(last_id)
 done

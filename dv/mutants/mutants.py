@@ -173,10 +173,10 @@ def read_table():
 
 
 def candidates(files):
-    drawn = {(row["file"], row["line"]) for row in read_table()}
+    drawn = {(row["file"], row["old"]) for row in read_table()}
     for name in files:
         for number, text in enumerate((ROOT / name).read_text().splitlines(), 1):
-            if is_logic(text) and faults(text) and (name, str(number)) not in drawn:
+            if is_logic(text) and faults(text) and (name, text.strip()) not in drawn:
                 print(f"{classify(code_part(text))}\t{name}\t{number}\t{text.strip()}")
 
 
@@ -196,14 +196,16 @@ def apply(row, copy):
     return None
 
 
-def run_test(name, test, mutate=None):
+def copy_rtl(name, row=None):
+    """A fresh copy of rtl/ under build/mutants/, with the row's fault if given."""
     copy = WORK / name
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", copy / "rtl")
-    mismatch = apply(mutate, copy) if mutate else None
-    if mismatch:
-        return mismatch
+    return copy, apply(row, copy) if row else None
+
+
+def run_test(copy, test):
     env = {**os.environ, "LNL_RTL_ROOT": str(copy)}
     cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", test]
     try:
@@ -220,13 +222,35 @@ def run_test(name, test, mutate=None):
     return "survived" if res.returncode == 0 else "killed"
 
 
+def prove(copy, row):
+    """Equivalence of the mutated unit and the unchanged one, by eqy."""
+    top = pathlib.Path(row["file"]).stem
+    sections = []
+    for side, root in (("gold", ROOT), ("gate", copy)):
+        files = " ".join(sorted(str(path) for path in (root / "rtl").glob("*.sv")))
+        sections.append(f"[{side}]\nread_slang {files} --top {top} --allow-toplevel-iface-ports\n"
+                        f"prep -top {top}\n")
+    sections.append("[strategy sat]\nuse sat\ndepth 2\n")
+    config = copy / "equivalence.eqy"
+    config.write_text("\n".join(sections))
+    cmd = ["eqy", "-f", "-j", str(os.cpu_count()), "-d", str(copy / "eqy"), str(config)]
+    try:
+        res = subprocess.run(cmd, cwd=copy, capture_output=True, text=True, timeout=TEST_TIMEOUT,
+                             env={**os.environ, "TMPDIR": "/tmp"})
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    (copy / "eqy.log").write_text(res.stdout + res.stderr)
+    return "equivalent" if res.returncode == 0 else "not proved"
+
+
 def run(ids):
     rows = [row for row in read_table() if not ids or row["id"] in ids]
     failures = 0
 
     # Every catching test passes on the unchanged RTL
+    base, _ = copy_rtl("base")
     for test in sorted({row["test"] for row in rows}):
-        result = run_test("base", test)
+        result = run_test(base, test)
         if result != "survived":
             print(f"base\t{result}\t{test}", flush=True)
             failures += 1
@@ -234,14 +258,21 @@ def run(ids):
         print("catching tests fail on the unchanged RTL")
         return 1
 
+    # Rows marked equivalent are proved, every other row is simulated
     counts = {}
-    waived = [row["id"] for row in rows if row["status"].startswith(("waived", "equivalent"))]
+    waived = [row["id"] for row in rows if row["status"].startswith("waived")]
     for row in rows:
         start = time.time()
-        result = run_test(row["id"], row["test"], row)
+        copy, mismatch = copy_rtl(row["id"], row)
+        if mismatch:
+            result = mismatch
+        elif row["status"] == "equivalent":
+            result = prove(copy, row)
+        else:
+            result = run_test(copy, row["test"])
         counts[result] = counts.get(result, 0) + 1
         excused = result in ("survived", "timeout") and row["id"] in waived
-        failures += result != "killed" and not excused
+        failures += result not in ("killed", "equivalent") and not excused
         print(f"{row['id']}\t{result}{' (waived)' if excused else ''}\t"
               f"{time.time() - start:.0f} s\t{row['test']}", flush=True)
 

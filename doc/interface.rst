@@ -306,7 +306,9 @@ generated cluster uses the state before the step.
 A group that runs past the end of its pattern places the clusters that fit.
 The decoder then reads the expect section (if any), the next header and mask,
 and continues the group with the same cell in the next pattern. A group that
-runs past a pattern with the last bit is a framing error.
+runs past a pattern with the last bit is a framing error, raised in the cycle
+of the Length codeword or continuation that overruns it. The part that fits is
+still pushed.
 
 A header with the swap bit swaps the profile banks at the end of the cycle in
 which the header is read, if the shadow is ready. The pattern then takes its

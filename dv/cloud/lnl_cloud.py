@@ -1,11 +1,16 @@
 """Gate-level forms of the partition's capture logic and its good-machine responses."""
 
 import json
+import os
 import pathlib
 import subprocess
 import sys
 
 import numpy as np
+
+# kyupy's numba kernels take about 45 s to compile in every process, while the
+# plain NumPy path simulates 1,024 rows of this cloud in well under a second.
+os.environ.setdefault("NUMBA_DISABLE_JIT", "1")
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]

@@ -134,8 +134,9 @@ module lnl_tb_monitor #(
     if (scan_enable !== expected_se) begin
       fail($sformatf("cycle S+%0d: scan_enable %b, expected %b", offset, scan_enable, expected_se));
     end
+    // A launch-on-shift pulse meets scan_enable already low, so count by the expected kind
     if (domain_clk != 0) begin
-      if (scan_enable) shift_pulses_seen++;
+      if (kind == "shift") shift_pulses_seen++;
       else capture_pulses_seen++;
     end
   endtask

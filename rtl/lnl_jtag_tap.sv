@@ -21,10 +21,24 @@ module lnl_jtag_tap
 
   localparam int unsigned IDCODE_W = 32;
   localparam int unsigned DR_W = LNL_REG_DR_W;
-  localparam int unsigned ADDR_LSB = 2;
-  localparam int unsigned WDATA_LSB = ADDR_LSB + LNL_REG_ADDR_W;
-  localparam int unsigned STATUS_ZERO_W = WDATA_LSB - 3;
+  localparam int unsigned STATUS_ZERO_W = DR_W - LNL_REG_DATA_W - 3;
   localparam logic [LNL_IR_W-1:0] IR_CAPTURE = 4'b0001;
+
+  // REG_ACCESS layouts, shifted in and captured
+  typedef struct packed {
+    logic [LNL_REG_DATA_W-1:0] wdata;
+    logic [LNL_REG_ADDR_W-1:0] addr;
+    logic                      write;
+    logic                      request;
+  } access_request_t;
+
+  typedef struct packed {
+    logic [LNL_REG_DATA_W-1:0] rdata;
+    logic [STATUS_ZERO_W-1:0]  zero;
+    logic                      refused;
+    logic                      error;
+    logic                      busy;
+  } access_status_t;
 
   typedef enum logic [3:0] {
     TAP_RESET,
@@ -45,34 +59,36 @@ module lnl_jtag_tap
     TAP_UPDATE_IR
   } tap_state_e;
 
-  tap_state_e                      state;
-  tap_state_e                      state_next;
+  tap_state_e                           state;
+  tap_state_e                           state_next;
 
-  logic       [      LNL_IR_W-1:0] ir_shift;
-  logic       [      LNL_IR_W-1:0] ir;
-  logic                            bypass_shift;
-  logic       [      IDCODE_W-1:0] idcode_shift;
-  logic       [          DR_W-1:0] access_shift;
-  logic                            refused;
-  logic                            dr_out;
+  logic            [      LNL_IR_W-1:0] ir_shift;
+  logic            [      LNL_IR_W-1:0] ir;
+  logic                                 bypass_shift;
+  logic            [      IDCODE_W-1:0] idcode_shift;
+  logic            [          DR_W-1:0] access_shift;
+  logic                                 refused;
+  access_request_t                      access_request;
+  access_status_t                       access_status;
+  logic                                 dr_out;
 
-  logic                            tck_rst;
-  logic                            hold_req;
-  logic                            hold_write;
-  logic       [LNL_REG_ADDR_W-1:0] hold_addr;
-  logic       [LNL_REG_DATA_W-1:0] hold_wdata;
-  logic                            ack_sync;
-  logic                            busy;
-  logic                            last_error;
-  logic       [LNL_REG_DATA_W-1:0] last_rdata;
-  logic                            bridge_ack;
-  logic                            bridge_error;
-  logic       [LNL_REG_DATA_W-1:0] bridge_rdata;
+  logic                                 tck_rst;
+  logic                                 hold_req;
+  logic                                 hold_write;
+  logic            [LNL_REG_ADDR_W-1:0] hold_addr;
+  logic            [LNL_REG_DATA_W-1:0] hold_wdata;
+  logic                                 ack_sync;
+  logic                                 busy;
+  logic                                 last_error;
+  logic            [LNL_REG_DATA_W-1:0] last_rdata;
+  logic                                 bridge_ack;
+  logic                                 bridge_error;
+  logic            [LNL_REG_DATA_W-1:0] bridge_rdata;
 
-  logic                            sel_idcode;
-  logic                            sel_access;
-  logic                            access_update;
-  logic                            access_refuse;
+  logic                                 sel_idcode;
+  logic                                 sel_access;
+  logic                                 access_update;
+  logic                                 access_refuse;
 
   // Controller
   always_comb begin
@@ -146,7 +162,7 @@ module lnl_jtag_tap
           if (sel_idcode) begin
             idcode_shift <= LNL_IDCODE;
           end else if (sel_access) begin
-            access_shift <= {last_rdata, STATUS_ZERO_W'(0), refused, last_error, busy};
+            access_shift <= access_status;
           end else begin
             bypass_shift <= 1'b0;
           end
@@ -203,7 +219,15 @@ module lnl_jtag_tap
   );
 
   assign busy = hold_req || ack_sync;
-  assign access_update = (state == TAP_UPDATE_DR) && sel_access && access_shift[0];
+  assign access_request = access_shift;
+  assign access_status = '{
+          rdata: last_rdata,
+          zero: '0,
+          refused: refused,
+          error: last_error,
+          busy: busy
+      };
+  assign access_update = (state == TAP_UPDATE_DR) && sel_access && access_request.request;
   assign access_refuse = access_update && (busy || tck_rst);
 
   // Refused flag
@@ -234,9 +258,9 @@ module lnl_jtag_tap
       last_rdata <= bridge_rdata;
     end else if (access_update && !busy) begin
       hold_req   <= 1'b1;
-      hold_write <= access_shift[1];
-      hold_addr  <= access_shift[ADDR_LSB+:LNL_REG_ADDR_W];
-      hold_wdata <= access_shift[WDATA_LSB+:LNL_REG_DATA_W];
+      hold_write <= access_request.write;
+      hold_addr  <= access_request.addr;
+      hold_wdata <= access_request.wdata;
     end
   end
 

@@ -2,11 +2,15 @@ import pathlib
 import sys
 
 import numpy as np
-import galois
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from lnl_model import compactor, prpg
+from lnl_model.cloud import warm_up_kyupy
+
+warm_up_kyupy()
+
+import galois  # noqa: E402
 
 GF2 = galois.GF2
 ORDER = (1 << 64) - 1

@@ -57,3 +57,34 @@ def cloud_capture(values, unknown):
     if not _SHARED:
         _SHARED.append(CloudCapture())
     return _SHARED[0](values, unknown)
+
+
+WARM_UP_BENCH = """INPUT(a)
+INPUT(b)
+OUTPUT(y)
+n = NAND(a, b)
+m = XOR(a, n)
+k = NOR(m, b)
+j = XNOR(k, a)
+i = AND(j, b)
+h = OR(i, a)
+g = NOT(h)
+y = BUF(g)
+"""
+
+
+def warm_up_kyupy():
+    """Compile kyupy's logic simulation before galois is imported.
+
+    Once galois is loaded, numba can no longer compile kyupy's kernels and the
+    simulation fails with an AttributeError. Every process that uses both must
+    call this before its first galois import.
+    """
+    from kyupy import bench
+    from kyupy.logic_sim import LogicSim
+
+    sim = LogicSim(bench.parse(WARM_UP_BENCH), sims=8, m=2)
+    sim.s[0] = 0
+    sim.s_to_c()
+    sim.c_prop()
+    sim.c_to_s()

@@ -726,6 +726,12 @@ activate set. Commit is refused unless the shadow is empty.
 Activate swaps the banks when no session runs and the shadow is ready. After a
 swap the former active bank becomes an empty shadow that keeps its contents.
 
+A read of an unmapped address returns an error. CTRL and PROFILE_CTRL read as
+zero. A SE_TIMING write with setup or hold outside 4 to 64 is refused. A CTRL
+write whose start bit is refused is refused as a whole, and CTRL.clear status
+while a session runs is accepted with no effect. Activate is refused while a
+session is armed or running.
+
 CTRL.start is refused while a session is armed or running, and while the
 active bank holds no committed profile. A session start clears the failure
 log. CTRL.clear status
@@ -759,7 +765,9 @@ request is handed to the core, unless one is still busy or the core is in
 reset, in which case it is refused. Capture-DR loads bit 0 busy, bit 1 error of
 the last completed request, bit 2 refused (set by a refused request, cleared
 by this capture), bits 13:3 zero and bits 45:14 the read data of the last
-completed request.
+completed request. After a core reset the error bit and the read data are
+zero. TRST_N and Test-Logic-Reset keep the result of the last completed
+request.
 
 In-field build rules
 --------------------

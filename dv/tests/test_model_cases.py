@@ -109,3 +109,24 @@ def test_named_case_builds(tmp_path, name):
     summary = tmp_path / name / ("summary.json" if name.startswith("chain") else "status.json")
     status = json.loads(summary.read_text())
     assert status["pass"] and status["x_violations"] == 0
+
+
+def test_flipped_expect_bit_fails_and_is_logged(tmp_path):
+    out, status = top_case(tmp_path, ["--capture", "standin", "--flip-expect"])
+    assert not status["pass"] and status["fail"]
+    reads = {op[1]: int(op[2], 16) for op in parse_ops(out / "final.txt") if op[0] == "read"}
+    assert reads["002"] & 0x18 == 0x10
+    assert reads["032"] == 1
+    assert reads["030"] >> 16 == 0x8001 and bin(reads["030"] & 0xFFFF).count("1") == 1
+    assert reads["031"] == 2
+
+
+@pytest.mark.parametrize("kind,code", [("header", 1), ("swap", 2)])
+def test_error_case_files(tmp_path, kind, code):
+    out, status = top_case(tmp_path, ["--capture", "standin", "--error", kind])
+    assert status["error_code"] == code and not status["pass"]
+    final = parse_ops(out / "final.txt")
+    assert final[-1] == ["read", "002", f"{0x4 | code << 8:08x}", "00000f1c"]
+    events = [line.split() for line in (out / "events.txt").read_text().splitlines()]
+    pulses = [int(e[1]) for e in events if e[0] in ("shift", "capture")]
+    assert max(pulses) <= status["error_cycle"] + 1

@@ -87,8 +87,19 @@ def make_session(args):
     encoding = build_stream(patterns, config, capture=capture)
     if args.error:
         plant_error(encoding, args.error)
+    if args.flip_expect:
+        flip_expect(encoding)
     args.resolved_x_chains = x_chains
     return patterns, config, encoding, capture
+
+
+def flip_expect(encoding):
+    """Flip an enabled expected bit in shift 1 of the first compare pattern."""
+    index = next(i for i, words in enumerate(encoding.expect) if words)
+    word = encoding.expect[index][1]
+    output = next(o for o in range(16) if word >> (16 + o) & 1)
+    position = encoding.expect_positions[index] + 32 + output
+    encoding.bits[position] ^= 1
 
 
 def plant_error(encoding, kind):
@@ -203,6 +214,12 @@ def top_operations(config, profiles, result):
              (0x014, result.misr_final & 0xFFFFFFFF), (0x015, result.misr_final >> 32)]
     if config.lbist_patterns:
         reads += [(0x016, result.misr_lbist & 0xFFFFFFFF), (0x017, result.misr_lbist >> 32)]
+    log = result.expect_mismatches[:16]
+    reads.append((0x032, len(log) | (1 << 8 if len(result.expect_mismatches) > 16 else 0)
+                  | max(0, len(result.expect_mismatches) - 16) << 16))
+    if log:
+        pattern, shift, mismatch = log[0]
+        reads += [(0x030, mismatch | shift << 16 | 1 << 31), (0x031, pattern)]
     final += [f"read {address:03x} {data:08x} ffffffff" for address, data in reads]
     return setup, final
 
@@ -282,6 +299,7 @@ def main(argv=None):
                          help="standin, cloud or module:function")
         sub.add_argument("--x-chains", default="", help="comma-separated chains that can capture X")
         sub.add_argument("--error", choices=("header", "swap"), help="corrupt the last header")
+        sub.add_argument("--flip-expect", action="store_true", help="plant one expected-response mismatch")
         sub.add_argument("--out", required=True)
     args = parser.parse_args(argv)
     result = (write_chain if args.command == "chain" else write_top)(args)

@@ -44,6 +44,7 @@ class Encoding:
     expect: list
     counts: dict = field(default_factory=dict)
     header_positions: list = field(default_factory=list)
+    expect_positions: list = field(default_factory=list)
 
 
 def cluster_rows(array, chain_count):
@@ -280,6 +281,7 @@ class Encoder:
         writer = BitWriter()
         headers = []
         header_positions = []
+        expect_positions = []
         step_index = 0
         counts = dict(cell=0, length=0, block=0, raw_block=0, failed_cluster=0, group=0)
         for i, p in enumerate(patterns):
@@ -311,12 +313,14 @@ class Encoder:
                     if choice < 0:
                         writer.raw(key & 0xFF, BLOCK_BITS)
                         counts["raw_block"] += 1
+            expect_positions.append(len(writer))
             for word in expect_words[i]:
                 writer.raw(word, 32)
         counts["codewords"] = counts["cell"] + counts["length"] + counts["block"]
         counts["bits"] = len(writer)
         return Encoding(bits=writer.array(), profiles=profiles, headers=headers, slices=slices,
-                        expect=expect_words, counts=counts, header_positions=header_positions)
+                        expect=expect_words, counts=counts, header_positions=header_positions,
+                        expect_positions=expect_positions)
 
 
 def encode(patterns, stream_seed, expect=None, **options):

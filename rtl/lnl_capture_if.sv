@@ -2,27 +2,34 @@
 interface lnl_capture_if;
   import lnl_pkg::*;
 
+  // Requests are high in the cycle before the edge they open a gate for. A
+  // burst requested in cycle x has its first capture pulse in cycle x + 2.
   logic      gated;
-  logic      shift_pulse;
+  logic      halt;
+  logic      shift;
   logic      burst_start;
   lnl_desc_t desc;
-  logic      burst_busy;
-  logic      burst_last;
+
+  // Reports of the cycle in which a gated pulse, or the last burst pulse, occurs
+  logic      pulse;
+  logic      burst_done;
 
   modport sequencer(
       output gated,
-      output shift_pulse,
+      output halt,
+      output shift,
       output burst_start,
       output desc,
-      input burst_busy,
-      input burst_last
+      input pulse,
+      input burst_done
   );
   modport clocks(
       input gated,
-      input shift_pulse,
+      input halt,
+      input shift,
       input burst_start,
       input desc,
-      output burst_busy,
-      output burst_last
+      output pulse,
+      output burst_done
   );
 endinterface

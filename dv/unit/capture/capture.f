@@ -1,0 +1,6 @@
+rtl/lnl_pkg.sv
+rtl/lnl_capture_if.sv
+rtl/lnl_clock_gate.sv
+rtl/lnl_capture_clock.sv
+rtl/chk/lnl_capture_clock_chk.sv
+dv/unit/capture/tb_capture_clock.sv

@@ -52,6 +52,7 @@ SESSIONS = {
     "lbist": dict(lbist=3, patterns=3, setup=9, hold=17),
     "compare": dict(name="cone", compare=(1, 3), chains=193, length=40),
     "swap": dict(patterns=4, second_length=24, chains=130, lbist=1, setup=64, hold=64),
+    "full_size": dict(patterns=2, length=1024, compare=(0,)),
 }
 
 
@@ -94,16 +95,20 @@ def test_stall_ticks_recount(result):
 
 def test_no_tick_taken_when_fifo_full(result):
     timing = result.timing
-    pushes = [cycle for _, cycle in timing.taken_ticks]
-    takes = timing.word_cycles
-    assert all(take > push for push, take in zip(pushes, takes))
+    pushes = np.array([cycle for _, cycle in timing.taken_ticks])
+    takes = np.array(timing.word_cycles)
+    assert np.all(takes > pushes[:len(takes)])
+
+    def count_at(cycle, pushed):
+        # words in the FIFO at the start of a cycle, from the pushes and takes before it
+        return pushed - np.searchsorted(takes[:pushed], cycle)
+
     for k, push in enumerate(pushes):
-        count = k - sum(1 for take in takes[:k] if take < push)
-        assert count < STREAM_FIFO_WORDS
+        assert count_at(push, k) < STREAM_FIFO_WORDS
         if k:
             # every tick skipped since the last taken one found the FIFO full
             for skipped in range(pushes[k - 1] + 4, push, 4):
-                assert k - sum(1 for take in takes[:k] if take < skipped) == STREAM_FIFO_WORDS
+                assert count_at(skipped, k) == STREAM_FIFO_WORDS
     ticks = [tick for tick, _ in timing.taken_ticks]
     assert ticks[0] == 1 and ticks == sorted(set(ticks))
 
@@ -261,3 +266,19 @@ def test_chain_length_change_unloads_alone():
     alone = [u for _, load, u in result.timing.shifts if u and not load]
     changed = [p for p in range(len(lengths) - 1) if lengths[p] != lengths[p + 1]]
     assert changed and all(any(u[0] == p for u in alone) for p in changed)
+
+
+def test_full_size_fills_the_stream_fifo():
+    result, _ = session(**SESSIONS["full_size"])
+    ticks = [tick for tick, _ in result.timing.taken_ticks]
+    assert ticks[-1] > len(ticks) + 1000
+
+
+@pytest.mark.parametrize("chains", [256, 200, 64])
+def test_lbist_runs_without_stalls(chains):
+    stream = cubes.uniform_cubes(1, chains, 32, seed=3, care_fraction=0.0)
+    config = SessionConfig(stream_seed=STREAM_SEED, lbist_seed=LBIST_SEED, lbist_patterns=4, lbist_cell=(9, 0))
+    encoding = build_stream(stream, config)
+    result = run_session(config, encoding.bits, encoding.profiles)
+    assert result.timing.stall_ticks == 0
+    assert result.timing.shift_ticks == 32 * 6

@@ -1,0 +1,108 @@
+"""Scan sequencer with the capture clock controller, against the testbench's own model."""
+
+import re
+
+import pytest
+
+from dv import sim
+
+
+@pytest.fixture(scope="module")
+def binary():
+    return sim.build("seq_scan_sequencer", "tb_scan_sequencer",
+                     sim.file_list("dv/unit/sequencer/sequencer.f"),
+                     extra=["--timescale", "1ns/10ps"])
+
+
+def run(binary, scenario, seed=1, **plusargs):
+    args = [f"+scenario={scenario}"] + [f"+{k}={v}" for k, v in plusargs.items()]
+    out = sim.run(binary, args, seed=seed)
+    stats = re.search(r"shifts (\d+) stalls (\d+) samples (\d+) patterns (\d+) loc (\d+) los (\d+)", out)
+    extra = re.search(r"overlaps (\d+) alone (\d+) los_checked (\d+)", out)
+    keys = ("shifts", "stalls", "samples", "patterns", "loc", "los")
+    result = dict(zip(keys, map(int, stats.groups())))
+    result.update(zip(("overlaps", "alone", "los_checked"), map(int, extra.groups())))
+    return result
+
+
+def test_stall_ticks_when_no_slice_is_ready(binary):
+    result = run(binary, "stalls", repeats=10)
+    assert result["stalls"] > 50
+    assert result["overlaps"] > 0
+
+
+def test_first_load_alone_then_overlap(binary):
+    result = run(binary, "first_load_overlap", repeats=4)
+    assert result["overlaps"] == 4 * 4
+    assert result["alone"] == 4
+
+
+def test_compare_unload_alone_with_expect_word_stalls(binary):
+    result = run(binary, "compare_unload", repeats=4)
+    assert result["stalls"] > 0
+    assert result["alone"] >= 4 * 3
+
+
+def test_compare_unload_at_full_chain_length(binary):
+    result = run(binary, "compare_full_length")
+    assert result["samples"] == 2 * 1024
+    assert result["stalls"] > 1000
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_different_chain_lengths(binary, seed):
+    result = run(binary, "chain_lengths", seed=seed, repeats=3)
+    assert result["patterns"] == 3 * 8
+
+
+def test_flush_after_single_pattern(binary):
+    result = run(binary, "flush_single", repeats=3)
+    assert result["patterns"] == 3
+
+
+@pytest.mark.parametrize("setup,hold", [(4, 4), (64, 64), (4, 64), (64, 4)])
+def test_scan_enable_setup_and_hold_loc(binary, setup, hold):
+    result = run(binary, "setup_hold", mode=0, setup=setup, hold=hold, repeats=2)
+    assert result["loc"] == 2 * 4
+    assert result["los"] == 0
+
+
+@pytest.mark.parametrize("setup,hold", [(4, 4), (64, 64)])
+def test_los_spacing_and_scan_enable(binary, setup, hold):
+    result = run(binary, "los", mode=1, setup=setup, hold=hold, repeats=3)
+    assert result["los"] == 3 * 6
+    assert result["los_checked"] == result["los"]
+
+
+def test_lbist_records_then_stream_records(binary):
+    result = run(binary, "lbist_then_stream", repeats=3)
+    assert result["patterns"] == 3 * 6
+
+
+def test_lbist_to_stream_length_change(binary):
+    result = run(binary, "lbist_length_change", repeats=3)
+    assert result["patterns"] == 3 * 3
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3, 4])
+def test_error_stop_no_pulse_after_next_cycle(binary, seed):
+    run(binary, "error_stop", seed=seed, repeats=15)
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+def test_reset_mid_pattern_then_first_cycle_access(binary, seed):
+    run(binary, "reset_mid_pattern", seed=seed, repeats=4)
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_random_timing_and_modes(binary, seed):
+    result = run(binary, "setup_hold_mixed", seed=seed, repeats=15)
+    assert result["loc"] > 0 and result["los"] > 0
+
+
+def test_lint_clean():
+    res = sim.subprocess.run(
+        ["verilator", "--lint-only", "-Wall", "--top-module", "seq_lint_top",
+         *sim.file_list("dv/unit/sequencer/lint.f")],
+        cwd=sim.ROOT, capture_output=True, text=True)
+    assert res.returncode == 0, res.stderr[-3000:]

@@ -1,0 +1,925 @@
+// Unit testbench of the scan sequencer and the capture clock controller
+module tb_scan_sequencer;
+  import lnl_pkg::*;
+
+  localparam realtime PERIOD = 10.0;
+  localparam realtime HALF = PERIOD / 2;
+  localparam int unsigned MAX_CYCLES = 400000;
+  localparam int unsigned HORIZON = 100000;
+
+  typedef struct {
+    lnl_record_t record;
+    int unsigned ready;
+  } record_item_t;
+
+  typedef struct {
+    logic [LNL_CHAINS-1:0] data;
+    int unsigned           ready;
+  } slice_item_t;
+
+  typedef struct {
+    logic [31:0] word;
+    int unsigned ready;
+  } expect_item_t;
+
+  // Scenario settings
+  string                           scenario;
+  int unsigned                     setup;
+  int unsigned                     hold;
+  int unsigned                     lbist_count;
+  lnl_geometry_t                   lbist_geometry;
+  int unsigned                     slice_delay_max;
+  int unsigned                     record_delay_max;
+  int unsigned                     expect_delay_min;
+  int unsigned                     expect_delay_max;
+  int                              error_after;
+  int                              reset_after;
+
+  logic                            clk;
+  logic                            rst;
+  lnl_cfg_t                        cfg;
+  logic          [ LNL_CHAINS-1:0] scan_in;
+  logic                            scan_enable;
+  logic                            shift_tick;
+  logic                            stall_tick;
+  logic          [LNL_DOMAINS-1:0] domain_clk;
+  logic          [LNL_PHASE_W-1:0] phase;
+
+  lnl_session_if session ();
+  lnl_slice_if slice ();
+  lnl_record_if rec ();
+  lnl_expect_if expect_q ();
+  lnl_capture_if cap ();
+  lnl_unload_if unload ();
+
+  lnl_scan_sequencer dut (
+      .clk        (clk),
+      .rst        (rst),
+      .session    (session),
+      .cfg        (cfg),
+      .slice      (slice),
+      .rec        (rec),
+      .expect_q   (expect_q),
+      .cap        (cap),
+      .unload     (unload),
+      .scan_in    (scan_in),
+      .scan_enable(scan_enable),
+      .shift_tick (shift_tick),
+      .stall_tick (stall_tick)
+  );
+
+  lnl_capture_clock u_clocks (
+      .clk       (clk),
+      .rst       (rst),
+      .cap       (cap),
+      .domain_clk(domain_clk)
+  );
+
+  // Expected and observed events per cycle
+  logic         [LNL_DOMAINS-1:0] exp_pulse       [MAX_CYCLES];
+  logic         [LNL_DOMAINS-1:0] obs_pulse       [MAX_CYCLES];
+  logic                           exp_enable      [MAX_CYCLES];
+  logic                           obs_enable      [MAX_CYCLES];
+  logic                           exp_take        [MAX_CYCLES];
+  logic                           obs_take        [MAX_CYCLES];
+  logic                           exp_rec_pop     [MAX_CYCLES];
+  logic                           obs_rec_pop     [MAX_CYCLES];
+  logic                           exp_exp_pop     [MAX_CYCLES];
+  logic                           obs_exp_pop     [MAX_CYCLES];
+  logic                           exp_sample      [MAX_CYCLES];
+  logic                           obs_sample      [MAX_CYCLES];
+  logic                           exp_shift       [MAX_CYCLES];
+  logic                           obs_shift       [MAX_CYCLES];
+  logic                           exp_stall       [MAX_CYCLES];
+  logic                           obs_stall       [MAX_CYCLES];
+
+  int unsigned                    errors;
+  int unsigned                    cycle;
+  int unsigned                    shifts_total;
+  int unsigned                    stalls_total;
+  int unsigned                    samples_checked;
+  int unsigned                    patterns_done;
+  int unsigned                    los_launches;
+  int unsigned                    loc_captures;
+  int unsigned                    overlaps;
+  int unsigned                    alone_unloads;
+
+  // Producers
+  record_item_t                   stream_records  [         $];
+  record_item_t                   record_queue    [         $];
+  slice_item_t                    slice_queue     [         $];
+  expect_item_t                   expect_queue    [         $];
+  int unsigned                    records_left;
+  logic                           producing;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF) clk = ~clk;
+  end
+
+  function automatic int unsigned cycle_at(realtime t);
+    return $rtoi((t - HALF) / PERIOD + 0.001);
+  endfunction
+
+  task automatic fail(string why);
+    errors++;
+    if (errors < 30) begin
+      $display("TEST FAILED: %s (cycle %0d)", why, cycle_at($realtime));
+    end
+  endtask
+
+  // Phase counter, phase 0 in the first cycle out of reset
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      phase <= '0;
+    end else begin
+      phase <= phase + 1'b1;
+    end
+  end
+
+  assign session.phase = phase;
+
+  // Producers present their head from the cycle it is ready and drop it on a pop
+  logic pop_slice;
+  logic pop_record;
+  logic pop_expect;
+
+  always @(negedge clk) begin
+    pop_slice  = slice.take;
+    pop_record = rec.pop;
+    pop_expect = expect_q.pop;
+    if (slice.take && !slice.valid) fail("slice taken from an empty slot");
+    if (rec.pop && !rec.valid) fail("record popped from an empty queue");
+    if (expect_q.pop && !expect_q.valid) fail("expect word popped from an empty queue");
+  end
+
+  always @(posedge clk) begin
+    int unsigned now;
+    int unsigned last_ready;
+    #1;
+    now = cycle_at($realtime);
+    if (pop_slice && slice_queue.size() > 0) void'(slice_queue.pop_front());
+    if (pop_record && record_queue.size() > 0) void'(record_queue.pop_front());
+    if (pop_expect && expect_queue.size() > 0) void'(expect_queue.pop_front());
+    pop_slice  = 1'b0;
+    pop_record = 1'b0;
+    pop_expect = 1'b0;
+    if (producing) begin
+      while (slice_queue.size() < 2) begin
+        slice_item_t item;
+        last_ready = slice_queue.size() > 0 ? slice_queue[$].ready : now;
+        item.ready = (last_ready > now ? last_ready : now) + $urandom_range(slice_delay_max, 0);
+        for (int w = 0; w < LNL_CHAINS / 32; w++) item.data[32*w+:32] = $urandom;
+        slice_queue.push_back(item);
+      end
+      while (record_queue.size() < LNL_REC_DEPTH && stream_records.size() > 0) begin
+        record_item_t item;
+        item       = stream_records.pop_front();
+        item.ready = now + $urandom_range(record_delay_max, 0);
+        record_queue.push_back(item);
+      end
+      while (expect_queue.size() < LNL_EXPECT_DEPTH) begin
+        expect_item_t item;
+        last_ready = expect_queue.size() > 0 ? expect_queue[$].ready : now;
+        item.ready = (last_ready > now ? last_ready : now) +
+            $urandom_range(expect_delay_max, expect_delay_min);
+        item.word = $urandom;
+        expect_queue.push_back(item);
+      end
+    end
+    slice.valid    = slice_queue.size() > 0 && slice_queue[0].ready <= now;
+    slice.data     = slice_queue.size() > 0 ? slice_queue[0].data : '0;
+    rec.valid      = record_queue.size() > 0 && record_queue[0].ready <= now;
+    rec.record     = record_queue.size() > 0 ? record_queue[0].record : '0;
+    expect_q.valid = expect_queue.size() > 0 && expect_queue[0].ready <= now;
+    expect_q.word  = expect_queue.size() > 0 ? expect_queue[0].word : '0;
+  end
+
+  // Domain clock monitor: pulses start on clk edges and last a full high phase
+  for (genvar d = 0; d < LNL_DOMAINS; d++) begin : g_monitor
+    realtime rise_time = -1.0;
+
+    always @(posedge domain_clk[d]) begin
+      rise_time = $realtime;
+      if ((rise_time - HALF) - PERIOD * real'(cycle_at(rise_time)) != 0.0) begin
+        fail($sformatf("domain %0d rose off a clk edge", d));
+      end
+      obs_pulse[cycle_at(rise_time)][d] = 1'b1;
+    end
+
+    always @(negedge domain_clk[d]) begin
+      if (rise_time >= 0.0 && $realtime - rise_time != HALF) begin
+        fail($sformatf("domain %0d pulse of %0t", d, $realtime - rise_time));
+      end
+    end
+  end
+
+  // Port sampling in the middle of each cycle
+  logic reset_before = 1'b0;
+
+  always @(negedge clk) begin
+    cycle              = cycle_at($realtime);
+    obs_enable[cycle]  = scan_enable;
+    obs_take[cycle]    = slice.take;
+    obs_rec_pop[cycle] = rec.pop;
+    obs_exp_pop[cycle] = expect_q.pop;
+    obs_sample[cycle]  = unload.sample;
+    obs_shift[cycle]   = shift_tick;
+    obs_stall[cycle]   = stall_tick;
+    if (reset_before && (scan_in != '0 || scan_enable)) begin
+      fail("scan_in or scan_enable not cleared in reset");
+    end
+    reset_before = rst;
+  end
+
+  // Reference model of the scan sequencing rules
+  typedef struct {
+    lnl_record_t record;
+    logic        lbist_final;
+  } pattern_t;
+
+  typedef struct {
+    int unsigned           cycle;
+    logic [LNL_CHAINS-1:0] scan_in;
+    logic sample;
+    logic [LNL_CHAINS-1:0] mask;
+    logic                  compare;
+    logic [31:0]           expect_word;
+    logic [15:0]           pattern;
+    int unsigned           slice;
+    logic                  last_shift;
+    logic                  lbist_end;
+    logic                  final_shift;
+  } shift_check_t;
+
+  shift_check_t shift_checks  [$];
+  int unsigned  session_start;
+  int unsigned  session_end;
+  int unsigned  stop_cycle;
+  logic         stopping;
+
+  function automatic logic [LNL_CHAINS-1:0] lbist_mask();
+    logic [LNL_CHAINS-1:0] mask;
+    for (int c = 0; c < LNL_CHAINS; c++) begin
+      mask[c] = cfg.static_mask[c] || (c >= int'(lbist_geometry.chain_count));
+    end
+    return mask;
+  endfunction
+
+  function automatic void set_enable_from(int unsigned from, logic value);
+    for (int unsigned n = from; n < from + HORIZON; n++) exp_enable[n] = value;
+  endfunction
+
+  // Capture pulses of a descriptor after the launch pulse k; returns the last one
+  function automatic int unsigned schedule_capture(lnl_desc_t desc, int unsigned k);
+    int unsigned next;
+    int unsigned last;
+    int unsigned domain;
+    int unsigned count;
+    logic        any;
+    last = 0;
+    any  = 1'b0;
+    if (desc.mode == LNL_CAPTURE_LOS) begin
+      next = k + 1;
+      for (int d = 0; d < LNL_DOMAINS; d++) begin
+        if (desc.domain_en[d]) begin
+          count = desc.pulses_m1[2*d+:2] + 1;
+          for (int unsigned p = 0; p < count; p++) exp_pulse[next+p][d] = 1'b1;
+          if (next + count - 1 > last) last = next + count - 1;
+        end
+      end
+    end else begin
+      next = k + hold + setup;
+      for (int i = 0; i < LNL_DOMAINS; i++) begin
+        domain = desc.order[2*i+:2];
+        if (desc.domain_en[domain]) begin
+          if (any) next = last + desc.gap + 1;
+          count = desc.pulses_m1[2*domain+:2] + 1;
+          for (int unsigned p = 0; p < count; p++) exp_pulse[next+p][domain] = 1'b1;
+          last = next + count - 1;
+          any  = 1'b1;
+        end
+      end
+    end
+    return last;
+  endfunction
+
+  task automatic model_session();
+    int unsigned  n;
+    int unsigned  next_min;
+    int unsigned  lbist_issued;
+    int unsigned  k;
+    int unsigned  c;
+    pattern_t     load;
+    pattern_t     unload_pattern;
+    pattern_t     next;
+    logic         load_on;
+    logic         unload_on;
+    logic         unload_alone;
+    logic         next_valid;
+    logic         next_lbist;
+    logic         ok;
+    logic         do_load;
+    logic         do_unload;
+    logic         first_load;
+    int unsigned  load_count;
+    int unsigned  unload_count;
+    lnl_desc_t    desc;
+    shift_check_t check;
+
+    // Start in cycle S: gates closed from S + 1, scan enable high from S + 1
+    n = session_start;
+    for (int unsigned i = n + 1; i < n + HORIZON; i++) exp_pulse[i] = '0;
+    set_enable_from(n + 1, 1'b1);
+    next_min     = n + 1 + setup;
+    lbist_issued = 0;
+    load_on      = 1'b0;
+    unload_on    = 1'b0;
+    unload_alone = 1'b0;
+    load_count   = 0;
+    unload_count = 0;
+    stopping     = 1'b0;
+
+    forever begin
+      @(negedge clk);
+      n = cycle_at($realtime);
+      if (n > session_start + HORIZON / 2) begin
+        fail("session did not end");
+        session_end = n;
+        return;
+      end
+
+      // Error stop: nothing after e + 1, scan enable low from max(e + 2, k + H)
+      if (stop_cycle != 0 && n == stop_cycle + 1) begin
+        apply_stop(n);
+        return;
+      end
+      if (rst) begin
+        return;
+      end
+
+      process_checks(n);
+
+      if (phase != LNL_PHASE_DECIDE || n + 2 < next_min) continue;
+
+      // Which shift is due
+      next_lbist = (lbist_issued < lbist_count);
+      next_valid = next_lbist || rec.valid;
+      if (next_lbist) begin
+        next.record              = '0;
+        next.record.pattern      = 16'(lbist_issued);
+        next.record.capture_code = cfg.lbist_capture_code;
+        next.record.lbist        = 1'b1;
+        next.record.geometry     = lbist_geometry;
+        next.record.mask         = lbist_mask();
+        next.lbist_final         = (lbist_issued + 1 == lbist_count);
+      end else begin
+        next.record      = rec.record;
+        next.lbist_final = 1'b0;
+      end
+      do_load    = 1'b0;
+      do_unload  = 1'b0;
+      ok         = 1'b0;
+      first_load = 1'b0;
+      if (unload_on && !load_on) begin
+        if (unload_pattern.record.compare || unload_pattern.record.last || unload_alone) begin
+          do_unload = 1'b1;
+        end else if (next_valid && next.record.geometry.chain_length
+                     != unload_pattern.record.geometry.chain_length) begin
+          do_unload = 1'b1;
+        end else if (next_valid) begin
+          do_load    = 1'b1;
+          do_unload  = 1'b1;
+          first_load = 1'b1;
+        end
+      end else begin
+        do_load    = 1'b1;
+        do_unload  = unload_on;
+        first_load = !load_on;
+      end
+      if (do_unload && !do_load) begin
+        ok = !unload_pattern.record.compare || expect_q.valid;
+      end else if (do_load) begin
+        ok = slice.valid && (!first_load || next_valid);
+      end
+
+      if (!ok) begin
+        exp_stall[n+1] = 1'b1;
+        continue;
+      end
+
+      // The shift: pops at the end of this cycle, pulse in cycle n + 2
+      exp_shift[n+1] = 1'b1;
+      exp_pulse[n+2] = '1;
+      check          = '{default: '0};
+      check.cycle    = n + 1;
+      check.scan_in  = do_load ? slice.data : '0;
+      if (do_load) begin
+        exp_take[n] = 1'b1;
+        if (first_load) begin
+          load       = next;
+          load_on    = 1'b1;
+          load_count = 0;
+          if (next_lbist) begin
+            lbist_issued++;
+          end else begin
+            exp_rec_pop[n] = 1'b1;
+          end
+          if (do_unload) overlaps++;
+        end
+        load_count++;
+      end
+      if (do_unload) begin
+        exp_sample[n+1]   = 1'b1;
+        check.sample      = 1'b1;
+        check.mask        = unload_pattern.record.mask;
+        check.compare     = unload_pattern.record.compare;
+        check.pattern     = unload_pattern.record.pattern;
+        check.slice       = unload_count;
+        check.last_shift  = (unload_count + 1 == unload_pattern.record.geometry.chain_length);
+        check.lbist_end   = check.last_shift && unload_pattern.lbist_final;
+        check.final_shift = check.last_shift && unload_pattern.record.last;
+        if (unload_pattern.record.compare) begin
+          exp_exp_pop[n]    = 1'b1;
+          check.expect_word = expect_q.word;
+        end
+        if (!do_load) unload_alone = 1'b1;
+        unload_count++;
+      end
+      shift_checks.push_back(check);
+
+      if (do_unload && unload_count == unload_pattern.record.geometry.chain_length) begin
+        unload_on    = 1'b0;
+        unload_alone = 1'b0;
+        patterns_done++;
+        if (!do_load) alone_unloads++;
+        if (do_load && load_count != load.record.geometry.chain_length) begin
+          fail("model: overlap with unequal lengths");
+        end
+        // Flush end: scan enable low from k + H, domain clocks follow clk from k + H + 1
+        if (unload_pattern.record.last) begin
+          k = n + 2;
+          set_enable_from(k + hold, 1'b0);
+          session_end = k + hold + 1;
+          for (int unsigned i = session_end; i < session_end + HORIZON; i++) exp_pulse[i] = '1;
+          wait_for_end();
+          return;
+        end
+      end
+
+      if (do_load && load_count == load.record.geometry.chain_length) begin
+        k    = n + 2;
+        desc = cfg.desc[load.record.capture_code];
+        c    = schedule_capture(desc, k);
+        if (desc.mode == LNL_CAPTURE_LOS) begin
+          set_enable_from(k, 1'b0);
+          los_launches++;
+        end else begin
+          set_enable_from(k + hold, 1'b0);
+          loc_captures++;
+        end
+        set_enable_from(c + hold, 1'b1);
+        next_min       = c + hold + setup;
+        unload_pattern = load;
+        unload_on      = 1'b1;
+        unload_count   = 0;
+        load_on        = 1'b0;
+      end
+    end
+  endtask
+
+  // Checks of shifts decided earlier
+  task automatic process_checks(int unsigned n);
+    shift_check_t check;
+    while (shift_checks.size() > 0 && shift_checks[0].cycle == n) begin
+      check = shift_checks.pop_front();
+      if (scan_in !== check.scan_in) fail("scan_in differs from the taken slice");
+      if (check.sample) begin
+        samples_checked++;
+        if (unload.mask !== check.mask) fail("unload mask");
+        if (unload.compare !== check.compare) fail("unload compare flag");
+        if (check.compare && unload.expect_word !== check.expect_word) fail("expect word");
+        if (unload.pattern !== check.pattern) begin
+          fail($sformatf("unload pattern %0d, expected %0d", unload.pattern, check.pattern));
+        end
+        if (unload.slice !== LNL_SLICE_IDX_W'(check.slice)) begin
+          fail($sformatf("unload shift %0d, expected %0d", unload.slice, check.slice));
+        end
+        if (unload.last_shift !== check.last_shift) fail("last_shift");
+        if (unload.lbist_end !== check.lbist_end) fail("lbist_end");
+        if (unload.final_shift !== check.final_shift) fail("final_shift");
+      end
+    end
+  endtask
+
+  task automatic wait_for_end();
+    int unsigned n;
+    n = cycle_at($realtime);
+    while (n < session_end + 4) begin
+      @(negedge clk);
+      n = cycle_at($realtime);
+      if (stop_cycle != 0 && n == stop_cycle + 1 && n < session_end) begin
+        apply_stop(n);
+        return;
+      end
+      process_checks(n);
+    end
+  endtask
+
+  task automatic apply_stop(int unsigned n);
+    int unsigned last_pulse;
+    int unsigned m;
+    stopping = 1'b1;
+    for (int unsigned i = n + 1; i < n + 200; i++) begin
+      exp_pulse[i]   = '0;
+      exp_take[i]    = 1'b0;
+      exp_rec_pop[i] = 1'b0;
+      exp_exp_pop[i] = 1'b0;
+      exp_sample[i]  = 1'b0;
+      exp_shift[i]   = 1'b0;
+    end
+    exp_sample[n] = 1'b0;
+    exp_shift[n]  = 1'b0;
+    last_pulse    = 0;
+    for (int unsigned i = session_start + 1; i <= n; i++) begin
+      if (exp_pulse[i] != '0) last_pulse = i;
+    end
+    m = n + 1;
+    if (last_pulse != 0 && last_pulse + hold > m) m = last_pulse + hold;
+    set_enable_from(m, 1'b0);
+    session_end = m + 1;
+    for (int unsigned i = session_end; i < session_end + HORIZON; i++) exp_pulse[i] = '1;
+    while (shift_checks.size() > 0 && shift_checks[$].cycle >= n) void'(shift_checks.pop_back());
+  endtask
+
+  // Compare every cycle of a range
+  task automatic compare_range(int unsigned first, int unsigned last);
+    for (int unsigned n = first; n <= last; n++) begin
+      if (obs_pulse[n] !== exp_pulse[n]) begin
+        fail($sformatf("cycle %0d: domain pulses %b, expected %b", n, obs_pulse[n], exp_pulse[n]));
+      end
+      if (obs_enable[n] !== exp_enable[n]) begin
+        fail($sformatf("cycle %0d: scan_enable %b, expected %b", n, obs_enable[n], exp_enable[n]));
+      end
+      if (obs_take[n] !== exp_take[n]) fail($sformatf("cycle %0d: slice take %b", n, obs_take[n]));
+      if (obs_rec_pop[n] !== exp_rec_pop[n]) begin
+        fail($sformatf("cycle %0d: record pop %b", n, obs_rec_pop[n]));
+      end
+      if (obs_exp_pop[n] !== exp_exp_pop[n]) begin
+        fail($sformatf("cycle %0d: expect pop %b", n, obs_exp_pop[n]));
+      end
+      if (obs_sample[n] !== exp_sample[n]) begin
+        fail($sformatf("cycle %0d: unload sample %b", n, obs_sample[n]));
+      end
+      if (obs_shift[n] !== exp_shift[n]) begin
+        fail($sformatf("cycle %0d: shift tick %b", n, obs_shift[n]));
+      end
+      if (obs_stall[n] !== exp_stall[n]) begin
+        fail($sformatf("cycle %0d: stall tick %b", n, obs_stall[n]));
+      end
+      if (exp_shift[n]) shifts_total++;
+      if (exp_stall[n]) stalls_total++;
+    end
+  endtask
+
+  // LOS launch-to-capture spacing and scan enable, measured on the ports alone
+  int unsigned los_checked;
+
+  task automatic check_los_spacing(int unsigned first, int unsigned last);
+    for (int unsigned n = first + 1; n < last; n++) begin
+      // A launch is a shift pulse in all domains with scan enable falling at its edge
+      if (obs_pulse[n] == '1 && obs_enable[n-1] && !obs_enable[n] && n > session_start + 1
+          && (stop_cycle == 0 || n <= stop_cycle)) begin
+        if (obs_pulse[n+1] == '0)
+          fail($sformatf("LOS launch in cycle %0d without a capture next", n));
+        los_checked++;
+      end
+    end
+  endtask
+
+  // Scenario setup
+  function automatic lnl_desc_t random_desc(int mode);
+    lnl_desc_t   desc;
+    int unsigned slots[4];
+    int unsigned j;
+    int unsigned t;
+    for (int i = 0; i < 4; i++) slots[i] = i;
+    for (int i = 3; i > 0; i--) begin
+      j        = $urandom_range(i, 0);
+      t        = slots[i];
+      slots[i] = slots[j];
+      slots[j] = t;
+    end
+    desc.mode      = lnl_capture_mode_e'(mode < 0 ? $urandom_range(1, 0) : mode);
+    desc.domain_en = 4'($urandom_range(15, 1));
+    desc.pulses_m1 = 8'($urandom);
+    desc.order     = {2'(slots[3]), 2'(slots[2]), 2'(slots[1]), 2'(slots[0])};
+    desc.gap       = 4'($urandom);
+    return desc;
+  endfunction
+
+  function automatic void add_stream_pattern(int unsigned index, int unsigned length, logic compare,
+                                             logic last);
+    record_item_t item;
+    item.record                       = '0;
+    item.record.pattern               = 16'(lbist_count + index);
+    item.record.seq                   = 8'(index);
+    item.record.capture_code          = 4'($urandom);
+    item.record.compare               = compare;
+    item.record.last                  = last;
+    item.record.geometry.chain_count  = 9'($urandom_range(256, 1));
+    item.record.geometry.chain_length = 11'(length);
+    for (int w = 0; w < LNL_CHAINS / 32; w++) item.record.mask[32*w+:32] = $urandom;
+    item.ready = 0;
+    stream_records.push_back(item);
+  endfunction
+
+  task automatic configure(string name, int mode);
+    int unsigned count;
+    int unsigned length;
+    setup            = 4;
+    hold             = 4;
+    lbist_count      = 0;
+    slice_delay_max  = 0;
+    record_delay_max = 0;
+    expect_delay_min = 0;
+    expect_delay_max = 0;
+    error_after      = -1;
+    reset_after      = -1;
+    lbist_geometry   = '{chain_count: 9'd256, chain_length: 11'd8};
+    for (int i = 0; i < LNL_DESCRIPTORS; i++) cfg.desc[i] = random_desc(mode);
+    for (int w = 0; w < LNL_CHAINS / 32; w++) cfg.static_mask[32*w+:32] = $urandom;
+    cfg.lbist_capture_code = 4'($urandom);
+    stream_records.delete();
+    count  = 6;
+    length = 8;
+    case (name)
+      "stalls": begin
+        slice_delay_max  = 12;
+        record_delay_max = 40;
+        for (int i = 0; i < 8; i++) add_stream_pattern(i, 6, 1'b0, i == 7);
+      end
+      "first_load_overlap": begin
+        for (int i = 0; i < 5; i++) add_stream_pattern(i, 5, 1'b0, i == 4);
+      end
+      "compare_unload": begin
+        expect_delay_min = 6;
+        expect_delay_max = 10;
+        slice_delay_max  = 3;
+        for (int i = 0; i < 6; i++) add_stream_pattern(i, 12, i % 2 == 1, i == 5);
+      end
+      "compare_full_length": begin
+        expect_delay_min = 7;
+        expect_delay_max = 9;
+        add_stream_pattern(0, 1024, 1'b1, 1'b0);
+        add_stream_pattern(1, 1024, 1'b1, 1'b1);
+      end
+      "chain_lengths": begin
+        slice_delay_max = 4;
+        add_stream_pattern(0, 1, 1'b0, 1'b0);
+        add_stream_pattern(1, 1, 1'b0, 1'b0);
+        add_stream_pattern(2, 7, 1'b0, 1'b0);
+        add_stream_pattern(3, 3, 1'b0, 1'b0);
+        add_stream_pattern(4, 3, 1'b1, 1'b0);
+        add_stream_pattern(5, 16, 1'b0, 1'b0);
+        add_stream_pattern(6, 2, 1'b0, 1'b0);
+        add_stream_pattern(7, 2, 1'b0, 1'b1);
+      end
+      "flush_single": begin
+        add_stream_pattern(0, 9, 1'b0, 1'b1);
+      end
+      "setup_hold": begin
+        setup = 64;
+        hold  = 64;
+        for (int i = 0; i < 4; i++) add_stream_pattern(i, 6, 1'b0, i == 3);
+      end
+      "setup_hold_mixed": begin
+        setup = $urandom_range(64, 4);
+        hold = $urandom_range(64, 4);
+        slice_delay_max = 6;
+        for (int i = 0; i < 5; i++) add_stream_pattern(i, 6, i == 2, i == 4);
+      end
+      "los": begin
+        setup = mode == 1 ? 4 : 64;
+        hold = mode == 1 ? 4 : 64;
+        slice_delay_max = 5;
+        for (int i = 0; i < 6; i++) add_stream_pattern(i, i < 3 ? 5 : 4 + i % 2, 1'b0, i == 5);
+      end
+      "lbist_then_stream": begin
+        lbist_count     = 3;
+        lbist_geometry  = '{chain_count: 9'd100, chain_length: 11'd6};
+        slice_delay_max = 2;
+        add_stream_pattern(0, 6, 1'b0, 1'b0);
+        add_stream_pattern(1, 9, 1'b1, 1'b0);
+        add_stream_pattern(2, 9, 1'b0, 1'b1);
+      end
+      "lbist_length_change": begin
+        lbist_count    = 2;
+        lbist_geometry = '{chain_count: 9'd1, chain_length: 11'd3};
+        add_stream_pattern(0, 5, 1'b0, 1'b1);
+      end
+      "error_stop": begin
+        slice_delay_max = 6;
+        for (int i = 0; i < 6; i++) add_stream_pattern(i, 6, i == 3, i == 5);
+        error_after = $urandom_range(400, 2);
+        setup       = $urandom_range(1, 0) ? 4 : $urandom_range(64, 4);
+        hold        = $urandom_range(1, 0) ? 4 : $urandom_range(64, 4);
+      end
+      "reset_mid_pattern": begin
+        slice_delay_max = 3;
+        for (int i = 0; i < 6; i++) add_stream_pattern(i, 10, 1'b0, i == 5);
+        reset_after = $urandom_range(300, 20);
+      end
+      default: begin
+        $display("TEST FAILED: unknown scenario %s", name);
+        $finish;
+      end
+    endcase
+    void'($value$plusargs("setup=%d", setup));
+    void'($value$plusargs("hold=%d", hold));
+    cfg.se_setup           = LNL_SE_W'(setup);
+    cfg.se_hold            = LNL_SE_W'(hold);
+    session.lbist_patterns = 16'(lbist_count);
+    session.lbist_geometry = lbist_geometry;
+  endtask
+
+  // One session from a start in a phase-3 cycle
+  task automatic run_session(string name, int mode);
+    int unsigned first;
+    configure(name, mode);
+    slice_queue.delete();
+    record_queue.delete();
+    expect_queue.delete();
+    shift_checks.delete();
+    producing  = 1'b1;
+    stop_cycle = 0;
+    do @(posedge clk); while (phase != LNL_PHASE_START - 1);
+    @(posedge clk);
+    #1;
+    first         = cycle_at($realtime);
+    session_start = first;
+    session.start = 1'b1;
+    @(posedge clk);
+    #1;
+    session.start = 1'b0;
+
+    fork
+      begin
+        if (error_after >= 0) begin
+          repeat (error_after) @(posedge clk);
+          #1;
+          // An error in cycle e raises stop from cycle e + 1
+          stop_cycle   = cycle_at($realtime) - 1;
+          session.stop = 1'b1;
+        end
+      end
+    join_none
+    model_session();
+    disable fork;
+    if (stopping) begin
+      while (cycle_at($realtime) < session_end + 4) @(negedge clk);
+    end
+    compare_range(first, session_end + 3);
+    check_los_spacing(first, session_end);
+    if (shift_checks.size() != 0) fail("shifts left unchecked at the session end");
+    @(posedge clk);
+    #1;
+    session.stop = 1'b0;
+    producing    = 1'b0;
+  endtask
+
+  // Reset in the middle of a pattern. Producers keep data ready through the
+  // reset and the first cycles after it, and nothing may be taken then.
+  int unsigned reset_first;
+  int unsigned reset_last;
+
+  task automatic run_reset(int unsigned after);
+    int unsigned reset_cycle;
+    configure("reset_mid_pattern", -1);
+    slice_queue.delete();
+    record_queue.delete();
+    expect_queue.delete();
+    shift_checks.delete();
+    producing  = 1'b1;
+    stop_cycle = 0;
+    do @(posedge clk); while (phase != LNL_PHASE_START - 1);
+    @(posedge clk);
+    #1;
+    reset_first   = cycle_at($realtime);
+    session_start = reset_first;
+    session.start = 1'b1;
+    @(posedge clk);
+    #1;
+    session.start = 1'b0;
+    fork
+      model_session();
+      begin
+        repeat (after) @(posedge clk);
+        #1;
+      end
+    join_any
+    disable fork;
+    reset_cycle = cycle_at($realtime);
+    rst         = 1'b1;
+    for (int unsigned n = reset_cycle + 1; n < reset_cycle + HORIZON; n++) begin
+      exp_pulse[n]  = '1;
+      exp_enable[n] = 1'b0;
+    end
+    for (int unsigned n = reset_cycle; n < reset_cycle + 200; n++) begin
+      exp_take[n]    = 1'b0;
+      exp_rec_pop[n] = 1'b0;
+      exp_exp_pop[n] = 1'b0;
+      if (n > reset_cycle) begin
+        exp_sample[n] = 1'b0;
+        exp_shift[n]  = 1'b0;
+        exp_stall[n]  = 1'b0;
+      end
+    end
+    repeat (3) @(posedge clk);
+    #1;
+    rst        = 1'b0;
+    reset_last = cycle_at($realtime) + 2;
+  endtask
+
+  initial begin
+    int mode;
+    int repeats;
+    errors                 = 0;
+    shifts_total           = 0;
+    stalls_total           = 0;
+    samples_checked        = 0;
+    patterns_done          = 0;
+    los_launches           = 0;
+    loc_captures           = 0;
+    overlaps               = 0;
+    alone_unloads          = 0;
+    los_checked            = 0;
+    producing              = 1'b0;
+    rst                    = 1'b1;
+    cfg                    = '0;
+    session.start          = 1'b0;
+    session.stop           = 1'b0;
+    session.armed          = 1'b0;
+    session.running        = 1'b0;
+    session.lbist_active   = 1'b0;
+    session.lbist_patterns = '0;
+    session.lbist_geometry = '0;
+    for (int n = 0; n < MAX_CYCLES; n++) begin
+      exp_pulse[n]   = '1;
+      obs_pulse[n]   = '0;
+      exp_enable[n]  = 1'b0;
+      exp_take[n]    = 1'b0;
+      exp_rec_pop[n] = 1'b0;
+      exp_exp_pop[n] = 1'b0;
+      exp_sample[n]  = 1'b0;
+      exp_shift[n]   = 1'b0;
+      exp_stall[n]   = 1'b0;
+    end
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "stalls";
+    if (!$value$plusargs("mode=%d", mode)) mode = -1;
+    if (!$value$plusargs("repeats=%d", repeats)) repeats = 1;
+
+    fork
+      begin
+        #(PERIOD * real'(MAX_CYCLES - HORIZON));
+        fail("simulation ran out of cycles");
+        $finish;
+      end
+    join_none
+
+    repeat (4) @(posedge clk);
+    #1;
+    rst = 1'b0;
+    // An access in the first cycle after reset: producers already hold data
+    producing = 1'b1;
+    repeat (6) @(posedge clk);
+    producing = 1'b0;
+
+    for (int r = 0; r < repeats; r++) begin
+      if (scenario == "reset_mid_pattern") begin
+        run_reset($urandom_range(300, 20));
+        run_session("stalls", -1);
+        compare_range(reset_first, reset_last);
+        if (obs_take[reset_last-2] || obs_take[reset_last-1] || obs_take[reset_last]) begin
+          fail("slice taken right after reset");
+        end
+      end else begin
+        run_session(scenario, mode);
+      end
+    end
+    compare_range(1, 9);
+
+    $display("scenario %s: shifts %0d stalls %0d samples %0d patterns %0d loc %0d los %0d",
+             scenario, shifts_total, stalls_total, samples_checked, patterns_done, loc_captures,
+             los_launches);
+    $display("overlaps %0d alone %0d los_checked %0d", overlaps, alone_unloads, los_checked);
+    if (shifts_total == 0) fail("no shift seen");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,134 @@
+// Assertions of the scan sequencer
+module lnl_scan_sequencer_chk
+  import lnl_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst,
+    input logic              [            3:0] state,
+    input logic              [LNL_PHASE_W-1:0] phase,
+    input logic                                start,
+    input logic                                stop,
+    input logic              [   LNL_SE_W-1:0] se_setup,
+    input logic              [   LNL_SE_W-1:0] se_hold,
+    input logic                                scan_enable,
+    input logic                                shift,
+    input logic                                burst_start,
+    input lnl_capture_mode_e                   burst_mode,
+    input logic                                pulse,
+    input logic                                slice_take,
+    input logic                                slice_valid,
+    input logic                                record_pop,
+    input logic                                record_valid,
+    input logic                                expect_pop,
+    input logic                                expect_valid,
+    input logic                                sample
+);
+
+  localparam logic [3:0] LAST_STATE = 4'd8;
+  localparam logic [LNL_SE_W-1:0] AGE_MAX = '1;
+
+  logic                enable_before;
+  logic                enable_changed;
+  logic [LNL_SE_W-1:0] enable_age;
+  logic [LNL_SE_W-1:0] enable_since;
+  logic [LNL_SE_W-1:0] pulse_age;
+  logic [LNL_SE_W-1:0] pulse_since;
+  logic                launch_before;
+
+  // Cycles since scan enable last changed and since the last gated pulse
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      enable_before <= 1'b0;
+      enable_age    <= AGE_MAX;
+      pulse_age     <= AGE_MAX;
+      launch_before <= 1'b0;
+    end else begin
+      enable_before <= scan_enable;
+      enable_age    <= (enable_since == AGE_MAX) ? AGE_MAX : enable_since + 1'b1;
+      pulse_age     <= start ? AGE_MAX : ((pulse_since == AGE_MAX) ? AGE_MAX : pulse_since + 1'b1);
+      launch_before <= shift && burst_start && burst_mode == LNL_CAPTURE_LOS;
+    end
+  end
+
+  assign enable_changed = (scan_enable != enable_before);
+  assign enable_since   = enable_changed ? '0 : enable_age;
+  assign pulse_since    = pulse ? '0 : pulse_age;
+
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (rst) state <= LAST_STATE);
+
+  // One shift per tick, pulsed in phase 2
+  a_shift_phase :
+  assert property (@(posedge clk) disable iff (rst) shift |-> (phase == LNL_PHASE_SAMPLE));
+
+  a_sample_phase :
+  assert property (@(posedge clk) disable iff (rst) sample |-> (phase == LNL_PHASE_SAMPLE) && shift);
+
+  a_pop_phase :
+  assert property (@(posedge clk) disable iff (rst)
+      (slice_take || record_pop || expect_pop) |-> (phase == LNL_PHASE_DECIDE));
+
+  // No take of an empty slot or queue
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (rst) slice_take |-> slice_valid);
+
+  a_record_valid :
+  assert property (@(posedge clk) disable iff (rst) record_pop |-> record_valid);
+
+  a_expect_valid :
+  assert property (@(posedge clk) disable iff (rst) expect_pop |-> expect_valid);
+
+  a_no_pop_when_stopped :
+  assert property (@(posedge clk) disable iff (rst)
+      stop |-> !(slice_take || record_pop || expect_pop));
+
+  a_no_request_after_stop :
+  assert property (@(posedge clk) disable iff (rst) (stop && $past(
+      stop
+  )) |-> !(shift || burst_start));
+
+  // Shift only with scan enable high at the pulse edge, and after setup
+  a_shift_enabled :
+  assert property (@(posedge clk) disable iff (rst) shift |-> scan_enable);
+
+  a_shift_setup :
+  assert property (@(posedge clk) disable iff (rst) shift |-> (enable_since >= se_setup - 1'b1));
+
+  a_capture_setup :
+  assert property (@(posedge clk) disable iff (rst)
+      (burst_start && burst_mode == LNL_CAPTURE_LOC) |-> !scan_enable
+      && (enable_since >= se_setup - 2'd2));
+
+  a_los_with_launch :
+  assert property (@(posedge clk) disable iff (rst)
+      (burst_start && burst_mode == LNL_CAPTURE_LOS) |-> shift && scan_enable);
+
+  // Hold from the last pulse to every scan-enable change, except the LOS fall
+  a_enable_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      enable_changed |-> (pulse_since >= se_hold) || (!scan_enable && pulse && launch_before));
+
+endmodule
+
+bind lnl_scan_sequencer lnl_scan_sequencer_chk u_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .state       (state),
+    .phase       (session.phase),
+    .start       (session.start),
+    .stop        (session.stop),
+    .se_setup    (cfg.se_setup),
+    .se_hold     (cfg.se_hold),
+    .scan_enable (scan_enable),
+    .shift       (cap.shift),
+    .burst_start (cap.burst_start),
+    .burst_mode  (cap.desc.mode),
+    .pulse       (cap.pulse),
+    .slice_take  (slice.take),
+    .slice_valid (slice.valid),
+    .record_pop  (rec.pop),
+    .record_valid(rec.valid),
+    .expect_pop  (expect_q.pop),
+    .expect_valid(expect_q.valid),
+    .sample      (unload.sample)
+);

@@ -24,10 +24,11 @@ LABEL = r"^\s*(?:\w+\s*:\s*)?"
 ASSIGN = re.compile(LABEL + r"[\w.]+(\[[^\]]*\])*\s+<=\s")
 TARGET = re.compile(LABEL + r"(?:assign\s+)?([\w.]+)(\[[^\]]*\])*\s+[|&]?<?=\s")
 RESET_VALUE = re.compile(r"^\s*[\w.]+(\[[^\]]*\])*\s+<=\s+('[01]|\d+'[bhd][0-9a-fA-F_]+|\d+);$")
-FLAG_VALUE = re.compile(LABEL + r"[\w.]+\s+<?=\s+1'b[01];$")
+FLAG_VALUE = re.compile(LABEL + r"[\w.]+(\[[^\]]*\])*\s+<?=\s+1'b[01];$")
 ENUM_MEMBER = re.compile(r"^[A-Z][A-Z0-9_]*\s+=\s")
 CONTROL_NAME = re.compile(r"state|count|ptr|pointer|valid|ready|enable|done|busy|stall|fail|hit|"
-                          r"take|last|first|start|stop|pending|full|empty|armed|running|ok\b|error|phase|mode")
+                          r"take|last|first|start|stop|pending|full|empty|armed|running|ok\b|error|phase|mode|"
+                          r"_en\b|_en_|left")
 OPERAND = re.compile(r"\s*[!~]?\s*(\w[\w.']*(\([^()]*\))?(\[[^\]]*\])*|\((?:[^()]|\([^()]*\))*\))")
 OPEN, CLOSE = "([{", ")]}"
 

@@ -93,7 +93,7 @@ class Encoder:
         self.max_cells = max_cells
         self.max_blocks = max_blocks
 
-    def encode(self, expect=None, static_mask=0):
+    def encode(self, expect=None):
         patterns = self.patterns
         assert patterns, "the stream needs at least one pattern"
 
@@ -130,7 +130,6 @@ class Encoder:
         bounds = [starts[i] for i in segment_starts] + [total]
 
         steps = []
-        selections = []
         position = 0
         for s in range(len(segment_starts)):
             begin, end = bounds[s], bounds[s + 1]
@@ -141,7 +140,6 @@ class Encoder:
             hits = np.concatenate([(plain & counted).sum(axis=0), (flipped & counted).sum(axis=0)])
             order = sorted(range(CELL_COUNT), key=lambda c: (-hits[c], c))
             chosen = [c for c in order[:self.max_cells] if hits[c] > 0] or [order[0]]
-            selections.append(chosen)
 
             # longest compatible run of the chosen cells from each cluster
             tail = slice(position, total)
@@ -168,17 +166,17 @@ class Encoder:
         # failed clusters and their blocks
         pattern_of = np.searchsorted(np.array(starts), np.arange(total), side="right") - 1
         failed = [st for st in steps if st[2] < 0]
-        weights = 1 << np.arange(BLOCK_BITS)
-        care_bytes = (care.reshape(total, -1, BLOCK_BITS) * weights).sum(axis=2)
-        value_bytes = (value.reshape(total, -1, BLOCK_BITS) * weights).sum(axis=2)
+        failed_at = [st[0] for st in failed]
+        care_bytes = np.packbits(care[failed_at], axis=1, bitorder="little").astype(np.int64)
+        value_bytes = np.packbits(value[failed_at], axis=1, bitorder="little").astype(np.int64)
         block_keys = [[] for _ in segment_starts]
         failed_blocks = {}
-        for position, s, _, _ in failed:
+        for n, (position, s, _, _) in enumerate(failed):
             p = pattern_of[position]
             widths = cluster_widths(patterns[p].chain_count)
             width = widths[(position - starts[p]) % len(widths)]
             blocks = -(-width // BLOCK_BITS)
-            keys = (care_bytes[position, :blocks] << 8 | value_bytes[position, :blocks]).tolist()
+            keys = (care_bytes[n, :blocks] << 8 | value_bytes[n, :blocks]).tolist()
             failed_blocks[position] = keys
             block_keys[s].extend(keys)
 

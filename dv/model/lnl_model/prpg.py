@@ -25,9 +25,9 @@ def lfsr_states(seed, count):
 
 
 def state_bits(states):
-    states = np.asarray(states, dtype=np.uint64)
-    shifts = np.arange(WIDTH, dtype=np.uint64)
-    return ((states[:, None] >> shifts) & np.uint64(1)).astype(np.uint8)
+    """(n, 64) bits of the states, bit i in column i."""
+    states = np.ascontiguousarray(states, dtype="<u8")
+    return np.unpackbits(states.view(np.uint8).reshape(-1, 8), axis=1, bitorder="little")
 
 
 def phase_shift_bits(bits):

@@ -27,3 +27,14 @@ ci: lint elab test
 
 mutants:
 	$(PY) dv/mutants/mutants.py run
+
+.PHONY: synth
+
+synth:
+	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	rm -rf build/synth
+	mkdir -p build/synth
+	TMPDIR=/tmp yosys -q -l build/synth/yosys.log -c syn/synth.tcl
+	sta -no_init -no_splash -exit syn/sta.tcl > build/synth/sta.log || \
+	  { tail -n 40 build/synth/sta.log; exit 1; }
+	sed -n '/^corner:/,$$p' build/synth/sta.log

@@ -1,0 +1,100 @@
+# Setup timing of the synthesized tester build at the ASAP7 slow corner
+set out build/synth
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+foreach lib {
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+} {
+  read_liberty $lib_dir/$lib
+}
+read_verilog $out/lnl_top_tester.v
+link_design lnl_top_tester
+read_sdc syn/lnl.sdc
+
+proc worst_setup {args} {
+  set ends [find_timing_paths -path_delay max -group_path_count 1 {*}$args]
+  if { [llength $ends] == 0 } {
+    return "none"
+  }
+  return [format "%.0f" [get_property [lindex $ends 0] slack]]
+}
+
+# Full reports
+check_setup -verbose > $out/check_setup.txt
+
+# Every port but the domain clocks carries input or output delays
+set check [open $out/check_setup.txt]
+foreach line [split [read $check] "\n"] {
+  if { [regexp {^\s+(\S+)} $line -> name] && ![string match {domain_clk\[*\]} $name] } {
+    error "unconstrained or unclocked: $name"
+  }
+}
+close $check
+report_checks -path_delay max -group_path_count 10 -fields {slew cap fanout} \
+  -digits 1 > $out/setup_paths.txt
+report_checks -path_delay max -group_path_count 10 -format end > $out/setup_ends.txt
+
+# Summary
+set lines {}
+lappend lines "corner: ASAP7 RVT SS, 0.63 V, 100 C, wire load none"
+lappend lines "cells: [llength [get_cells *]]"
+lappend lines "flops and latches: [llength [all_registers]]"
+set area 0.0
+foreach cell [get_cells *] {
+  set area [expr { $area + [get_property [get_property $cell liberty_cell] area] }]
+}
+lappend lines [format "cell area: %.0f um2" $area]
+
+foreach clock {clk tck} {
+  lappend lines "worst setup slack $clock: [worst_setup -path_group $clock] ps"
+}
+lappend lines "worst recovery slack: [worst_setup -path_group asynchronous] ps"
+
+set window_regs [get_cells -quiet {u_core.u_bit_window.read_ptr* u_core.u_bit_window.count*}]
+if { [llength $window_regs] == 0 } {
+  error "window pointer and count flops not found"
+}
+set controller_regs [get_cells -quiet u_core.u_decode_controller.*]
+lappend lines "decoder loop, window pointer and count to themselves:\
+  [worst_setup -from $window_regs -to $window_regs] ps"
+lappend lines "decoder loop, window to decode controller:\
+  [worst_setup -from $window_regs -to $controller_regs] ps"
+report_checks -path_delay max -from $window_regs -to $window_regs \
+  -fields {slew cap fanout} -digits 1 > $out/decoder_loop.txt
+report_checks -path_delay max -from $window_regs -to $controller_regs \
+  -fields {slew cap fanout} -digits 1 >> $out/decoder_loop.txt
+lappend lines "scan_enable port: [worst_setup -to [get_ports scan_enable]] ps"
+
+foreach unit {
+  u_tester_ingress u_jtag_tap u_core.u_bit_window
+  u_core.u_profile_tables u_core.u_decode_controller u_core.u_slice_assembler
+  u_core.u_scan_sequencer u_core.u_capture_clock u_core.u_xmask_compactor
+  u_core.u_misr u_core.u_response_checker u_core.u_fail_log
+  u_core.u_session_controller u_core.u_regfile
+} {
+  set regs [get_cells -quiet $unit.*]
+  if { [llength $regs] == 0 } {
+    error "no cells of $unit found"
+  } else {
+    lappend lines "  endpoints in $unit: [worst_setup -to $regs] ps"
+  }
+}
+
+set summary [open $out/summary.txt w]
+puts $summary [join $lines "\n"]
+close $summary
+report_checks -path_delay max -path_group clk -group_path_count 10 -format end \
+  > $out/setup_ends_clk.txt
+
+puts [join $lines "\n"]
+puts ""
+puts "Top setup endpoints of clk"
+report_checks -path_delay max -path_group clk -group_path_count 10 -format end
+
+set worst [worst_setup]
+if { $worst ne "none" && $worst < 0 } {
+  error "setup not met at the slow corner, worst slack $worst ps"
+}

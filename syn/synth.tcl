@@ -1,0 +1,55 @@
+# Flat synthesis of the tester build onto the ASAP7 slow-corner cells
+yosys -import
+
+set out build/synth
+set platform $::env(FLOW_HOME)/platforms/asap7
+set lib_dir $platform/lib/NLDM
+set libs [list \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
+
+set lib_args {}
+foreach lib $libs {
+  lappend lib_args -liberty $lib
+}
+set dont_use {}
+foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+  lappend dont_use -dont_use $cell
+}
+
+# Cells as black boxes, then the design
+read_liberty -overwrite -setattr liberty_cell -lib {*}$libs
+read_slang -D SYNTHESIS --ignore-assertions -f rtl/lnl_tester.f --top lnl_top_tester
+hierarchy -check -top lnl_top_tester
+
+# Generic synthesis, with Kogge-Stone carry for the adders
+synth -flatten -noabc -top lnl_top_tester \
+  -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+chformal -remove
+yosys rename -wire
+opt -purge
+
+# Latches, flops, then timing-driven mapping of the logic at 3000 ps
+techmap -map $platform/yoSys/cells_latch_R.v
+dfflibmap {*}$lib_args {*}$dont_use
+opt
+setundef -zero
+
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args {*}$dont_use \
+  -constr $out/abc.constr -D 3000
+
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+insbuf -buf BUFx2_ASAP7_75t_R A Y
+
+tee -o $out/check.txt check -assert -mapped
+tee -q -o $out/cells.txt stat {*}$lib_args
+write_verilog -noattr -noexpr -nohex -nodec $out/lnl_top_tester.v

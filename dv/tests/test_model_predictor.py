@@ -282,3 +282,15 @@ def test_lbist_runs_without_stalls(chains):
     result = run_session(config, encoding.bits, encoding.profiles)
     assert result.timing.stall_ticks == 0
     assert result.timing.shift_ticks == 32 * 6
+
+
+def test_lean_session_matches_full_session():
+    stream = cubes.cube_set("cone", 2, 193, 32)
+    config = SessionConfig(stream_seed=STREAM_SEED, lbist_seed=LBIST_SEED, lbist_patterns=5, lbist_cell=(12, 1),
+                           descriptors=DESCRIPTORS, lbist_capture=2)
+    encoding = build_stream(stream, config)
+    full = run_session(config, encoding.bits, encoding.profiles)
+    lean = run_session(config, encoding.bits, encoding.profiles, keep=False)
+    assert (lean.misr_final, lean.misr_lbist) == (full.misr_final, full.misr_lbist)
+    assert lean.timing.final_cycle == full.timing.final_cycle
+    assert lean.timing.stall_ticks == full.timing.stall_ticks

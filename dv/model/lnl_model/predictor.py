@@ -71,7 +71,7 @@ def capture_schedule(descriptor, last_shift, setup, hold):
     return fall, pulses, pulses[-1][0]
 
 
-def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0):
+def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0, keep_shifts=True):
     """Simulate the timing contract cycle by cycle until the final compare."""
     timing = Timing()
     action_count = len(actions)
@@ -245,7 +245,8 @@ def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0):
             expects -= pop_expect
             load_event = (load_pattern, load_index) if loading else None
             unload_event = (unload_pattern, unload_index) if unloading else None
-            timing.shifts.append((pulse, load_event, unload_event))
+            if keep_shifts:
+                timing.shifts.append((pulse, load_event, unload_event))
             if loading:
                 load_index += 1
             if unloading:

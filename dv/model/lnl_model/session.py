@@ -51,20 +51,23 @@ class SessionResult:
         return not self.expect_mismatches
 
 
-def lbist_slices(config, chain_count, chain_length):
+def iter_lbist_slices(config, chain_count, chain_length):
+    """LBIST patterns one at a time, so that long sessions stay small."""
     per_slice = clusters_per_slice(chain_count)
-    total = config.lbist_patterns * chain_length * per_slice
-    states = prpg.lfsr_states(config.lbist_seed, total)
+    count = chain_length * per_slice
     tap, inverted = config.lbist_cell
-    clusters = prpg.clusters(states, np.full(total, tap), np.full(total, inverted))
-    slices = []
-    for p in range(config.lbist_patterns):
-        rows = clusters[p * chain_length * per_slice:(p + 1) * chain_length * per_slice]
-        rows = rows.reshape(chain_length, -1)
+    state = config.lbist_seed & prpg.MASK
+    for _ in range(config.lbist_patterns):
+        states = prpg.lfsr_states(state, count)
+        state = prpg.lfsr_step(int(states[-1]))
+        rows = prpg.clusters(states, np.full(count, tap), np.full(count, inverted)).reshape(chain_length, -1)
         full = np.zeros((chain_length, MAX_CHAINS), dtype=np.uint8)
         full[:, :chain_count] = rows[:, :chain_count]
-        slices.append(full)
-    return slices
+        yield full
+
+
+def lbist_slices(config, chain_count, chain_length):
+    return list(iter_lbist_slices(config, chain_count, chain_length))
 
 
 def apply_capture(capture, slices, descriptor, chain_count=MAX_CHAINS):
@@ -120,7 +123,9 @@ def build_stream(cubes, config, capture=standin_capture, **options):
     return encode(cubes, config.stream_seed, expect=expect, **options)
 
 
-def run_session(config, bits, profiles, capture=standin_capture, report_errors=False):
+def run_session(config, bits, profiles, capture=standin_capture, report_errors=False, keep=True):
+    """Decode, predict and respond. Without keep, the LBIST slices, captured
+    values and per-shift events are not kept, which long LBIST sessions need."""
     decoded = decode(bits, profiles, config.stream_seed, static_mask=config.static_mask,
                      report_errors=report_errors)
     lbist_geometry = profiles[0]
@@ -130,9 +135,10 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
     if config.lbist_patterns:
         descriptor = Descriptor.parse(config.descriptors[config.lbist_capture])
         per_slice = clusters_per_slice(lbist_geometry.chain_count)
-        for slices in lbist_slices(config, lbist_geometry.chain_count, lbist_geometry.chain_length):
+        lbist = iter_lbist_slices(config, lbist_geometry.chain_count, lbist_geometry.chain_length)
+        for _ in range(config.lbist_patterns):
             patterns.append(SessionPattern(lbist_geometry.chain_length, per_slice, False, False, False, descriptor))
-            loaded.append(slices)
+            loaded.append(next(lbist) if keep else None)
             masks.append(config.static_mask | mask_above(lbist_geometry.chain_count))
             counts.append(lbist_geometry.chain_count)
             compares.append(None)
@@ -147,16 +153,18 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
 
     stream_words = -(-decoded.bits_used // 16)
     timing = predict(decoded.actions, patterns, config.setup, config.hold, stream_words,
-                     lbist_patterns=config.lbist_patterns)
+                     lbist_patterns=config.lbist_patterns, keep_shifts=keep)
 
     # responses
     captured, unload_words, unload_x, enables = [], [], [], []
     x_violations, mismatches = [], []
     misr_inputs = []
     for index, pattern in enumerate(patterns):
-        values, unknown = apply_capture(capture, loaded[index], pattern.descriptor, counts[index])
+        rows = loaded[index] if loaded[index] is not None else next(lbist)
+        values, unknown = apply_capture(capture, rows, pattern.descriptor, counts[index])
         words, x_words = compactor.compact(values, masks[index], unknown)
-        captured.append((values, unknown))
+        if keep:
+            captured.append((values, unknown))
         unload_words.append(words)
         unload_x.append(x_words)
         if compares[index] is not None:
@@ -171,14 +179,17 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
             misr_inputs.append(words)
         enables.append(enable)
 
+    # unloads run in pattern and shift order, and an error cuts them short
+    if keep:
+        unload_order = [unload for _, _, unload in timing.shifts if unload is not None]
+    else:
+        unload_order = [(p, j) for p, pattern in enumerate(patterns) for j in range(pattern.length)]
     misr_state = 0
     misr_lbist = 0
-    for pulse, _, unload in timing.shifts:
-        if unload is not None:
-            p, j = unload
-            misr_state = prpg.misr_step(misr_state, int(misr_inputs[p][j]))
-            if p == config.lbist_patterns - 1 and j == patterns[p].length - 1:
-                misr_lbist = misr_state
+    for p, j in unload_order:
+        misr_state = prpg.misr_step(misr_state, int(misr_inputs[p][j]))
+        if p == config.lbist_patterns - 1 and j == patterns[p].length - 1:
+            misr_lbist = misr_state
 
     chan_out = []
     for pulse, _, unload in timing.shifts:

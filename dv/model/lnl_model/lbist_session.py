@@ -1,0 +1,35 @@
+"""Cycle count and signatures of an LBIST session with deterministic top-up."""
+
+import argparse
+
+from . import cubes
+from .session import SessionConfig, build_stream, run_session
+
+CLOCK_HZ = 333e6
+
+
+def lbist_session(lbist_patterns, topup, name="uniform", chain_count=256, chain_length=1024):
+    stream_seed, lbist_seed = cubes.seeds()
+    config = SessionConfig(stream_seed=stream_seed, lbist_seed=lbist_seed, lbist_patterns=lbist_patterns)
+    encoding = build_stream(cubes.cube_set(name, topup, chain_count, chain_length), config)
+    return run_session(config, encoding.bits, encoding.profiles, keep=False)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="lnl_model.lbist_session")
+    parser.add_argument("--lbist", type=int, default=4096)
+    parser.add_argument("--topup", type=int, default=8)
+    parser.add_argument("--set", choices=("uniform", "cone"), default="uniform")
+    parser.add_argument("--chains", type=int, default=256)
+    parser.add_argument("--length", type=int, default=1024)
+    args = parser.parse_args(argv)
+    result = lbist_session(args.lbist, args.topup, args.set, args.chains, args.length)
+    timing = result.timing
+    print(f"{args.lbist} LBIST + {args.topup} {args.set} top-up patterns at {args.chains} x {args.length}: "
+          f"{timing.final_cycle} cycles ({timing.final_cycle / CLOCK_HZ * 1e3:.2f} ms), "
+          f"{timing.stall_ticks} stall ticks, {timing.shift_ticks} shift ticks, "
+          f"LBIST MISR {result.misr_lbist:016x}, final MISR {result.misr_final:016x}")
+
+
+if __name__ == "__main__":
+    main()

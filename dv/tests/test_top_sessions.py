@@ -119,3 +119,15 @@ def test_top_access_after_core_reset(design, cases):
 @pytest.mark.parametrize("seed", [1, 2])
 def test_top_session_from_random_initial_state(design, cases, seed):
     lnl_tb_run.run_case(design, cases["top_c64_l16_capture_modes"], seed=seed)
+
+
+# Stream pattern 1 of the compare case carries an expect section, pattern 2 does not
+@pytest.mark.parametrize("pattern,chain,shift,logged", [
+    (3, 5, 7, 1),
+    (3, 192, 0, 1),
+    (4, 77, 23, 0),
+])
+def test_top_planted_response_fault(design, cases, pattern, chain, shift, logged):
+    lnl_tb_run.run_case(design, cases[RESET_CASE], plusargs=[
+        f"+fault_pattern={pattern}", f"+fault_chain={chain}", f"+fault_shift={shift}",
+        f"+fault_logged={logged}"])

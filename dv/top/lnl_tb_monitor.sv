@@ -37,12 +37,42 @@ module lnl_tb_monitor #(
 
   // Loaded contents, read half a cycle before the first capture edge
   always @(negedge clk) begin
-    if (session_checks && start_cycle >= 0 && active_case != null && active_case.load_checks.exists(
-            cycle + 1 - start_cycle
-        )) begin
-      check_load(active_case.load_checks[cycle+1-start_cycle]);
+    if (session_checks && start_cycle >= 0 && active_case != null) begin
+      int offset;
+      offset = cycle + 1 - start_cycle;
+      if (active_case.load_checks.exists(offset)) begin
+        check_load(active_case.load_checks[offset]);
+        if (active_case.load_checks[offset].pattern == fault_pattern) plan_fault(offset);
+      end
+      fault_active = fault_out_offset >= 0 && offset == fault_out_offset - 1;
     end
   end
+
+  // The planted fault hits the unload pulse one cycle before its output check
+  task automatic plan_fault(int capture_offset);
+    int offset;
+    int shift;
+    shift = 0;
+    // next() from a key missing in the array returns 0 in our simulator, so walk from the first key
+    if (active_case.out_checks.first(offset)) begin
+      do begin
+        if (offset > capture_offset) begin
+          if (shift == fault_shift) begin
+            fault_out_offset = offset;
+            fault_enable = active_case.out_checks[offset].enable;
+            $display("fault: chain %0d inverted at unload shift %0d of pattern %0d, pulse S+%0d",
+                     fault_chain, fault_shift, fault_pattern, offset - 1);
+            return;
+          end
+          shift++;
+        end
+      end while (active_case.out_checks.next(
+          offset
+      ));
+    end
+    fail($sformatf(
+         "pattern %0d has no unload shift %0d for the planted fault", fault_pattern, fault_shift));
+  endtask
 
   task automatic check_load(load_check_t load);
     int mismatches;

@@ -15,6 +15,8 @@ module lnl_tb_partition #(
   import lnl_tb_cloud_pkg::*;
   import lnl_tb_pkg::partition_count;
   import lnl_tb_pkg::partition_length;
+  import lnl_tb_pkg::fault_active;
+  import lnl_tb_pkg::fault_chain;
 
   localparam int unsigned DOMAIN_CHAINS = CHAINS / DOMAINS;
 
@@ -82,7 +84,8 @@ module lnl_tb_partition #(
 
   // Chains past the chain count are absent and read as zero
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_scan_out
-    assign scan_out[chain] = chain < partition_count ? cells[chain][partition_length-1] : 1'b0;
+    assign scan_out[chain] = (chain < partition_count ? cells[chain][partition_length-1] : 1'b0) ^
+        (fault_active && chain == fault_chain);
   end
 
 endmodule

@@ -227,4 +227,31 @@ package lnl_tb_pkg;
   int unsigned partition_count = CHAINS;
   int unsigned partition_length = ROWS;
 
+  // Planted response fault: scan_out of one chain inverted for one unload shift
+  int fault_pattern = -1;
+  int fault_chain = 0;
+  int fault_shift = 0;
+  bit fault_logged = 1;
+  int fault_out_offset = -1;
+  logic [15:0] fault_enable = '0;
+  bit fault_active = 0;
+
+  // Outputs fed by chain 16q + r: r, r + d1(q) and r + d2(q), mod 16
+  function automatic logic [15:0] compact_column(int chain);
+    int q;
+    int r;
+    int d1;
+    int d2;
+    logic [15:0] column;
+    q = chain / 16;
+    r = chain % 16;
+    d1 = q < 13 ? 1 : 2;
+    d2 = q < 13 ? q + 2 : q - 9;
+    column = '0;
+    column[r] ^= 1'b1;
+    column[(r+d1)%16] ^= 1'b1;
+    column[(r+d2)%16] ^= 1'b1;
+    return column;
+  endfunction
+
 endpackage

@@ -37,8 +37,10 @@ def build_design():
                      extra=["--timescale", "1ns/1ps"])
 
 
-def run_case(binary, case_dir, scenario="normal", seed=3, event_offset=None, timeout=1800):
-    args = [f"+case={case_dir}", f"+scenario={scenario}", f"+cloud_table={cloud_table()}"]
+def run_case(binary, case_dir, scenario="normal", seed=3, event_offset=None, timeout=1800,
+             plusargs=()):
+    args = [f"+case={case_dir}", f"+scenario={scenario}", f"+cloud_table={cloud_table()}",
+            *plusargs]
     if event_offset is not None:
         args.append(f"+event_offset={event_offset}")
     return sim.run(binary, args, timeout=timeout, seed=seed)

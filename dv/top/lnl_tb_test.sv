@@ -104,13 +104,33 @@ package lnl_tb_test_pkg;
       end
 
       wait_cycle(start_cycle + the_case.end_cycle + END_MARGIN_CYCLES);
-      jtag.run_ops(the_case.final_ops);
+      if (fault_pattern >= 0) check_fault_status();
+      else jtag.run_ops(the_case.final_ops);
       $display("session done: %0d shift and %0d capture pulses, %0d loads checked, %0d words",
                shift_pulses_seen, capture_pulses_seen, loads_checked, words_driven);
       if (words_driven != the_case.stream_word.size()) begin
         fail($sformatf(
              "only %0d of %0d stream words were driven", words_driven, the_case.stream_word.size()
              ));
+      end
+    endtask
+
+    // Fail status and the one log entry of the planted fault; timing is unchanged
+    task check_fault_status();
+      logic [15:0] mismatch;
+      mismatch = compact_column(fault_chain) & fault_enable;
+      foreach (the_case.final_ops[n]) begin
+        if (the_case.final_ops[n].addr inside {12'h004, 12'h005, 12'h006, 12'h007, 12'h00B}) begin
+          jtag.run_op(the_case.final_ops[n]);
+        end
+      end
+      jtag.run_op('{kind: OP_POLL, addr: 12'h002, data: 32'h4, mask: 32'h4});
+      jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h14, mask: 32'h2F1C});
+      jtag.run_op('{kind: OP_READ, addr: 12'h032, data: 32'(fault_logged), mask: 32'h11F});
+      if (fault_logged) begin
+        jtag.run_op('{kind: OP_READ, addr: 12'h030,
+                    data: {1'b1, 5'd0, 10'(fault_shift), mismatch}, mask: 32'h83FF_FFFF});
+        jtag.run_op('{kind: OP_READ, addr: 12'h031, data: 32'(fault_pattern), mask: 32'hFFFF});
       end
     endtask
 

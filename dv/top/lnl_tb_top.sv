@@ -95,6 +95,11 @@ module lnl_tb_top;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "TEST FAILED: no +case=DIR given");
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "normal";
     if (!$value$plusargs("event_offset=%d", event_offset)) event_offset = -1;
+    if ($value$plusargs("fault_pattern=%d", fault_pattern)) begin
+      void'($value$plusargs("fault_chain=%d", fault_chain));
+      void'($value$plusargs("fault_shift=%d", fault_shift));
+      void'($value$plusargs("fault_logged=%d", fault_logged));
+    end
     the_case = new(case_dir);
     the_case.read();
     test = new(pins, the_case);

@@ -131,3 +131,15 @@ def test_top_planted_response_fault(design, cases, pattern, chain, shift, logged
     lnl_tb_run.run_case(design, cases[RESET_CASE], plusargs=[
         f"+fault_pattern={pattern}", f"+fault_chain={chain}", f"+fault_shift={shift}",
         f"+fault_logged={logged}"])
+
+
+def test_top_register_rules_during_session(design, cases):
+    shifts = event_cycles(cases[RESET_CASE], "shift")
+    lnl_tb_run.run_case(design, cases[RESET_CASE], scenario="access_in_session",
+                        event_offset=shifts[0])
+
+
+def test_top_tap_reset_while_request_in_flight(design, cases):
+    shifts = event_cycles(cases[RESET_CASE], "shift")
+    lnl_tb_run.run_case(design, cases[RESET_CASE], scenario="tap_reset_in_request",
+                        event_offset=shifts[2])

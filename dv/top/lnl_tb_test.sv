@@ -96,11 +96,17 @@ package lnl_tb_test_pkg;
       if (reset_offset >= 0) begin
         wait_cycle(start_cycle + reset_offset);
         $display("%s reset in cycle S+%0d", reset_kind, pins.cycle - start_cycle);
-        if (reset_kind == "core") return;
-        if (reset_kind == "trst") jtag.reset_trst();
-        else jtag.reset_tms();
-        expect_idcode("in the first tck cycle after the TAP reset");
-        jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h0, mask: 32'h0});
+        case (reset_kind)
+          "core": return;
+          "access": access_during_session();
+          "request": reset_during_request();
+          default: begin
+            if (reset_kind == "trst") jtag.reset_trst();
+            else jtag.reset_tms();
+            expect_idcode("in the first tck cycle after the TAP reset");
+            jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h0, mask: 32'h0});
+          end
+        endcase
       end
 
       wait_cycle(start_cycle + the_case.end_cycle + END_MARGIN_CYCLES);
@@ -113,6 +119,29 @@ package lnl_tb_test_pkg;
              "only %0d of %0d stream words were driven", words_driven, the_case.stream_word.size()
              ));
       end
+    endtask
+
+    // Locked and read-only writes are answered with an error while the session runs
+    task access_during_session();
+      jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h2, mask: 32'h7});
+      jtag.run_op('{kind: OP_REFUSED, addr: 12'h009, data: 32'h0808, mask: 32'h0});
+      jtag.run_op('{kind: OP_REFUSED, addr: 12'h000, data: 32'h0, mask: 32'h0});
+      jtag.run_op('{kind: OP_REFUSED, addr: 12'h003, data: 32'h0, mask: 32'h0});
+      jtag.run_op('{kind: OP_READ, addr: 12'h009, data: 32'h0, mask: 32'h0});
+    endtask
+
+    // A request handed to the core completes there although trst_n resets the TAP at once
+    task reset_during_request();
+      logic [31:0] value;
+      bit seen;
+      value = 32'h5A3C_96E1;
+      jtag.shift_request_to_pause({value, 12'h0A7, 1'b1, 1'b1});
+      jtag.step(1'b1, 1'b0, seen);
+      jtag.step(1'b1, 1'b0, seen);
+      jtag.step(1'b0, 1'b0, seen);
+      jtag.reset_trst(1);
+      expect_idcode("in the first tck cycle after the TAP reset");
+      jtag.run_op('{kind: OP_READ, addr: 12'h0A7, data: value, mask: 32'hFFFF_FFFF});
     endtask
 
     // Fail status and the one log entry of the planted fault; timing is unchanged
@@ -170,6 +199,8 @@ package lnl_tb_test_pkg;
         end
         "tap_reset_trst": run_session(event_offset, "trst");
         "tap_reset_tms": run_session(event_offset, "tms");
+        "access_in_session": run_session(event_offset, "access");
+        "tap_reset_in_request": run_session(event_offset, "request");
         "reset_access": begin
           request_at_reset_release();
           sync_after_reset();

@@ -143,3 +143,14 @@ def test_top_tap_reset_while_request_in_flight(design, cases):
     shifts = event_cycles(cases[RESET_CASE], "shift")
     lnl_tb_run.run_case(design, cases[RESET_CASE], scenario="tap_reset_in_request",
                         event_offset=shifts[2])
+
+
+@pytest.mark.parametrize("which", [0, 1])
+def test_top_watchdog_stop(design, cases, tmp_path, which):
+    from dv.top import lnl_tb_cases
+    source = cases["top_c200_l40_profile_swap"]
+    shifts = event_cycles(source, "shift")
+    runs = [s for s, t in zip(shifts, shifts[1:]) if t == s + 4]
+    limit = runs[len(runs) // 3] + 1 if which == 0 else runs[2 * len(runs) // 3] + 1
+    case = lnl_tb_cases.watchdog_case(source, tmp_path / "watchdog", limit)
+    lnl_tb_run.run_case(design, case)

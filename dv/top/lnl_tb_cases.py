@@ -155,3 +155,55 @@ def stub_case(directory, chain_count=64, chain_length=16, setup=4, hold=4, seed=
 
 if __name__ == "__main__":
     stub_case(sys.argv[1])
+
+
+def watchdog_case(source, directory, limit):
+    """A model case stopped by the watchdog at cycle S + limit, its events cut by the error rules.
+
+    The limit must fall in a shift run with no pulse in the error cycle e or e + 1, so
+    every pulse up to e stays, scan_enable is low from m = max(e + 2, k + H) and
+    domain_clk follows clk from m + 1.
+    """
+    source = pathlib.Path(source)
+    path = pathlib.Path(directory)
+    path.mkdir(parents=True, exist_ok=True)
+    for load in source.glob("load_*.txt"):
+        (path / load.name).write_text(load.read_text())
+    (path / "stream.txt").write_text((source / "stream.txt").read_text())
+
+    config = (source / "config.txt").read_text().splitlines()
+    hold = 4
+    for line in config:
+        fields = line.split()
+        if fields[:2] == ["write", "009"]:
+            hold = (int(fields[2], 16) >> 8) & 0x7F
+    start = config.index("write 001 00000001")
+    config.insert(start, f"write 00a {limit:08x}")
+    (path / "config.txt").write_text("\n".join(config) + "\n")
+
+    error = limit
+    kept = []
+    pulses = []
+    for line in (source / "events.txt").read_text().splitlines():
+        fields = line.split()
+        kind, cycle = fields[0], int(fields[1]) if len(fields) > 1 else 0
+        if kind == "geometry":
+            kept.append(line)
+        elif kind in ("shift", "capture", "load"):
+            if cycle in (error, error + 1) and kind != "load":
+                raise ValueError(f"pulse in cycle {cycle} next to the error cycle {error}")
+            if cycle <= error:
+                kept.append(line)
+                if kind != "load":
+                    pulses.append(cycle)
+        elif kind == "se" and cycle < error:
+            kept.append(line)
+        elif kind == "out" and cycle <= error + 1:
+            kept.append(f"out {cycle} {min(int(fields[2]), error + 1)} {fields[3]} {fields[4]}")
+    stop = max(error + 2, max(pulses) + hold)
+    kept += [f"se {stop} 0", f"end {stop + 8}", f"free {stop + 1}"]
+    (path / "events.txt").write_text("\n".join(kept) + "\n")
+
+    final = ["poll 002 00000004 00000004", "read 002 00000504 00000f1f"]
+    (path / "final.txt").write_text("\n".join(final) + "\n")
+    return path

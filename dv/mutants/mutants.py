@@ -13,7 +13,6 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
-COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
 TEST_TIMEOUT = 1800
 MAX_WAIVERS = 2
 
@@ -26,9 +25,9 @@ TARGET = re.compile(LABEL + r"(?:assign\s+)?([\w.]+)(\[[^\]]*\])*\s+[|&]?<?=\s")
 RESET_VALUE = re.compile(r"^\s*[\w.]+(\[[^\]]*\])*\s+<=\s+('[01]|\d+'[bhd][0-9a-fA-F_]+|\d+);$")
 FLAG_VALUE = re.compile(LABEL + r"[\w.]+(\[[^\]]*\])*\s+<?=\s+1'b[01];$")
 ENUM_MEMBER = re.compile(r"^[A-Z][A-Z0-9_]*\s+=\s")
-CONTROL_NAME = re.compile(r"state|count|ptr|pointer|valid|ready|enable|done|busy|stall|fail|hit|"
-                          r"take|last|first|start|stop|pending|full|empty|armed|running|ok\b|error|phase|mode|"
-                          r"_en\b|_en_|left")
+CONTROL_NAME = re.compile(r"state|count|ptr|pointer|valid|ready|enable|_en\b|_en_|done|busy|"
+                          r"stall|fail|hit|take|last|first|start|stop|pending|full|empty|armed|"
+                          r"running|ok\b|error|phase|mode|left")
 OPERAND = re.compile(r"\s*[!~]?\s*(\w[\w.']*(\([^()]*\))?(\[[^\]]*\])*|\((?:[^()]|\([^()]*\))*\))")
 OPEN, CLOSE = "([{", ")]}"
 

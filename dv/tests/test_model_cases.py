@@ -126,7 +126,8 @@ def test_error_case_files(tmp_path, kind, code):
     out, status = top_case(tmp_path, ["--capture", "standin", "--error", kind])
     assert status["error_code"] == code and not status["pass"]
     final = parse_ops(out / "final.txt")
-    assert final[-1] == ["read", "002", f"{0x4 | code << 8:08x}", "00000f1c"]
+    assert final[-2] == ["read", "002", f"{0x4 | code << 8:08x}", "00000f1c"]
+    assert final[-1] == ["read", "004", f"{status['error_cycle']:08x}", "ffffffff"]
     events = [line.split() for line in (out / "events.txt").read_text().splitlines()]
     pulses = [int(e[1]) for e in events if e[0] in ("shift", "capture")]
     assert max(pulses) <= status["error_cycle"] + 1

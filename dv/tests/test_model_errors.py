@@ -7,7 +7,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from lnl_model import cubes
 from lnl_model.bits import BitWriter
-from lnl_model.decoder import COND_ERROR, ERROR_COMMAND, FramingError, decode
+from lnl_model.decoder import COND_COMMAND, COND_ERROR, NO_COMMAND, FramingError, decode
 from lnl_model.profile import Header, Profile
 from lnl_model.session import SessionConfig, build_stream, run_session
 
@@ -32,8 +32,8 @@ def test_invalid_codeword_seen_with_padding():
     with pytest.raises(FramingError):
         decode(bits, [tiny_profile()], STREAM_SEED)
     decoded = decode(bits, [tiny_profile()], STREAM_SEED, report_errors=True)
-    assert decoded.error[0] == 1
-    assert decoded.actions[-1] == (2, COND_ERROR, ERROR_COMMAND, 0, 0)
+    assert decoded.error[0] == 1 and decoded.error[2] == len(decoded.actions) - 1
+    assert decoded.actions[-1] == (2, COND_ERROR, NO_COMMAND, 0, 0)
 
 
 def test_group_past_last_pattern():
@@ -44,7 +44,21 @@ def test_group_past_last_pattern():
     writer.codeword(0b0, 1)
     writer.codeword(0b0, 1)
     decoded = decode(writer.array(), [profile], STREAM_SEED, report_errors=True)
-    assert decoded.error[0] == 1 and decoded.actions[-1][0] == 1
+    # the part that fits is still pushed
+    assert decoded.error[0] == 1 and decoded.actions[-1] == (1, COND_COMMAND, 2, 0, 0)
+
+
+def test_continuation_past_last_pattern():
+    profile = tiny_profile()
+    profile.log2_len = [3, 0]
+    writer = BitWriter()
+    writer.raw(Header(seq=0).word(), 32)
+    writer.codeword(0b0, 1)
+    writer.codeword(0b0, 1)
+    writer.raw(Header(seq=1, last=True).word(), 32)
+    decoded = decode(writer.array(), [profile], STREAM_SEED, report_errors=True)
+    assert decoded.error[0] == 1 and decoded.actions[-1] == (0, COND_COMMAND, 2, 0, 0)
+    assert len(decoded.records) == 1
 
 
 def error_session(kind, lbist=0):

@@ -201,7 +201,8 @@ def top_operations(config, profiles, result):
     final = [f"poll {0x002:03x} 00000004 00000004"]
     if result.decoded.error:
         code = result.decoded.error[0]
-        return setup, final + [f"read {0x002:03x} {0x4 | code << 8:08x} 00000f1c"]
+        return setup, final + [f"read {0x002:03x} {0x4 | code << 8:08x} 00000f1c",
+                               f"read {0x004:03x} {timing.error_cycle:08x} ffffffff"]
     status = 0x4 | (0x8 if result.passed else 0x10) | 1 << 13
     status_mask = 0x3F1F
     if config.lbist_patterns:

@@ -20,7 +20,6 @@ COND_ERROR = 4
 # Command field of an action
 NO_COMMAND = -2
 PATTERN_COMMAND = -1
-ERROR_COMMAND = -3
 
 ERROR_FRAMING = 1
 ERROR_PROFILE = 2
@@ -31,9 +30,9 @@ class StreamError(Exception):
 
     code = ERROR_FRAMING
 
-    def __init__(self, message, nbits, cond):
+    def __init__(self, message, nbits, cond, command=NO_COMMAND):
         super().__init__(message)
-        self.action = (nbits, cond, ERROR_COMMAND, 0, 0)
+        self.action = (nbits, cond, command, 0, 0)
 
 
 class FramingError(StreamError):
@@ -150,6 +149,8 @@ class Decoder:
         placed = 0
         if self.leftover:
             run = min(self.leftover, total)
+            if header.last and self.leftover > run:
+                raise FramingError("group continues past the last pattern", 0, COND_COMMAND, run)
             self.act(0, COND_COMMAND, run)
             self.place(self.leftover_cell, run)
             self.leftover -= run
@@ -168,7 +169,7 @@ class Decoder:
             size = 1 << profile.log2_len[index]
             run = min(size, total - placed)
             if header.last and size > run:
-                raise FramingError("group runs past the last pattern", length, COND_COMMAND)
+                raise FramingError("group runs past the last pattern", length, COND_COMMAND, run)
             self.counts["length"] += 1
             self.counts["group"] += 1
             self.act(length, COND_COMMAND, run)
@@ -230,7 +231,7 @@ def decode(bits, profiles, stream_seed, static_mask=0, report_errors=False):
     """Decode a whole stream. profiles[0] is active at the start, the rest are taken by swaps in order.
 
     With report_errors, a framing or profile error ends the action list with
-    the action that detects it and is returned as (code, message) in error.
+    the action that detects it, and error holds (code, message, action index).
     Only the patterns completed before it keep their slices.
     """
     decoder = Decoder(bits, profiles, static_mask)
@@ -242,7 +243,7 @@ def decode(bits, profiles, stream_seed, static_mask=0, report_errors=False):
         if not report_errors:
             raise
         decoder.actions.append(fault.action)
-        error = (fault.code, str(fault))
+        error = (fault.code, str(fault), len(decoder.actions) - 1)
         decoder.records = [r for r in decoder.records if r.clusters is not None]
         decoder.expect = decoder.expect[:len(decoder.records)]
     counts = dict(decoder.counts)

@@ -7,8 +7,7 @@ the phase-0 cycle of the first tick after the sync tick (tick 1).
 from collections import deque
 from dataclasses import dataclass, field
 
-from .decoder import (COND_COMMAND, COND_ERROR, COND_EXPECT, COND_HEADER, COND_NONE, ERROR_COMMAND,
-                      NO_COMMAND, PATTERN_COMMAND)
+from .decoder import COND_COMMAND, COND_ERROR, COND_EXPECT, COND_HEADER, COND_NONE, NO_COMMAND, PATTERN_COMMAND
 
 STREAM_FIFO_WORDS = 128
 WINDOW_BITS = 128
@@ -71,8 +70,12 @@ def capture_schedule(descriptor, last_shift, setup, hold):
     return fall, pulses, pulses[-1][0]
 
 
-def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0, keep_shifts=True):
-    """Simulate the timing contract cycle by cycle until the final compare."""
+def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0, keep_shifts=True, error_action=None):
+    """Simulate the timing contract cycle by cycle until the final compare.
+
+    error_action is the index of the action in which the decoder finds an
+    error. Its pushes still happen, and the session stops after it.
+    """
     timing = Timing()
     action_count = len(actions)
     action_cycles = [0] * action_count
@@ -198,11 +201,8 @@ def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0, keep
                 timing.word_cycles.append(cycle)
 
         # end of cycle: decoder
-        if act is not None and act[2] == ERROR_COMMAND:
+        if act is not None and next_action == error_action:
             error_cycle = cycle
-            action_cycles[next_action] = cycle
-            next_action = action_count
-            act = None
         if act is not None:
             nbits, cond, command, record_push, expect_push = act
             window -= nbits

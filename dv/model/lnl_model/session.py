@@ -153,7 +153,8 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
 
     stream_words = -(-decoded.bits_used // 16)
     timing = predict(decoded.actions, patterns, config.setup, config.hold, stream_words,
-                     lbist_patterns=config.lbist_patterns, keep_shifts=keep)
+                     lbist_patterns=config.lbist_patterns, keep_shifts=keep,
+                     error_action=decoded.error[2] if decoded.error else None)
 
     # responses
     captured, unload_words, unload_x, enables = [], [], [], []

@@ -72,7 +72,8 @@ Ports
      - 4
      - Clocks of the four capture domains
 
-Chain c belongs to capture domain c / 64 (chains 0 to 63 in domain 0, and so
+Each chain holds exactly chain_length cells, and chains at or above
+chain_count are not used. Chain c belongs to capture domain c / 64 (chains 0 to 63 in domain 0, and so
 on). Every port other than the TAP pins is synchronous to clk. Outputs are
 driven from flops, except domain_clk, which comes from the clock gates.
 
@@ -276,7 +277,8 @@ The LFSR is 64 bits wide with internal XOR. One step is::
 
 The phase shifter output j (0 to 63) is
 s[j] XOR s[(7j + 13) mod 64] XOR s[(23j + 37) mod 64] XOR e, where the extra
-input e is s[tap] XOR inverted for the selected cell. A cluster is the 64 phase
+input e is s[tap] XOR inverted for the selected cell. Every tree XORs three cells, so the all-ones state cancels the extra input
+and the 64 outputs with it have rank 63. A cluster is the 64 phase
 shifter outputs, and cluster bit j goes to chain 64k + j for the k-th cluster
 of a slice.
 
@@ -331,7 +333,8 @@ A session has N LBIST patterns (LBIST.patterns, may be 0), then the stream
 patterns until a header with the last bit. The stream has at least one
 pattern. At the end of cycle S the LBIST
 geometry is latched from the active profile. LBIST patterns use the LBIST
-cell, the LBIST capture code, the static mask and that geometry. Their clusters
+cell, the LBIST capture code, the static mask and that geometry. They have no
+entry in the record queue: the sequencer builds their records itself. Their clusters
 come from the PRPG alone. After the last cluster of the N-th LBIST pattern the
 assembler loads the LFSR with the stream seed in place of the step. The
 decoder reads the stream from cycle S + 1 on and works ahead while LBIST
@@ -436,7 +439,8 @@ Scan sequencer
   also needs its record in the record queue, and pops it.
 * A compare unload shift needs an expect word, and pops it.
 * A tick in which a load or unload is due but a condition fails is a stall
-  tick.
+  tick. Ticks before the earliest shift that scan-enable setup allows are not
+  stall ticks, and a tick that waits for the next pattern's record is one.
 * Pattern p + 1 loads while pattern p unloads, if p has no compare bit, p is
   not the last pattern and both have the same chain length. Otherwise p
   unloads alone, shifting zeros in, and p + 1 then loads alone. The first

@@ -39,6 +39,18 @@ package lnl_tb_test_pkg;
       jtag.reset_trst();
       jtag.reset_tms();
       expect_idcode("after power-up");
+      check_bypass(4'b1111);
+      check_bypass(4'b0110);
+    endtask
+
+    // BYPASS and unused codes select a one-bit register that captures 0
+    task check_bypass(logic [3:0] code);
+      logic [ 3:0] captured;
+      logic [63:0] out;
+      jtag.ir_scan(code, captured);
+      expect_equal("IR capture", 64'(captured), 64'(4'b0001));
+      jtag.dr_scan(9, 64'h0A5, out);
+      expect_equal($sformatf("bypass register under IR %b", code), out & 64'h1FF, 64'h14A);
     endtask
 
     // Core reset, long enough for both clock domains, checking the outputs held in reset

@@ -106,3 +106,10 @@ def test_lint_clean():
          *sim.file_list("dv/unit/sequencer/lint.f")],
         cwd=sim.ROOT, capture_output=True, text=True)
     assert res.returncode == 0, res.stderr[-3000:]
+
+
+@pytest.mark.parametrize("seed", range(1, 7))
+def test_random_sessions(binary, seed):
+    result = run(binary, "random", seed=seed, repeats=100)
+    assert result["patterns"] > 300
+    assert result["stalls"] > 0 and result["overlaps"] > 0

@@ -230,7 +230,14 @@ module tb_scan_sequencer;
       fail("scan_in or scan_enable not cleared in reset");
     end
     reset_before = rst;
+    if (trace_from != 0 && cycle >= trace_from && cycle < trace_from + 40) begin
+      $display("trace %0d phase %0d state %0d se %b shift %b burst %b pulse %b stop %b", cycle,
+               phase, dut.state, scan_enable, cap.shift, cap.burst_start, cap.pulse, session.stop);
+    end
   end
+
+  int unsigned trace_from = 0;
+  initial void'($value$plusargs("trace_from=%d", trace_from));
 
   // Reference model of the scan sequencing rules
   typedef struct {
@@ -255,6 +262,7 @@ module tb_scan_sequencer;
   shift_check_t shift_checks  [$];
   int unsigned  session_start;
   int unsigned  session_end;
+  int unsigned  final_pulse;
   int unsigned  stop_cycle;
   logic         stopping;
 
@@ -458,7 +466,8 @@ module tb_scan_sequencer;
         end
         // Flush end: scan enable low from k + H, domain clocks follow clk from k + H + 1
         if (unload_pattern.record.last) begin
-          k = n + 2;
+          k           = n + 2;
+          final_pulse = k;
           set_enable_from(k + hold, 1'b0);
           session_end = k + hold + 1;
           for (int unsigned i = session_end; i < session_end + HORIZON; i++) exp_pulse[i] = '1;
@@ -518,7 +527,8 @@ module tb_scan_sequencer;
     while (n < session_end + 4) begin
       @(negedge clk);
       n = cycle_at($realtime);
-      if (stop_cycle != 0 && n == stop_cycle + 1 && n < session_end) begin
+      // The session is over from the final compare in cycle k + 2
+      if (stop_cycle != 0 && n == stop_cycle + 1 && stop_cycle < final_pulse + 2) begin
         apply_stop(n);
         return;
       end
@@ -546,6 +556,8 @@ module tb_scan_sequencer;
     end
     m = n + 1;
     if (last_pulse != 0 && last_pulse + hold > m) m = last_pulse + hold;
+    // Scan enable keeps its value until m, whatever the cancelled schedule said
+    for (int unsigned i = n + 1; i < m; i++) exp_enable[i] = exp_enable[n];
     set_enable_from(m, 1'b0);
     session_end = m + 1;
     for (int unsigned i = session_end; i < session_end + HORIZON; i++) exp_pulse[i] = '1;
@@ -730,6 +742,27 @@ module tb_scan_sequencer;
         for (int i = 0; i < 6; i++) add_stream_pattern(i, 10, 1'b0, i == 5);
         reset_after = $urandom_range(300, 20);
       end
+      "random": begin
+        int unsigned lengths[3];
+        setup = $urandom_range(1, 0) ? 4 : $urandom_range(64, 4);
+        hold = $urandom_range(1, 0) ? 4 : $urandom_range(64, 4);
+        lbist_count = $urandom_range(3, 0);
+        lbist_geometry = '{
+            chain_count: 9'($urandom_range(256, 1)),
+            chain_length: 11'($urandom_range(9, 1))
+        };
+        slice_delay_max = $urandom_range(12, 0);
+        record_delay_max = $urandom_range(40, 0);
+        expect_delay_min = $urandom_range(4, 0);
+        expect_delay_max = expect_delay_min + $urandom_range(8, 0);
+        lengths = '{lbist_geometry.chain_length, $urandom_range(9, 1), $urandom_range(9, 1)};
+        count = $urandom_range(8, 1);
+        for (int i = 0; i < count; i++) begin
+          add_stream_pattern(i, lengths[$urandom_range(2, 0)], $urandom_range(3, 0) == 0,
+                             i == count - 1);
+        end
+        if ($urandom_range(3, 0) == 0) error_after = $urandom_range(600, 2);
+      end
       default: begin
         $display("TEST FAILED: unknown scenario %s", name);
         $finish;
@@ -778,6 +811,10 @@ module tb_scan_sequencer;
     disable fork;
     if (stopping) begin
       while (cycle_at($realtime) < session_end + 4) @(negedge clk);
+    end
+    if ($test$plusargs("verbose")) begin
+      $display("session %0d..%0d stop %0d setup %0d hold %0d lbist %0d", first, session_end,
+               stop_cycle, setup, hold, lbist_count);
     end
     compare_range(first, session_end + 3);
     check_los_spacing(first, session_end);

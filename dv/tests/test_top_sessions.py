@@ -154,3 +154,8 @@ def test_top_watchdog_stop(design, cases, tmp_path, which):
     limit = runs[len(runs) // 3] + 1 if which == 0 else runs[2 * len(runs) // 3] + 1
     case = lnl_tb_cases.watchdog_case(source, tmp_path / "watchdog", limit)
     lnl_tb_run.run_case(design, case)
+
+
+def test_top_core_reset_while_request_in_flight(design, cases):
+    lnl_tb_run.run_case(design, cases["top_c64_l16_capture_modes"],
+                        scenario="core_reset_in_request")

@@ -156,6 +156,30 @@ package lnl_tb_test_pkg;
       jtag.run_op('{kind: OP_READ, addr: 12'h0A7, data: value, mask: 32'hFFFF_FFFF});
     endtask
 
+    // A core reset right after Update-DR drops the request, so busy must clear
+    task core_reset_during_request();
+      logic [63:0] out;
+      bit seen;
+      jtag.shift_request_to_pause({32'h1234_5678, 12'h0A6, 1'b1, 1'b1});
+      jtag.step(1'b1, 1'b0, seen);
+      jtag.step(1'b1, 1'b0, seen);
+      session_checks = 1'b0;
+      free_running_checks = 1'b0;
+      pins.rst_n = 1'b0;
+      jtag.step(1'b0, 1'b0, seen);
+      repeat (RESET_CYCLES) @(posedge pins.clk);
+      @(negedge pins.clk);
+      pins.rst_n = 1'b1;
+      for (int poll = 0;; poll++) begin
+        jtag.dr_scan(REG_DR_W, '0, out);
+        if (!out[0]) break;
+        if (poll == 20) begin
+          fail("request cut by a core reset still busy after 20 polls");
+          break;
+        end
+      end
+    endtask
+
     // Fail status and the one log entry of the planted fault; timing is unchanged
     task check_fault_status();
       logic [15:0] mismatch;
@@ -212,6 +236,11 @@ package lnl_tb_test_pkg;
         "tap_reset_trst": run_session(event_offset, "trst");
         "tap_reset_tms": run_session(event_offset, "tms");
         "access_in_session": run_session(event_offset, "access");
+        "core_reset_in_request": begin
+          core_reset_during_request();
+          sync_after_reset();
+          run_session(-1, "");
+        end
         "tap_reset_in_request": run_session(event_offset, "request");
         "reset_access": begin
           request_at_reset_release();

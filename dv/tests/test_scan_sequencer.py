@@ -113,3 +113,9 @@ def test_random_sessions(binary, seed):
     result = run(binary, "random", seed=seed, repeats=100)
     assert result["patterns"] > 300
     assert result["stalls"] > 0 and result["overlaps"] > 0
+
+
+@pytest.mark.parametrize("mode", [0, 1])
+def test_error_in_the_cycle_that_decides_a_launch(binary, mode):
+    result = run(binary, "error_at_launch", mode=mode, repeats=20)
+    assert result["loc" if mode == 0 else "los"] > 20

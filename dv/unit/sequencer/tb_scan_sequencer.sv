@@ -259,7 +259,9 @@ module tb_scan_sequencer;
     logic                  final_shift;
   } shift_check_t;
 
-  shift_check_t shift_checks  [$];
+  shift_check_t shift_checks    [$];
+  event         launch_decided;
+  logic         error_at_launch;
   int unsigned  session_start;
   int unsigned  session_end;
   int unsigned  final_pulse;
@@ -477,6 +479,7 @@ module tb_scan_sequencer;
       end
 
       if (do_load && load_count == load.record.geometry.chain_length) begin
+        ->launch_decided;
         k    = n + 2;
         desc = cfg.desc[load.record.capture_code];
         c    = schedule_capture(desc, k);
@@ -657,6 +660,7 @@ module tb_scan_sequencer;
     expect_delay_min = 0;
     expect_delay_max = 0;
     error_after      = -1;
+    error_at_launch  = 1'b0;
     reset_after      = -1;
     lbist_geometry   = '{chain_count: 9'd256, chain_length: 11'd8};
     for (int i = 0; i < LNL_DESCRIPTORS; i++) cfg.desc[i] = random_desc(mode);
@@ -742,6 +746,11 @@ module tb_scan_sequencer;
         for (int i = 0; i < 6; i++) add_stream_pattern(i, 10, 1'b0, i == 5);
         reset_after = $urandom_range(300, 20);
       end
+      "error_at_launch": begin
+        hold            = 64;
+        error_at_launch = 1'b1;
+        for (int i = 0; i < 4; i++) add_stream_pattern(i, 4, 1'b0, i == 3);
+      end
       "random": begin
         int unsigned lengths[3];
         setup = $urandom_range(1, 0) ? 4 : $urandom_range(64, 4);
@@ -798,7 +807,15 @@ module tb_scan_sequencer;
 
     fork
       begin
-        if (error_after >= 0) begin
+        if (error_at_launch) begin
+          // An error in the cycle that decides a launch cancels its pulse
+          repeat ($urandom_range(2, 0)) @(launch_decided);
+          @(launch_decided);
+          @(posedge clk);
+          #1;
+          stop_cycle   = cycle_at($realtime) - 1;
+          session.stop = 1'b1;
+        end else if (error_after >= 0) begin
           repeat (error_after) @(posedge clk);
           #1;
           // An error in cycle e raises stop from cycle e + 1

@@ -79,7 +79,7 @@ module lnl_tb_tester #(
         checked_outputs++;
         if ((chan_out & pending.enable) != (pending.value & pending.enable)) begin
           fail($sformatf(
-               "chan_out in cycle S+%0d (unload shown from S+%0d): expected %04h under %04h, seen %04h",
+               "chan_out in cycle S+%0d (unload from S+%0d): expected %04h under %04h, seen %04h",
                offset,
                pending_cycle,
                pending.value,

@@ -40,8 +40,11 @@ module lnl_capture_clock_chk
 
   always_comb begin
     for (int d = 0; d < LNL_DOMAINS; d++) begin
-      count_ok[d] = burst_desc.domain_en[d] ? (burst_pulses[d] == 3'(burst_desc.pulses_m1[2*d+:2]) + 3'd1)
-          : (burst_pulses[d] == '0);
+      if (burst_desc.domain_en[d]) begin
+        count_ok[d] = (burst_pulses[d] == 3'(burst_desc.pulses_m1[2*d+:2]) + 3'd1);
+      end else begin
+        count_ok[d] = (burst_pulses[d] == '0);
+      end
     end
   end
 

@@ -62,7 +62,8 @@ module lnl_scan_sequencer_chk
   assert property (@(posedge clk) disable iff (rst) shift |-> (phase == LNL_PHASE_SAMPLE));
 
   a_sample_phase :
-  assert property (@(posedge clk) disable iff (rst) sample |-> (phase == LNL_PHASE_SAMPLE) && shift);
+  assert property (@(posedge clk) disable iff (rst)
+      sample |-> (phase == LNL_PHASE_SAMPLE) && shift);
 
   a_pop_phase :
   assert property (@(posedge clk) disable iff (rst)

@@ -237,6 +237,7 @@ module tb_scan_sequencer;
   end
 
   int unsigned trace_from = 0;
+  int unsigned verbose = 0;
   initial void'($value$plusargs("trace_from=%d", trace_from));
 
   // Reference model of the scan sequencing rules
@@ -829,7 +830,7 @@ module tb_scan_sequencer;
     if (stopping) begin
       while (cycle_at($realtime) < session_end + 4) @(negedge clk);
     end
-    if ($test$plusargs("verbose")) begin
+    if ($value$plusargs("verbose=%d", verbose) && verbose != 0) begin
       $display("session %0d..%0d stop %0d setup %0d hold %0d lbist %0d", first, session_end,
                stop_cycle, setup, hold, lbist_count);
     end

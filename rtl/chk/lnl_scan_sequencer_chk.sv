@@ -21,7 +21,9 @@ module lnl_scan_sequencer_chk
     input logic                                record_valid,
     input logic                                expect_pop,
     input logic                                expect_valid,
-    input logic                                sample
+    input logic                                sample,
+    input logic                                shift_tick,
+    input logic                                stall_tick
 );
 
   localparam logic [3:0] LAST_STATE = 4'd8;
@@ -64,6 +66,11 @@ module lnl_scan_sequencer_chk
   a_sample_phase :
   assert property (@(posedge clk) disable iff (rst)
       sample |-> (phase == LNL_PHASE_SAMPLE) && shift);
+
+  // Whole ticks: one strobe per tick, either a shift or a stall
+  a_tick_phase :
+  assert property (@(posedge clk) disable iff (rst)
+      (shift_tick || stall_tick) |-> (phase == LNL_PHASE_SAMPLE) && !(shift_tick && stall_tick));
 
   a_pop_phase :
   assert property (@(posedge clk) disable iff (rst)
@@ -131,5 +138,7 @@ bind lnl_scan_sequencer lnl_scan_sequencer_chk u_chk (
     .record_valid(rec.valid),
     .expect_pop  (expect_q.pop),
     .expect_valid(expect_q.valid),
-    .sample      (unload.sample)
+    .sample      (unload.sample),
+    .shift_tick  (shift_tick),
+    .stall_tick  (stall_tick)
 );

@@ -512,7 +512,10 @@ when N > 0) and no expect word differed. Otherwise fail is set.
 Errors
 ~~~~~~
 
-An error in cycle e stops the session. No pulse occurs after cycle e + 1,
+An error in cycle e stops the session. The sequencer makes no tick decision
+from cycle e + 1 on, so the STALLS and SHIFTS counters hold what was decided
+up to cycle e (a shift decided in cycle e whose pulse would fall after e + 1
+is not counted). No pulse occurs after cycle e + 1,
 scan_enable is low from cycle m = max(e + 2, k + H) for the last pulse cycle
 k, done and the error code are seen from cycle e + 2, and domain_clk follows
 clk from cycle m + 1. After an error neither pass nor fail is set. CTRL.abort acts as an error with code 6. The watchdog, when

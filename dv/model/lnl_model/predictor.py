@@ -155,7 +155,8 @@ def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0, keep
         # sequencer, phase 0 only
         shift = False
         pop_slice = pop_record = pop_expect = False
-        if phase == 0 and cycle + 2 >= earliest:
+        # no tick decision once the error is seen
+        if phase == 0 and cycle + 2 >= earliest and error_cycle is None:
             ready = True
             if mode == "decide":
                 current = patterns[unload_pattern]

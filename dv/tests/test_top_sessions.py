@@ -159,3 +159,9 @@ def test_top_watchdog_stop(design, cases, tmp_path, which):
 def test_top_core_reset_while_request_in_flight(design, cases):
     lnl_tb_run.run_case(design, cases["top_c64_l16_capture_modes"],
                         scenario="core_reset_in_request")
+
+
+def test_top_abort_then_clean_session(design, cases):
+    shifts = event_cycles(cases[RESET_CASE], "shift")
+    lnl_tb_run.run_case(design, cases[RESET_CASE], scenario="abort_and_restart",
+                        event_offset=shifts[len(shifts) // 2])

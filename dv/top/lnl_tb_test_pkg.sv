@@ -110,6 +110,10 @@ package lnl_tb_test_pkg;
         $display("%s reset in cycle S+%0d", reset_kind, pins.cycle - start_cycle);
         case (reset_kind)
           "core": return;
+          "abort": begin
+            abort_session();
+            return;
+          end
           "access": access_during_session();
           "request": reset_during_request();
           default: begin
@@ -154,6 +158,24 @@ package lnl_tb_test_pkg;
       jtag.reset_trst(1);
       expect_idcode("in the first tck cycle after the TAP reset");
       jtag.run_op('{kind: OP_READ, addr: 12'h0A7, data: value, mask: 32'hFFFF_FFFF});
+    endtask
+
+    // CTRL.abort stops the session with error 6. Its cycle depends on the TAP
+    // crossing, so we stop the cycle checks at the request and only require the
+    // pins to return to idle within the longest hold.
+    task abort_session();
+      session_checks = 1'b0;
+      free_running_checks = 1'b0;
+      jtag.run_op('{kind: OP_WRITE, addr: 12'h001, data: 32'h2, mask: 32'h0});
+      wait_cycle(pins.cycle + 80);
+      start_cycle = -1;
+      free_running_checks = 1'b1;
+      jtag.run_op('{kind: OP_POLL, addr: 12'h002, data: 32'h4, mask: 32'h4});
+      jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h604, mask: 32'hF1F});
+      jtag.run_op('{kind: OP_WRITE, addr: 12'h001, data: 32'h4, mask: 32'h0});
+      jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h0, mask: 32'hF1C});
+      jtag.run_op('{kind: OP_READ, addr: 12'h004, data: 32'h0, mask: 32'hFFFF_FFFF});
+      jtag.run_op('{kind: OP_READ, addr: 12'h00B, data: 32'h0, mask: 32'hFFFF_FFFF});
     endtask
 
     // A core reset right after Update-DR drops the request, so busy must clear
@@ -236,6 +258,10 @@ package lnl_tb_test_pkg;
         "tap_reset_trst": run_session(event_offset, "trst");
         "tap_reset_tms": run_session(event_offset, "tms");
         "access_in_session": run_session(event_offset, "access");
+        "abort_and_restart": begin
+          run_session(event_offset, "abort");
+          run_session(-1, "");
+        end
         "core_reset_in_request": begin
           core_reset_during_request();
           sync_after_reset();

@@ -121,11 +121,13 @@ def test_top_session_from_random_initial_state(design, cases, seed):
     lnl_tb_run.run_case(design, cases["top_c64_l16_capture_modes"], seed=seed)
 
 
-# Stream pattern 1 of the compare case carries an expect section, pattern 2 does not
+# Stream patterns 1 and 3 of the compare case carry expect sections, pattern 2 does not.
+# Shift -1 plants a fault at every unload shift and overflows the failure log.
 @pytest.mark.parametrize("pattern,chain,shift,logged", [
     (3, 5, 7, 1),
     (3, 192, 0, 1),
     (4, 77, 23, 0),
+    (5, 130, -1, 1),
 ])
 def test_top_planted_response_fault(design, cases, pattern, chain, shift, logged):
     lnl_tb_run.run_case(design, cases[RESET_CASE], plusargs=[

@@ -44,11 +44,11 @@ module lnl_tb_monitor #(
         check_load(active_case.load_checks[offset]);
         if (active_case.load_checks[offset].pattern == fault_pattern) plan_fault(offset);
       end
-      fault_active = fault_out_offset >= 0 && offset == fault_out_offset - 1;
+      fault_active = fault_at.exists(offset + 1);
     end
   end
 
-  // The planted fault hits the unload pulse one cycle before its output check
+  // A planted fault hits the unload pulse one cycle before its output check
   task automatic plan_fault(int capture_offset);
     int offset;
     int shift;
@@ -56,13 +56,14 @@ module lnl_tb_monitor #(
     // next() from a key missing in the array returns 0 in our simulator, so walk from the first key
     if (active_case.out_checks.first(offset)) begin
       do begin
-        if (offset > capture_offset) begin
-          if (shift == fault_shift) begin
-            fault_out_offset = offset;
+        if (offset > capture_offset && shift < active_case.load_checks[capture_offset].chain_length)
+            begin
+          if (fault_shift < 0 || shift == fault_shift) begin
+            fault_at[offset] = 1'b1;
+            fault_count++;
             fault_enable = active_case.out_checks[offset].enable;
             $display("fault: chain %0d inverted at unload shift %0d of pattern %0d, pulse S+%0d",
-                     fault_chain, fault_shift, fault_pattern, offset - 1);
-            return;
+                     fault_chain, shift, fault_pattern, offset - 1);
           end
           shift++;
         end
@@ -70,8 +71,11 @@ module lnl_tb_monitor #(
           offset
       ));
     end
-    fail($sformatf(
-         "pattern %0d has no unload shift %0d for the planted fault", fault_pattern, fault_shift));
+    if (fault_count == 0) begin
+      fail($sformatf(
+           "pattern %0d has no unload shift %0d for the planted fault", fault_pattern, fault_shift
+           ));
+    end
   endtask
 
   task automatic check_load(load_check_t load);

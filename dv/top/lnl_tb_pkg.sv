@@ -227,12 +227,14 @@ package lnl_tb_pkg;
   int unsigned partition_count = CHAINS;
   int unsigned partition_length = ROWS;
 
-  // Planted response fault: scan_out of one chain inverted for one unload shift
+  // Planted response fault: scan_out of one chain inverted at one unload shift,
+  // or at every unload shift of the pattern when fault_shift is negative
   int fault_pattern = -1;
   int fault_chain = 0;
   int fault_shift = 0;
   bit fault_logged = 1;
-  int fault_out_offset = -1;
+  int fault_count = 0;
+  bit fault_at[int];
   logic [15:0] fault_enable = '0;
   bit fault_active = 0;
 

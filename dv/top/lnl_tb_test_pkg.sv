@@ -205,7 +205,11 @@ package lnl_tb_test_pkg;
     // Fail status and the one log entry of the planted fault; timing is unchanged
     task check_fault_status();
       logic [15:0] mismatch;
+      int logged;
+      int first_shift;
       mismatch = compact_column(fault_chain) & fault_enable;
+      logged = fault_logged ? fault_count : 0;
+      first_shift = fault_shift < 0 ? 0 : fault_shift;
       foreach (the_case.final_ops[n]) begin
         if (the_case.final_ops[n].addr inside {12'h004, 12'h005, 12'h006, 12'h007, 12'h00B}) begin
           jtag.run_op(the_case.final_ops[n]);
@@ -213,11 +217,26 @@ package lnl_tb_test_pkg;
       end
       jtag.run_op('{kind: OP_POLL, addr: 12'h002, data: 32'h4, mask: 32'h4});
       jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h14, mask: 32'h2F1C});
-      jtag.run_op('{kind: OP_READ, addr: 12'h032, data: 32'(fault_logged), mask: 32'h11F});
-      if (fault_logged) begin
+      jtag.run_op('{kind: OP_READ, addr: 12'h032,
+                  data: {
+                    16'(logged > 16 ? logged - 16 : 0),
+                    7'd0,
+                    1'(logged > 16),
+                    3'd0,
+                    5'(logged > 16 ? 16 : logged)
+                  },
+                  mask: 32'hFFFF_011F});
+      if (logged > 0) begin
         jtag.run_op('{kind: OP_READ, addr: 12'h030,
-                    data: {1'b1, 5'd0, 10'(fault_shift), mismatch}, mask: 32'h83FF_FFFF});
+                    data: {1'b1, 5'd0, 10'(first_shift), mismatch}, mask: 32'h83FF_FFFF});
         jtag.run_op('{kind: OP_READ, addr: 12'h031, data: 32'(fault_pattern), mask: 32'hFFFF});
+      end
+      if (logged > 1) begin
+        jtag.run_op('{kind: OP_WRITE, addr: 12'h001, data: 32'h8, mask: 32'h0});
+        jtag.run_op('{kind: OP_READ, addr: 12'h030,
+                    data: {1'b1, 5'd0, 10'(first_shift + 1), mismatch}, mask: 32'h83FF_FFFF});
+        jtag.run_op('{kind: OP_READ, addr: 12'h032, data: 32'(logged > 16 ? 15 : logged - 1),
+                    mask: 32'h1F});
       end
     endtask
 

@@ -72,7 +72,7 @@ module lnl_tb_tester #(
         pending = active_case.out_checks[offset];
         pending_valid = 1'b1;
         pending_cycle = offset;
-        if (offset == fault_out_offset) pending.value ^= compact_column(fault_chain);
+        if (fault_at.exists(offset)) pending.value ^= compact_column(fault_chain);
       end
       if (pending_valid) begin
         check_count++;

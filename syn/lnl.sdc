@@ -6,9 +6,9 @@ create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name tck -period $tck_period [get_ports tck]
 set_clock_uncertainty 50 [get_clocks {clk tck}]
 
-# The TAP reaches the core only through the request and acknowledge
-# handshake of two-stage synchronizers, and its request data is held
-# until the acknowledge returns.
+# clk and tck meet only in the TAP handshake. Request and acknowledge cross
+# through two-stage synchronizers, and the data beside each stays stable while
+# its strobe is high, so no path between the two clocks is timed.
 set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
 
 # Port drive and load

@@ -1,5 +1,6 @@
-// Two-stage reset synchronizer; rst is high while rst_n is low and for two
-// edges after rst_n is sampled high
+// Reset synchronizer. Assertion is asynchronous so that the core is held in
+// reset from the first moment rst_n is low, even before clk runs; release
+// is synchronous, two edges after rst_n is sampled high.
 module lnl_reset_sync (
     input  logic clk,
     input  logic rst_n,
@@ -8,8 +9,12 @@ module lnl_reset_sync (
 
   logic [1:0] stage;
 
-  always_ff @(posedge clk) begin
-    stage <= {stage[0], rst_n};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage <= '0;
+    end else begin
+      stage <= {stage[0], 1'b1};
+    end
   end
 
   assign rst = !stage[1];

@@ -32,7 +32,9 @@ package lnl_tb_test_pkg;
     endtask
 
     task power_up();
-      pins.rst_n = 1'b0;
+      // rst_n falls after time 0 so that the reset synchronizer sees an
+      // edge whatever the random power-up state
+      #1ps pins.rst_n = 1'b0;
       repeat (RESET_CYCLES) @(posedge pins.clk);
       @(negedge pins.clk);
       pins.rst_n = 1'b1;

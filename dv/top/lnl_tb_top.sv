@@ -16,7 +16,7 @@ module lnl_tb_top;
   initial begin
     pins.clk   = 1'b0;
     pins.tck   = 1'b0;
-    pins.rst_n = 1'b0;
+    pins.rst_n = 1'b1;
   end
 
   always #(CLK_HALF_PERIOD) pins.clk = ~pins.clk;

@@ -38,3 +38,16 @@ synth:
 	sta -no_init -no_splash -exit syn/sta.tcl > build/synth/sta.log || \
 	  { tail -n 40 build/synth/sta.log; exit 1; }
 	sed -n '/^corner:/,$$p' build/synth/sta.log
+
+.PHONY: formal
+
+formal:
+	formal/run.sh
+
+.PHONY: stall
+
+# Stall overhead of the seeded 2% cube sets: the model over more patterns, the
+# tester build over a few with its counters checked against the model
+stall:
+	cd dv/model && $(PY) -m lnl_model.stall --set uniform --set cone --patterns 16
+	LNL_STALL=1 $(PY) -m pytest -q -s dv/tests/test_top_stall.py

@@ -62,7 +62,10 @@ def make_session(args):
                            lbist_capture=int(rng.integers(0, len(DESCRIPTORS))),
                            setup=args.setup, hold=args.hold, descriptors=descriptors, static_mask=static_mask)
 
-    patterns = cubes.uniform_cubes(args.patterns, args.chains, args.length, args.seed)
+    if getattr(args, "cubes", None):
+        patterns = cubes.cube_set(args.cubes, args.patterns, args.chains, args.length)
+    else:
+        patterns = cubes.uniform_cubes(args.patterns, args.chains, args.length, args.seed)
     per_slice = clusters_per_slice(args.chains)
     for i, cube in enumerate(patterns):
         cube.capture_code = i % len(DESCRIPTORS)
@@ -301,6 +304,7 @@ def main(argv=None):
         sub.add_argument("--x-chains", default="", help="comma-separated chains that can capture X")
         sub.add_argument("--error", choices=("header", "swap"), help="corrupt the last header")
         sub.add_argument("--flip-expect", action="store_true", help="plant one expected-response mismatch")
+        sub.add_argument("--cubes", choices=("uniform", "cone"), help="take the cubes of a seeded 2% set")
         sub.add_argument("--out", required=True)
     args = parser.parse_args(argv)
     result = (write_chain if args.command == "chain" else write_top)(args)

@@ -16,3 +16,10 @@ rtl/chk/lnl_decode_controller_chk.sv
 rtl/chk/lnl_decode_queues_chk.sv
 rtl/chk/lnl_capture_clock_chk.sv
 rtl/chk/lnl_scan_sequencer_chk.sv
+rtl/chk/lnl_fifo_formal_chk.sv
+rtl/chk/lnl_bit_window_formal_chk.sv
+rtl/chk/lnl_huffman_decoder_formal_chk.sv
+rtl/chk/lnl_slice_assembler_formal_chk.sv
+rtl/chk/lnl_capture_clock_formal_chk.sv
+rtl/chk/lnl_clock_gate_formal_chk.sv
+rtl/chk/lnl_decode_queues_formal_chk.sv

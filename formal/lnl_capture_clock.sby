@@ -1,0 +1,27 @@
+# Unbounded proofs at full width: four domains, up to four pulses each and a
+# gap of up to 15 cycles. requests: no pulse without a request. count: exact
+# pulses per burst. progress: a burst ends within 61 cycles of its first.
+[tasks]
+requests
+count
+progress
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang lnl_pkg.sv lnl_capture_if.sv lnl_clock_gate.sv lnl_capture_clock.sv lnl_capture_clock_formal.sv --top lnl_capture_clock_formal
+prep -top lnl_capture_clock_formal
+requests: delete c:a_burst_count c:a_count_bound c:a_loc_one_domain c:a_back_to_back c:a_burst_ends
+count: delete c:a_follow_clk c:a_shift_all c:a_quiet c:a_follow_in_reset c:a_burst_ends
+progress: delete c:a_follow_clk c:a_shift_all c:a_quiet c:a_follow_in_reset c:a_burst_count c:a_count_bound c:a_loc_one_domain c:a_back_to_back
+
+[files]
+rtl/lnl_pkg.sv
+rtl/lnl_capture_if.sv
+rtl/lnl_clock_gate.sv
+rtl/lnl_capture_clock.sv
+formal/lnl_capture_clock_formal.sv

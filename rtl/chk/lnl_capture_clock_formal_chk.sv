@@ -1,0 +1,122 @@
+// Pulse count of the capture clock controller
+module lnl_capture_clock_formal_chk
+  import lnl_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        gated,
+    input logic                        halt,
+    input logic                        shift,
+    input logic                        burst_start,
+    input lnl_desc_t                   desc,
+    input logic                        burst_done,
+    input logic      [LNL_DOMAINS-1:0] pulse_next
+);
+
+  localparam int unsigned CountW = 3;
+  localparam int unsigned AgeW = 7;
+  localparam logic [AgeW-1:0] BurstCycles = AgeW'(61);
+
+  logic                               active;
+  logic                               burst_free;
+  logic                               burst_running;
+  logic [LNL_DOMAINS-1:0][CountW-1:0] desc_pulses;
+  logic [LNL_DOMAINS-1:0][CountW-1:0] count_next;
+  logic                               count_match;
+  logic                               count_within;
+
+  logic                               busy_q;
+  logic                               loc_q;
+  logic [LNL_DOMAINS-1:0][CountW-1:0] count_q;
+  logic [LNL_DOMAINS-1:0][CountW-1:0] expect_q;
+  logic [LNL_DOMAINS-1:0]             pulsed_q;
+  logic [LNL_DOMAINS-1:0]             ended_q;
+  logic [       AgeW-1:0]             age_q;
+
+  assign active        = !rst && gated && !halt;
+  assign burst_free    = !busy_q || burst_done;
+  assign burst_running = busy_q && !burst_done;
+
+  always_comb begin
+    count_match  = 1'b1;
+    count_within = 1'b1;
+    for (int d = 0; d < LNL_DOMAINS; d++) begin
+      desc_pulses[d] = desc.domain_en[d] ? CountW'(desc.pulses_m1[2*d+:2]) + 1'b1 : '0;
+      count_next[d]  = count_q[d] + CountW'(pulse_next[d]);
+      if (count_q[d] != expect_q[d]) begin
+        count_match = 1'b0;
+      end
+      if (count_next[d] > expect_q[d]) begin
+        count_within = 1'b0;
+      end
+    end
+  end
+
+  // Burst bookkeeping
+  always_ff @(posedge clk) begin
+    if (rst || !active) begin
+      busy_q   <= 1'b0;
+      loc_q    <= 1'b0;
+      count_q  <= '0;
+      expect_q <= '0;
+      pulsed_q <= '0;
+      ended_q  <= '0;
+      age_q    <= '0;
+    end else if (burst_start && burst_free) begin
+      busy_q   <= 1'b1;
+      loc_q    <= (desc.mode == LNL_CAPTURE_LOC);
+      count_q  <= '0;
+      expect_q <= desc_pulses;
+      pulsed_q <= '0;
+      ended_q  <= '0;
+      age_q    <= '0;
+    end else begin
+      busy_q   <= burst_running;
+      count_q  <= count_next;
+      pulsed_q <= pulsed_q | pulse_next;
+      ended_q  <= ended_q | (pulsed_q & ~pulse_next);
+      age_q    <= (age_q == '1) ? age_q : age_q + 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // No pulse without a request
+  a_follow_in_reset :
+  assert property (rst |-> pulse_next == '1);
+  a_follow_clk :
+  assert property (disable iff (rst) !gated |-> pulse_next == '1);
+  a_shift_all :
+  assert property (disable iff (rst) (gated && !halt && shift) |-> pulse_next == '1);
+  a_quiet :
+  assert property (disable iff (rst)
+      (gated && (halt || (!shift && !burst_running))) |-> pulse_next == '0);
+
+  // Exact count, one domain at a time in LOC, back to back in a domain
+  a_burst_count :
+  assert property (disable iff (rst) (busy_q && burst_done) |-> count_match);
+  a_count_bound :
+  assert property (disable iff (rst) (active && burst_running) |-> count_within);
+  a_loc_one_domain :
+  assert property (disable iff (rst) (active && burst_running && loc_q) |-> $onehot0(pulse_next));
+  a_back_to_back :
+  assert property (disable iff (rst) (active && burst_running) |-> (ended_q & pulse_next) == '0);
+
+  // Progress
+  a_burst_ends :
+  assert property (disable iff (rst) busy_q |-> age_q <= BurstCycles);
+
+endmodule
+
+bind lnl_capture_clock lnl_capture_clock_formal_chk u_formal_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .gated      (cap.gated),
+    .halt       (cap.halt),
+    .shift      (cap.shift),
+    .burst_start(cap.burst_start),
+    .desc       (cap.desc),
+    .burst_done (cap.burst_done),
+    .pulse_next (gate_enable)
+);

@@ -51,8 +51,3 @@ formal:
 stall:
 	cd dv/model && $(PY) -m lnl_model.stall --set uniform --set cone --patterns 16
 	LNL_STALL=1 $(PY) -m pytest -q -s dv/tests/test_top_stall.py
-
-.PHONY: formal
-
-formal:
-	formal/run.sh

@@ -1,6 +1,7 @@
 # Unbounded proofs at full width: four domains, up to four pulses each and a
 # gap of up to 15 cycles. requests: no pulse without a request. count: exact
-# pulses per burst. progress: a burst ends within 61 cycles of its first.
+# pulses per burst, LOC domains one at a time in order with the gap between
+# them, LOS domains together. progress: a burst ends within 61 cycles.
 [tasks]
 requests
 count
@@ -15,9 +16,9 @@ abc pdr
 [script]
 read_slang lnl_pkg.sv lnl_capture_if.sv lnl_clock_gate.sv lnl_capture_clock.sv lnl_capture_clock_formal.sv --top lnl_capture_clock_formal
 prep -top lnl_capture_clock_formal
-requests: delete c:a_burst_count c:a_count_bound c:a_loc_one_domain c:a_back_to_back c:a_burst_ends
+requests: delete c:a_burst_count c:a_count_bound c:a_loc_one_domain c:a_loc_order c:a_loc_gap c:a_los_together c:a_back_to_back c:a_burst_ends
 count: delete c:a_follow_clk c:a_shift_all c:a_quiet c:a_follow_in_reset c:a_burst_ends
-progress: delete c:a_follow_clk c:a_shift_all c:a_quiet c:a_follow_in_reset c:a_burst_count c:a_count_bound c:a_loc_one_domain c:a_back_to_back
+progress: delete c:a_follow_clk c:a_shift_all c:a_quiet c:a_follow_in_reset c:a_burst_count c:a_count_bound c:a_loc_one_domain c:a_loc_order c:a_loc_gap c:a_los_together c:a_back_to_back
 
 [files]
 rtl/lnl_pkg.sv

@@ -32,10 +32,35 @@ module lnl_capture_clock_formal_chk
   logic [LNL_DOMAINS-1:0]             pulsed_q;
   logic [LNL_DOMAINS-1:0]             ended_q;
   logic [       AgeW-1:0]             age_q;
+  logic [LNL_DOMAINS-1:0]             enabled_q;
+  logic [            7:0]             order_q;
+  logic [            3:0]             gap_q;
+  logic [            4:0]             idle_q;
+  logic                               starting;
+  logic                               order_ok;
 
   assign active        = !rst && gated && !halt;
   assign burst_free    = !busy_q || burst_done;
   assign burst_running = busy_q && !burst_done;
+
+  // LOC order: a pulsing domain has every earlier enabled domain done
+  assign starting      = ((pulse_next & ~pulsed_q) != '0);
+
+  always_comb begin
+    order_ok = 1'b1;
+    for (int later = 0; later < LNL_DOMAINS; later++) begin
+      for (int earlier = 0; earlier < later; earlier++) begin
+        logic [1:0] domain_late;
+        logic [1:0] domain_early;
+        domain_late  = order_q[2*later+:2];
+        domain_early = order_q[2*earlier+:2];
+        if (pulse_next[domain_late] && enabled_q[domain_early]
+            && !(pulsed_q[domain_early] && !pulse_next[domain_early])) begin
+          order_ok = 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     count_match  = 1'b1;
@@ -55,27 +80,40 @@ module lnl_capture_clock_formal_chk
   // Burst bookkeeping
   always_ff @(posedge clk) begin
     if (rst || !active) begin
-      busy_q   <= 1'b0;
-      loc_q    <= 1'b0;
-      count_q  <= '0;
-      expect_q <= '0;
-      pulsed_q <= '0;
-      ended_q  <= '0;
-      age_q    <= '0;
+      busy_q    <= 1'b0;
+      loc_q     <= 1'b0;
+      count_q   <= '0;
+      expect_q  <= '0;
+      pulsed_q  <= '0;
+      ended_q   <= '0;
+      age_q     <= '0;
+      enabled_q <= '0;
+      order_q   <= '0;
+      gap_q     <= '0;
+      idle_q    <= '0;
     end else if (burst_start && burst_free) begin
-      busy_q   <= 1'b1;
-      loc_q    <= (desc.mode == LNL_CAPTURE_LOC);
-      count_q  <= '0;
-      expect_q <= desc_pulses;
-      pulsed_q <= '0;
-      ended_q  <= '0;
-      age_q    <= '0;
+      busy_q    <= 1'b1;
+      loc_q     <= (desc.mode == LNL_CAPTURE_LOC);
+      count_q   <= '0;
+      expect_q  <= desc_pulses;
+      pulsed_q  <= '0;
+      ended_q   <= '0;
+      age_q     <= '0;
+      enabled_q <= desc.domain_en;
+      order_q   <= desc.order;
+      gap_q     <= desc.gap;
+      idle_q    <= '0;
     end else begin
       busy_q   <= burst_running;
       count_q  <= count_next;
       pulsed_q <= pulsed_q | pulse_next;
       ended_q  <= ended_q | (pulsed_q & ~pulse_next);
       age_q    <= (age_q == '1) ? age_q : age_q + 1'b1;
+      if (pulse_next != '0) begin
+        idle_q <= '0;
+      end else if (idle_q != '1) begin
+        idle_q <= idle_q + 1'b1;
+      end
     end
   end
 
@@ -100,6 +138,15 @@ module lnl_capture_clock_formal_chk
   assert property (disable iff (rst) (active && burst_running) |-> count_within);
   a_loc_one_domain :
   assert property (disable iff (rst) (active && burst_running && loc_q) |-> $onehot0(pulse_next));
+  a_loc_order :
+  assert property (disable iff (rst) (active && burst_running && loc_q) |-> order_ok);
+  a_loc_gap :
+  assert property (disable iff (rst)
+      (active && burst_running && loc_q && starting && (pulsed_q != '0)) |-> idle_q == 5'(gap_q));
+  a_los_together :
+  assert property (disable iff (rst)
+      (active && burst_running && !loc_q && starting)
+      |-> ((pulse_next == enabled_q) && (pulsed_q == '0)));
   a_back_to_back :
   assert property (disable iff (rst) (active && burst_running) |-> (ended_q & pulse_next) == '0);
 

@@ -167,3 +167,10 @@ def test_top_abort_then_clean_session(design, cases):
     shifts = event_cycles(cases[RESET_CASE], "shift")
     lnl_tb_run.run_case(design, cases[RESET_CASE], scenario="abort_and_restart",
                         event_offset=shifts[len(shifts) // 2])
+
+
+# X chains hidden only by the compare enables must never reach the MISR, whatever
+# values the planted X sources take
+@pytest.mark.parametrize("seed", [4, 5, 6])
+def test_top_hidden_x_keeps_signature(design, cases, seed):
+    lnl_tb_run.run_case(design, cases["top_c255_l48_mixed"], seed=seed)

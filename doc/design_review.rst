@@ -27,7 +27,8 @@ First review
      - The last cluster is chain_count - 64(K - 1) wide, 1 to 64, and short only
        when chain_count is not a multiple of 64.
      - test_decode_chain.py::test_last_cluster_width (256, 255, 193, 65 and 1
-       chains with failed last clusters)
+       chains with failed last clusters), test_top_sessions.py at 256, 255,
+       193, 65 and 1 chains
    * - 2
      - LOS with setup and hold of 4 put capture 8 periods after the launch,
        where the capture target needs 1.
@@ -42,7 +43,9 @@ First review
      - Serious
      - A compare unload shifts only on a tick whose expect word has been read.
        The model predicts these stalls.
-     - test_scan_sequencer.py::test_compare_unload_stalls
+     - test_scan_sequencer.py::test_compare_unload_alone_with_expect_word_stalls
+       and ::test_compare_unload_at_full_chain_length,
+       test_top_sessions.py::test_top_planted_response_fault
    * - 4
      - In-field, the first delivery point came before any read beat could
        arrive, and delivery points after the last word counted as underruns.
@@ -57,7 +60,9 @@ First review
      - In compare patterns the MISR takes only enabled outputs. Elsewhere the
        mask must cover every X chain, and the model flags a stream that does
        not.
-     - test_prpg_misr.py (compare enables), test_top_tester.py compare case
+     - test_top_sessions.py::test_top_hidden_x_keeps_signature (one session
+       with compare patterns, X chains and golden compares, under three sets
+       of random X values)
    * - 6
      - An SLVERR beat long before its use made the stop cycle depend on memory
        latency.
@@ -71,7 +76,8 @@ First review
      - Serious
      - Start clears every stream queue. Reworked by second-review case 1
        below for the in-field reader.
-     - test_session_controller.py (start clears), in-field part not built
+     - test_top_sessions.py::test_top_abort_then_clean_session; the in-field
+       part is not built
    * - 8
      - A single LBIST-to-stream switch reseeded the LFSR while LBIST clusters
        were still being placed.
@@ -79,8 +85,9 @@ First review
      - Three local hand-over points: the record queue after the N-th LBIST
        record, the assembler reseed after the last LBIST cluster, the LBIST
        golden compare when the N-th unload ends.
-     - test_slice_assembler.py (LBIST hand-over), test_top_tester.py LBIST
-       case
+     - test_slice_assembler.py::test_slice_assembler (LBIST hand-over),
+       test_top_sessions.py::test_top_session[top_c193_l24_compare_lbist]
+       (both golden compares and the exact cycle count)
    * - 9
      - A fail-block codeword decided whether the next cycle read raw bits,
        with the index add in the loop (about 3.2 ns), or a bubble the model
@@ -89,15 +96,16 @@ First review
      - Commit derives both fail codewords. Masked equalities beside the limit
        compares spot them, and a raw block is taken in the same cycle as its
        codeword.
-     - test_window_decoder.py::test_raw_block_straddles_words; decoder timing
-       at the slow corner not yet run (make synth is not built)
+     - test_window_decoder.py::test_raw_block_straddles_words, and make
+       synth: the window loop has 1,411 ps of setup slack at the ASAP7 slow
+       corner after synthesis (no placement or routing)
    * - 10
      - A burst of failed clusters stalled 60 % while per-pattern averages
        passed, and a 128-bit window refused ticks during long groups.
      - Serious
      - Budgets over every stretch, a 128-word stream FIFO and a 64-entry
        command FIFO. Both 2 % cube sets are expected to miss the 20 % target.
-     - make stall (figures in the README)
+     - make stall (figures in the README, both sets miss the target)
 
 Second review
 -------------
@@ -129,8 +137,8 @@ Second review
      - The in-field start restarts the phase counter, so every count starts
        from the same phase. The tester build starts on the sync word and is
        already aligned.
-     - Tester: test_session_controller.py (start phase). In-field: not built
-       yet
+     - Tester: test_session_controller.py::test_session_controller (start
+       cycle after the sync word). In-field: not built yet
    * - 3
      - LBIST started before its profile could be activated, and a work-ahead
        swap then changed the geometry of a pattern in mid-load.
@@ -138,8 +146,9 @@ Second review
      - PROFILE_CTRL.activate while idle, LBIST geometry latched at start,
        chain count and length in every pattern record, and an unload alone
        whenever the next pattern's chain length differs.
-     - test_profile_tables.py (activate), test_scan_sequencer.py (different
-       chain lengths)
+     - test_profile_tables.py::test_profile_tables (activate),
+       test_scan_sequencer.py::test_different_chain_lengths and
+       ::test_lbist_to_stream_length_change
    * - 4
      - TRST_N a few nanoseconds after a register request cleared the address
        and data while the core was taking them, or looked like a new request.
@@ -147,4 +156,5 @@ Second review
      - Request, write flag, address and data sit in holding registers that
        TRST_N and Test-Logic-Reset do not clear, stable until acknowledged.
        Both sides of the handshake reset from rst_n.
-     - test_tap.py (TAP reset in mid-request)
+     - test_tap.py::test_tap (TRST_N and Test-Logic-Reset in mid-request),
+       test_top_sessions.py::test_top_tap_reset_while_request_in_flight

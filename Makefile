@@ -21,7 +21,7 @@ elab:
 test:
 	$(PY) -m pytest -q dv/tests
 
-ci: lint elab test
+ci: lint elab test formal mutants
 
 .PHONY: mutants
 

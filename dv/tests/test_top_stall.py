@@ -3,8 +3,8 @@
 The reference model predicts every tick, and the testbench reads STALLS and
 SHIFTS back through the TAP and requires them to equal the prediction. The
 figure printed is therefore the design's own count. It runs only with
-LNL_STALL=1 in the environment (make stall), because a full-size pattern takes
-about a minute.
+LNL_STALL=1 in the environment (make stall), because 16 full-size patterns
+take a few minutes per set.
 """
 
 import json
@@ -21,7 +21,7 @@ sys.path.insert(0, str(ROOT))
 from dv.top import lnl_tb_run  # noqa: E402
 
 CASE_DIR = ROOT / "build" / "top" / "stall"
-PATTERNS = int(os.environ.get("LNL_STALL_PATTERNS", "2"))
+PATTERNS = int(os.environ.get("LNL_STALL_PATTERNS", "16"))
 TARGET = 0.20
 
 pytestmark = pytest.mark.skipif(os.environ.get("LNL_STALL") != "1",

@@ -67,8 +67,8 @@ Everything listed here is built and covered by `make test`.
 - IEEE 1149.1 TAP with IDCODE, BYPASS and a register-access data register
   crossing into the core clock with a request/acknowledge handshake.
 
-The specification is doc/interface.rst, the design is described in
-doc/architecture.rst, and the review of the plan is in doc/design_review.rst.
+The doc folder holds the interface specification, the architecture
+description, the test plan and the design review.
 
 ## Build and test
 

@@ -1,0 +1,65 @@
+"""The software register header agrees with the register map of the package."""
+
+import pathlib
+import re
+import subprocess
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+HEADER = ROOT / "sw" / "include" / "lnl_regs.h"
+
+# Header macro for each package address; indexed registers take index 0
+NAMES = {
+    "ID": "LNL_REG_ID", "CTRL": "LNL_REG_CTRL", "STATUS": "LNL_REG_STATUS",
+    "CYCLES_LO": "LNL_REG_CYCLES_LO", "CYCLES_HI": "LNL_REG_CYCLES_HI",
+    "PATTERNS": "LNL_REG_PATTERNS", "STALLS": "LNL_REG_STALLS", "LBIST": "LNL_REG_LBIST",
+    "SE_TIMING": "LNL_REG_SE_TIMING", "WATCHDOG": "LNL_REG_WATCHDOG", "SHIFTS": "LNL_REG_SHIFTS",
+    "LBIST_SEED_LO": "LNL_REG_LBIST_SEED_LO", "LBIST_SEED_HI": "LNL_REG_LBIST_SEED_HI",
+    "STREAM_SEED_LO": "LNL_REG_STREAM_SEED_LO", "STREAM_SEED_HI": "LNL_REG_STREAM_SEED_HI",
+    "GOLDEN_LBIST_LO": "LNL_REG_GOLDEN_LBIST_LO", "GOLDEN_LBIST_HI": "LNL_REG_GOLDEN_LBIST_HI",
+    "GOLDEN_FINAL_LO": "LNL_REG_GOLDEN_FINAL_LO", "GOLDEN_FINAL_HI": "LNL_REG_GOLDEN_FINAL_HI",
+    "MISR_LO": "LNL_REG_MISR_LO", "MISR_HI": "LNL_REG_MISR_HI",
+    "LBIST_MISR_LO": "LNL_REG_LBIST_MISR_LO", "LBIST_MISR_HI": "LNL_REG_LBIST_MISR_HI",
+    "STATIC_MASK": "LNL_REG_STATIC_MASK(0)", "DESC": "LNL_REG_DESC(0)",
+    "FAIL_LOG0": "LNL_REG_FAIL_LOG0", "FAIL_LOG1": "LNL_REG_FAIL_LOG1",
+    "FAIL_LOG_STATUS": "LNL_REG_FAIL_LOG_STATUS", "PROFILE_CTRL": "LNL_REG_PROFILE_CTRL",
+    "PROFILE_STATUS": "LNL_REG_PROFILE_STATUS", "PROF_LEN_COUNT": "LNL_REG_PROF_LEN_COUNT(0)",
+    "PROF_CELL": "LNL_REG_PROF_CELL(0)", "PROF_FAIL": "LNL_REG_PROF_FAIL",
+    "PROF_GEOMETRY": "LNL_REG_PROF_GEOMETRY", "PROF_LOG2_LEN": "LNL_REG_PROF_LOG2_LEN(0)",
+    "PROF_DICT": "LNL_REG_PROF_DICT(0)",
+}
+
+
+def package_addresses():
+    text = (ROOT / "rtl" / "lnl_pkg.sv").read_text()
+    found = re.findall(r"localparam logic \[11:0\] LNL_REG_(\w+) = 12'h([0-9A-Fa-f]+);", text)
+    return {name: int(value, 16) for name, value in found}
+
+
+def header_values(expressions, tmp_path):
+    body = "".join(f'  printf("%u\\n", (unsigned)({e}));\n' for e in expressions)
+    source = tmp_path / "regs.c"
+    source.write_text(f'#include <stdio.h>\n#include "lnl_regs.h"\nint main(void) {{\n{body}  return 0;\n}}\n')
+    binary = tmp_path / "regs"
+    subprocess.run(["cc", "-std=c99", "-Wall", "-Werror", "-I", str(HEADER.parent), str(source),
+                    "-o", str(binary)], check=True)
+    out = subprocess.run([str(binary)], check=True, capture_output=True, text=True).stdout
+    return [int(v) for v in out.split()]
+
+
+def test_addresses_match_package(tmp_path):
+    package = package_addresses()
+    assert set(package) == set(NAMES), "package and header name different registers"
+    names = sorted(package)
+    values = header_values([NAMES[n] for n in names], tmp_path)
+    assert dict(zip(names, values)) == package
+
+
+def test_field_macros(tmp_path):
+    values = header_values([
+        "LNL_DESC(LNL_DESC_LOC, 0xF, 0, 0xE4, 0)",
+        "LNL_SE_TIMING(4, 4)",
+        "LNL_PROF_GEOMETRY(256, 1024)",
+        "LNL_LBIST(7, 63, 1, 15)",
+    ], tmp_path)
+    # descriptor reset value and SE_TIMING reset value of the specification
+    assert values == [0x001C801E, 0x0404, 256 | 1024 << 16, 7 | 63 << 16 | 1 << 22 | 15 << 24]

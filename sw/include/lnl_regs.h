@@ -1,0 +1,118 @@
+/* Lunel-LBIST register map, word addresses on the register bus */
+#ifndef LNL_REGS_H
+#define LNL_REGS_H
+
+/* Byte offset of a word register for a byte-addressed bridge */
+#define LNL_REG_BYTE(word) ((word) * 4u)
+
+/* Identification, control and status */
+#define LNL_REG_ID 0x000u
+#define LNL_REG_CTRL 0x001u
+#define LNL_REG_STATUS 0x002u
+#define LNL_REG_CYCLES_LO 0x004u
+#define LNL_REG_CYCLES_HI 0x005u
+#define LNL_REG_PATTERNS 0x006u
+#define LNL_REG_STALLS 0x007u
+#define LNL_REG_LBIST 0x008u
+#define LNL_REG_SE_TIMING 0x009u
+#define LNL_REG_WATCHDOG 0x00Au
+#define LNL_REG_SHIFTS 0x00Bu
+#define LNL_REG_LBIST_SEED_LO 0x00Cu
+#define LNL_REG_LBIST_SEED_HI 0x00Du
+#define LNL_REG_STREAM_SEED_LO 0x00Eu
+#define LNL_REG_STREAM_SEED_HI 0x00Fu
+#define LNL_REG_GOLDEN_LBIST_LO 0x010u
+#define LNL_REG_GOLDEN_LBIST_HI 0x011u
+#define LNL_REG_GOLDEN_FINAL_LO 0x012u
+#define LNL_REG_GOLDEN_FINAL_HI 0x013u
+#define LNL_REG_MISR_LO 0x014u
+#define LNL_REG_MISR_HI 0x015u
+#define LNL_REG_LBIST_MISR_LO 0x016u
+#define LNL_REG_LBIST_MISR_HI 0x017u
+#define LNL_REG_STATIC_MASK(i) (0x018u + (i)) /* chains 32i to 32i + 31 */
+#define LNL_REG_DESC(i) (0x020u + (i))        /* capture descriptors 0 to 15 */
+#define LNL_REG_FAIL_LOG0 0x030u
+#define LNL_REG_FAIL_LOG1 0x031u
+#define LNL_REG_FAIL_LOG_STATUS 0x032u
+#define LNL_REG_PROFILE_CTRL 0x040u
+#define LNL_REG_PROFILE_STATUS 0x041u
+
+/* Profile shadow bank */
+#define LNL_REG_PROF_LEN_COUNT(i) (0x080u + (i)) /* lengths 4i + 1 to 4i + 4 */
+#define LNL_REG_PROF_CELL(i) (0x088u + (i))      /* cells 4i to 4i + 3 */
+#define LNL_REG_PROF_FAIL 0x090u
+#define LNL_REG_PROF_GEOMETRY 0x091u
+#define LNL_REG_PROF_LOG2_LEN(i) (0x098u + (i)) /* entries 8i to 8i + 7 */
+#define LNL_REG_PROF_DICT(i) (0x0A0u + (i))     /* bytes 4i to 4i + 3 */
+
+#define LNL_ID_VALUE 0x4C4E4C31u
+#define LNL_IDCODE_VALUE 0x1A4E1C01u
+
+/* CTRL */
+#define LNL_CTRL_START (1u << 0)
+#define LNL_CTRL_ABORT (1u << 1)
+#define LNL_CTRL_CLEAR (1u << 2)
+#define LNL_CTRL_FAIL_LOG_POP (1u << 3)
+
+/* STATUS */
+#define LNL_STATUS_ARMED (1u << 0)
+#define LNL_STATUS_RUNNING (1u << 1)
+#define LNL_STATUS_DONE (1u << 2)
+#define LNL_STATUS_PASS (1u << 3)
+#define LNL_STATUS_FAIL (1u << 4)
+#define LNL_STATUS_ERROR(s) (((s) >> 8) & 0xFu)
+#define LNL_STATUS_LBIST_MATCH (1u << 12)
+#define LNL_STATUS_FINAL_MATCH (1u << 13)
+
+/* Error codes */
+#define LNL_ERROR_NONE 0u
+#define LNL_ERROR_FRAMING 1u
+#define LNL_ERROR_PROFILE 2u
+#define LNL_ERROR_BUS 3u
+#define LNL_ERROR_UNDERRUN 4u
+#define LNL_ERROR_TIMEOUT 5u
+#define LNL_ERROR_ABORT 6u
+
+/* LBIST */
+#define LNL_LBIST(patterns, tap, inverted, capture_code)                    \
+  (((patterns) & 0xFFFFu) | (((tap) & 0x3Fu) << 16) | (((inverted) & 1u) << 22) | \
+   (((capture_code) & 0xFu) << 24))
+
+/* SE_TIMING, setup and hold 4 to 64 cycles */
+#define LNL_SE_TIMING(setup, hold) (((setup) & 0x7Fu) | (((hold) & 0x7Fu) << 8))
+
+/* Capture descriptor */
+#define LNL_DESC_LOC 0u
+#define LNL_DESC_LOS 1u
+#define LNL_DESC(mode, domain_en, pulses_m1, order, gap)                   \
+  (((mode) & 1u) | (((domain_en) & 0xFu) << 1) | (((pulses_m1) & 0xFFu) << 5) | \
+   (((order) & 0xFFu) << 13) | (((gap) & 0xFu) << 21))
+#define LNL_DESC_RESET 0x001C801Eu
+
+/* FAIL_LOG0, FAIL_LOG1, FAIL_LOG_STATUS */
+#define LNL_FAIL_LOG0_MISMATCH(v) ((v) & 0xFFFFu)
+#define LNL_FAIL_LOG0_SHIFT(v) (((v) >> 16) & 0x3FFu)
+#define LNL_FAIL_LOG0_VALID (1u << 31)
+#define LNL_FAIL_LOG1_PATTERN(v) ((v) & 0xFFFFu)
+#define LNL_FAIL_LOG_ENTRIES(v) ((v) & 0x1Fu)
+#define LNL_FAIL_LOG_OVERFLOW (1u << 8)
+#define LNL_FAIL_LOG_DROPPED(v) (((v) >> 16) & 0xFFFFu)
+
+/* PROFILE_CTRL and PROFILE_STATUS */
+#define LNL_PROFILE_COMMIT (1u << 0)
+#define LNL_PROFILE_ACTIVATE (1u << 1)
+#define LNL_PROFILE_SHADOW(v) ((v) & 0x3u)
+#define LNL_SHADOW_EMPTY 0u
+#define LNL_SHADOW_COMMITTING 1u
+#define LNL_SHADOW_READY 2u
+#define LNL_PROFILE_ACTIVE_BANK (1u << 4)
+#define LNL_PROFILE_REFUSED (1u << 8)
+#define LNL_PROFILE_REASON(v) (((v) >> 12) & 0xFu)
+
+/* PROF_FAIL and PROF_GEOMETRY */
+#define LNL_PROF_FAIL(fail_cluster, fail_block) \
+  (((fail_cluster) & 0x1Fu) | (((fail_block) & 0x1Fu) << 8))
+#define LNL_PROF_GEOMETRY(chain_count, chain_length) \
+  (((chain_count) & 0x1FFu) | (((chain_length) & 0x7FFu) << 16))
+
+#endif

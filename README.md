@@ -66,6 +66,7 @@ Everything listed here is built and covered by `make test`.
   cycle, shift and stall counters, watchdog and abort.
 - IEEE 1149.1 TAP with IDCODE, BYPASS and a register-access data register
   crossing into the core clock with a request/acknowledge handshake.
+- A C register header, checked against the RTL package by a test.
 
 The doc folder holds the interface specification, the architecture
 description, the test plan and the design review.
@@ -102,7 +103,7 @@ clock tree or routing.
 |---|---|---|---|
 | Lint, Verilator -Wall and slang | no warning, waivers with reasons | no warning | `make lint` |
 | Elaboration checks | no latch outside the clock gates, no loop, no undriven or multiply driven net | none | `make elab` |
-| Tests | 298 passed, 0 failed, 3 opt-in tests skipped | all pass | `make test` |
+| Tests | 300 passed, 0 failed, 3 opt-in tests skipped | all pass | `make test` |
 | Schedule deviation, top-level cases | 0 cycles on every stream word, shift pulse, capture pulse, scan-enable edge and scan-out value | 0 | `make test` |
 | Stall overhead, uniform 2% set, 256 x 1,024, 16 patterns | 148.6% (25,871 stall ticks / 17,408 shift ticks) | at most 20% | `make stall` |
 | Stall overhead, cone 2% set, 256 x 1,024, 16 patterns | 67.2% (11,705 / 17,408) | at most 20% | `make stall` |
@@ -159,4 +160,5 @@ sets (148.7% and 67.4%).
 | dv/mutants/ | Mutation flow and its table |
 | formal/ | SymbiYosys proofs |
 | syn/ | Lint waivers, elaboration checks, SDC and synthesis scripts |
-| doc/ | Specification, architecture and design review |
+| sw/include/ | Register header for software (lnl_regs.h) |
+| doc/ | Specification, architecture, test plan and design review |

@@ -51,3 +51,22 @@ formal:
 stall:
 	cd dv/model && $(PY) -m lnl_model.stall --set uniform --set cone --patterns 16
 	LNL_STALL=1 $(PY) -m pytest -q -s dv/tests/test_top_stall.py
+
+.PHONY: gate
+
+NETLIST := build/synth/$(TOP_TESTER).v
+GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+$(NETLIST): $(shell cat $(F_TESTER)) syn/synth.tcl
+	$(MAKE) synth
+
+# Reset from unknown state and IDCODE on the netlist, in Icarus
+gate: $(NETLIST)
+	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	rm -f build/gate/reset.vvp build/gate/reset.log
+	mkdir -p build/gate
+	iverilog -g2012 -o build/gate/reset.vvp -s lnl_tb_gate_reset dv/gate/lnl_tb_gate_reset.sv \
+	  $(NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
+	vvp -n build/gate/reset.vvp > build/gate/reset.log; status=$$?; cat build/gate/reset.log; \
+	  test $$status -eq 0 && grep -q '^TEST PASSED' build/gate/reset.log && \
+	  ! grep -q 'TEST FAILED' build/gate/reset.log

@@ -60,7 +60,7 @@ GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 $(NETLIST): $(shell cat $(F_TESTER)) syn/synth.tcl
 	$(MAKE) synth
 
-# Reset from unknown state and IDCODE on the netlist, in Icarus
+# Reset from unknown state and IDCODE in Icarus, then one session in Verilator
 gate: $(NETLIST)
 	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
 	rm -f build/gate/reset.vvp build/gate/reset.log
@@ -70,3 +70,4 @@ gate: $(NETLIST)
 	vvp -n build/gate/reset.vvp > build/gate/reset.log; status=$$?; cat build/gate/reset.log; \
 	  test $$status -eq 0 && grep -q '^TEST PASSED' build/gate/reset.log && \
 	  ! grep -q 'TEST FAILED' build/gate/reset.log
+	$(PY) dv/gate/run_top_case.py top_c1_l8_single_chain

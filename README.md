@@ -90,6 +90,7 @@ It takes about 20 minutes on 8 cores.
 | `make test` | Unit tests, reference-model tests and top-level tests (pytest) |
 | `make stall` | Stall overhead of the two seeded 2% cube sets at 256 by 1,024 |
 | `make synth` | Flat ASAP7 synthesis and setup timing at the slow corner |
+| `make gate` | Reset from unknown state in Icarus and one session on the synthesized netlist |
 | `make formal` | SymbiYosys proofs at reduced size |
 | `make mutants` | The planted-fault table in dv/mutants (deliberate test bugs, applied to copies) |
 
@@ -110,6 +111,8 @@ clock tree or routing.
 | Worst setup slack, clk at 3.0 ns, ASAP7 RVT slow corner | +822 ps | at least 0 | `make synth` |
 | Decoder loop (window pointer and count back to themselves) | +1,411 ps | at least 0 | `make synth` |
 | Cells, flops and latches | 101,237 cells, 16,794 flops and latches, 13,625 um2 | none | `make synth` |
+| Gate level: synthesized netlist from unknown state in Icarus | leaves reset with every control output known, IDCODE reads back | pass | `make gate` |
+| Gate level: one top-level session on the synthesized netlist | top_c1_l8_single_chain passes with zero deviation | pass | `make gate` |
 | Formal proofs | 11 passed, 0 failed | all pass | `make formal` |
 | Planted faults | 30 rows: 28 killed, 2 waived as equivalent | at most 2 waived | `make mutants` |
 
@@ -132,7 +135,8 @@ sets (148.7% and 67.4%).
 - `make pnr` is not built and no placed or routed run is recorded. The stock
   flow's own synthesis step cannot read lnl_core, because slang's
   keep-hierarchy mode rejects its session interface port, which has no
-  modport. The gate-level check in Icarus has not been run.
+  modport. `make gate` runs only one small session on the netlist, without
+  X chains.
 - Formal proofs are reduced: the Huffman decoder is proved for code lengths up
   to 6 bits, the command queue is a bounded proof of depth 12, the PRPG has
   no proof and there is no single proof across the whole decode chain.

@@ -71,3 +71,10 @@ gate: $(NETLIST)
 	  test $$status -eq 0 && grep -q '^TEST PASSED' build/gate/reset.log && \
 	  ! grep -q 'TEST FAILED' build/gate/reset.log
 	$(PY) dv/gate/run_top_case.py top_c1_l8_single_chain
+
+.PHONY: coverage
+
+coverage:
+	rm -rf build/coverage/data
+	LNL_COVERAGE=1 $(PY) -m pytest -q dv/tests
+	$(PY) dv/coverage/report.py

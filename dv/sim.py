@@ -1,5 +1,6 @@
 """Verilator build and run helpers for the pytest suite."""
 
+import itertools
 import os
 import pathlib
 import subprocess
@@ -10,6 +11,14 @@ ROOT = pathlib.Path(__file__).resolve().parents[1]
 # rtl/ sources then come from the copy and binaries are built beside it
 RTL_ROOT = pathlib.Path(os.environ.get("LNL_RTL_ROOT", ROOT)).resolve()
 BUILD = RTL_ROOT / "sim" if "LNL_RTL_ROOT" in os.environ else ROOT / "build" / "sim"
+
+# LNL_COVERAGE=1 builds with line and user coverage into build/coverage and
+# writes one data file per run for make coverage
+COVERAGE = os.environ.get("LNL_COVERAGE") == "1"
+COVERAGE_DIR = ROOT / "build" / "coverage"
+if COVERAGE:
+    BUILD = COVERAGE_DIR / "sim"
+_runs = itertools.count()
 
 
 def rtl_path(path):
@@ -39,6 +48,8 @@ def build(name, top, sources, defines=(), extra=()):
         "--top-module", top, "-Mdir", str(obj), "-o", "sim",
         *[f"+define+{d}" for d in defines], *extra, *[rtl_path(s) for s in sources],
     ]
+    if COVERAGE:
+        cmd[2:2] = ["--coverage-line", "--coverage-user"]
     res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     (obj / "build.log").write_text(res.stdout + res.stderr)
     if res.returncode != 0:
@@ -49,6 +60,10 @@ def build(name, top, sources, defines=(), extra=()):
 def run(binary, args=(), timeout=900, seed=1):
     """Run a simulation; it must print TEST PASSED and no error line."""
     cmd = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2", *args]
+    if COVERAGE:
+        data = COVERAGE_DIR / "data" / f"{pathlib.Path(binary).parent.name}_{os.getpid()}_{next(_runs)}.dat"
+        data.parent.mkdir(parents=True, exist_ok=True)
+        cmd.append(f"+verilator+coverage+file+{data}")
     res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout,
                          env={**os.environ})
     out = res.stdout + res.stderr

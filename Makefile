@@ -21,7 +21,7 @@ elab:
 test:
 	$(PY) -m pytest -q dv/tests
 
-ci: lint elab test formal mutants
+ci: lint elab test coverage formal mutants
 
 .PHONY: mutants
 

@@ -59,6 +59,11 @@ Tester build
        patterns with planted faults, resets in mid-traffic, register rules,
        watchdog and abort
 
+Cover points are the ``cover property`` statements of the bound checkers,
+and ``make coverage`` requires every one of them to be hit. They are the
+decode controller's group continuation, its waits on a full command FIFO,
+record queue and expect queue, and its framing and profile errors.
+
 Opt-in runs outside ``make test``: the full-size session
 (``LNL_TOP_FULL=1``) and the stall measurement (``make stall``).
 

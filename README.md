@@ -77,17 +77,18 @@ The tools are Verilator 5.052, slang, Yosys with read_slang and Python 3.11.
 The Python packages are pinned in dv/requirements.txt.
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
 
 This is the test command that CI runs (.ci/run installs what it needs first).
-It takes about 20 minutes on 8 cores.
+It takes about 30 minutes on 8 cores.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the tester build, waivers in syn/lint_waivers.vlt |
 | `make elab` | Yosys reads the whole build and fails on a latch outside lnl_clock_gate, a combinational loop, an undriven or a multiply driven net |
 | `make test` | Unit tests, reference-model tests and top-level tests (pytest) |
+| `make coverage` | The same tests with line and branch coverage of rtl/, 90% each |
 | `make stall` | Stall overhead of the two seeded 2% cube sets at 256 by 1,024 |
 | `make synth` | Flat ASAP7 synthesis and setup timing at the slow corner |
 | `make gate` | Reset from unknown state in Icarus and one session on the synthesized netlist |
@@ -113,6 +114,7 @@ clock tree or routing.
 | Cells, flops and latches | 101,237 cells, 16,794 flops and latches, 13,625 um2 | none | `make synth` |
 | Gate level: synthesized netlist from unknown state in Icarus | leaves reset with every control output known, IDCODE reads back | pass | `make gate` |
 | Gate level: one top-level session on the synthesized netlist | top_c1_l8_single_chain passes with zero deviation | pass | `make gate` |
+| Coverage of the RTL, whole test suite | 99.2% of lines, 98.5% of branches, 6 of 6 cover points, 7 exclusions with reasons | 90% lines, 90% branches | `make coverage` |
 | Formal proofs | 11 passed, 0 failed | all pass | `make formal` |
 | Planted faults | 30 rows: 28 killed, 2 waived as equivalent | at most 2 waived | `make mutants` |
 
@@ -130,8 +132,9 @@ sets (148.7% and 67.4%).
 - The in-field build is not built: AXI4 read master with descriptor and
   prefetch FIFO, APB4 slave with interrupt, the safety-manager port and its
   session-time target. Its rules are fixed in the specification.
-- The coverage target (90% of lines and branches and the test plan's cover
-  points) is not built, so no coverage figure exists.
+- Cover points exist only in the decode controller's checker (6 of them).
+  Ten lines of the decode controller's modulo functions are not counted
+  by Verilator although they run, and they stay in the figure uncovered.
 - `make pnr` is not built and no placed or routed run is recorded. The stock
   flow's own synthesis step cannot read lnl_core, because slang's
   keep-hierarchy mode rejects its session interface port, which has no

@@ -14,8 +14,7 @@ module lnl_misr
 
   // Outputs without a compare enable enter as zero in a compare pattern
   assign data = resp.compare ? (resp.data & resp.enable) : resp.data;
-  assign shifted = {signature[LNL_LFSR_W-2:0], 1'b0}
-      ^ (signature[LNL_LFSR_W-1] ? LNL_MISR_POLY : '0);
+  assign shifted = lnl_lfsr_step(signature, LNL_MISR_POLY);
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin

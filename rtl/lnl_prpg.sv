@@ -18,7 +18,7 @@ module lnl_prpg
   logic                  extra;
 
   // LFSR step
-  assign next_state = {state[LNL_LFSR_W-2:0], 1'b0} ^ (state[LNL_LFSR_W-1] ? LNL_LFSR_POLY : '0);
+  assign next_state = lnl_lfsr_step(state, LNL_LFSR_POLY);
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -22,10 +22,6 @@ module lnl_slice_assembler_chk
     input logic          [LNL_CHAIN_COUNT_W-1:0] cmd_chain_count
 );
 
-  function automatic logic [LNL_LFSR_W-1:0] lfsr_step(logic [LNL_LFSR_W-1:0] s);
-    return {s[LNL_LFSR_W-2:0], 1'b0} ^ (s[LNL_LFSR_W-1] ? LNL_LFSR_POLY : '0);
-  endfunction
-
   // Ping-pong
   a_place_free :
   assert property (@(posedge clk) disable iff (rst) place |-> !full[fill_slot]);
@@ -47,8 +43,8 @@ module lnl_slice_assembler_chk
   // LFSR steps once per placed cluster, and the last LBIST cluster reseeds it
   a_lfsr_step :
   assert property (@(posedge clk) disable iff (rst)
-      (place && !prpg_load) |=> (prpg_state == lfsr_step(
-      $past(prpg_state)
+      (place && !prpg_load) |=> (prpg_state == lnl_lfsr_step(
+      $past(prpg_state), LNL_LFSR_POLY
   )));
 
   a_lfsr_hold :

@@ -2,7 +2,8 @@ Lunel-LBIST interface specification
 ===================================
 
 This document specifies what is seen at the ports and registers of the tester
-build, lnl_top_tester. It is written so that the reference model and the
+build, lnl_top_tester, and of the in-field build, lnl_top_infield (see
+In-field build). It is written so that the reference model and the
 testbench can be built from it alone. Where the design and this document
 disagree, this document decides which one is fixed.
 
@@ -357,18 +358,25 @@ Ingress and window
   into the 128-word stream FIFO at the end of the phase-2 cycle if the FIFO
   count is below 128 in that cycle. That tick is then taken. Otherwise the
   word is dropped.
-* The 128-bit window takes the FIFO's oldest word at the end of any cycle in
-  which the FIFO count is above 0 and the window count is at most 112. The
-  window count grows by 16 for it.
-* The decoder consumes bits at the end of the cycle in which it takes a
-  codeword or raw field. Taking and consuming never wait on each other.
+* The window holds up to 128 bits. With W its count and F the FIFO count at
+  the start of a cycle, it takes the FIFO's n = min(F, 4, floor((128 - W) / 16))
+  oldest words at the end of the cycle, so it takes four words when W is at
+  most 64, three when at most 80, two when at most 96 and one when at most
+  112. The window count grows by 16n. The in-field build has its own rule
+  (see In-field build).
+* The decoder sees the window's next 64 bits. Bits at or past W read as zero.
+  Let V = min(64, W).
+* The decoder consumes bits at the end of the cycle in which it takes
+  codewords or a raw field. Taking and consuming never wait on each other.
 
 Decoder actions
 ~~~~~~~~~~~~~~~
 
-The decoder performs at most one action a cycle. Its state and the window
-count at the start of the cycle decide it. An action can only happen in
-the cycle if all of its conditions hold, and otherwise the decoder waits.
+The decoder performs at most one action a cycle. Its state, the window count
+and the queue counts at the start of the cycle decide it. An action can only
+happen in the cycle if all of its conditions hold, and otherwise the decoder
+waits. Command room (below) is the condition for every action that completes
+a command.
 
 .. list-table::
    :header-rows: 1
@@ -379,7 +387,7 @@ the cycle if all of its conditions hold, and otherwise the decoder waits.
      - Pushes
    * - Header
      - 32
-     - record queue count below 3, command count below 64
+     - record queue count below 3, command room
      - pattern command, and the record unless a new mask follows
    * - Mask word (4 per new mask)
      - 64
@@ -387,28 +395,77 @@ the cycle if all of its conditions hold, and otherwise the decoder waits.
      - the record, with the fourth word
    * - Group continuation
      - 0
-     - command count below 64
+     - command room
      - group command
-   * - Cell codeword
-     - its length
-     - none
-     - none
-   * - Length codeword
-     - its length
-     - command count below 64
-     - group command
-   * - Block codeword (not the last of the cluster)
-     - its length, plus 8 for a raw block
-     - none
-     - none
-   * - Block codeword (last of the cluster)
-     - as above
-     - command count below 64
-     - literal command
+   * - Codeword row
+     - the sum of its codewords and raw blocks, at most 64
+     - see below
+     - at most one group or literal command
    * - Expect word
      - 32
      - expect queue count below 4
      - expect word
+
+A raw field (header, mask word, expect word) is read when all of its bits are
+in the window (W at least 32 or 64).
+
+A codeword row takes codewords in stream order, starting in the decode state
+at the start of the cycle: Cell, Length, or Block with b Block codewords of
+the failed cluster left. Codeword j of the row starts at view offset o_j, with
+o_0 = 0, and ends at e_j = o_j + its length, plus 8 for a fail-block codeword
+in Block state, whose raw bits follow it. Then o_(j+1) = e_j. Codeword j is
+taken when all of these hold:
+
+* every codeword before it in the row is taken, and none of them completed a
+  command;
+* e_j is at most V;
+* if it is a Block codeword, fewer than four Block codewords were taken
+  before it in the row;
+* if it completes a command (a Length codeword, or the Block codeword that
+  leaves b at 0), command room holds.
+
+The state moves on after each codeword: a Cell codeword with index
+fail_cluster goes to Block with b = ceil(width / 8) for the next cluster's
+width, any other Cell codeword goes to Length, a Length codeword completes a
+group command and goes to Cell, and a Block codeword decrements b and, at 0,
+completes a literal command and goes to Cell. A row therefore holds one of
+these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Completes
+   * - Cell and Length codewords
+     - a group command
+   * - A fail-cluster codeword and up to four Block codewords
+     - a literal command, when the cluster has at most four blocks
+   * - Up to four Block codewords of the failed cluster in progress
+     - a literal command, with its last block
+   * - A Length codeword alone, or a Cell codeword alone
+     - a group command, or nothing
+
+A row that takes nothing does not happen, and the decoder waits. When the
+window holds only part of a step, the row takes the codewords that fit, and
+the step continues in a later cycle. The pattern end, the slice position and
+the block count of the next failed cluster are updated in the cycle of the
+Length or last Block codeword, so the next cycle's row already uses them.
+A row never follows the pattern's last cluster in the same cycle, because that
+codeword completes a command.
+
+A codeword is invalid when its 16 bits from o_j, with every bit at or past V
+read as zero, match no codeword. If codeword j of a row would be taken by the
+rules above except that it is invalid (its e_j is not known, so the second
+rule is not applied), the cycle is a framing error. The codewords before it
+in the row are taken and consumed, and nothing is pushed in that cycle. An
+invalid codeword is never seen at a slot that the rules above do not reach.
+
+Command room holds in cycle n when the command FIFO count at the start of
+cycle n plus the number of commands completed in cycle n - 1 (0 or 1) is
+below 64. A command completed in cycle n (by a header, a continuation, a
+Length codeword or a last Block codeword) is written into the command FIFO
+at the end of cycle n + 1, so the assembler sees it from cycle n + 2. Records
+and expect words are pushed at the end of the cycle that completes them.
 
 A group command covers min(group clusters left, pattern clusters left). After
 the header (and mask) of a pattern, a group left over from the previous
@@ -633,7 +690,8 @@ profile shadow, CTRL and the failure log stay writable during a session.
    * - 0x008
      - LBIST
      - RW
-     - 15:0 pattern count N, 21:16 cell tap, 22 inverted, 27:24 capture code
+     - 15:0 pattern count N, 21:16 cell tap, 22 inverted, 27:24 capture code,
+       31 only (see LBIST only)
    * - 0x009
      - SE_TIMING
      - RW
@@ -776,23 +834,266 @@ completed request. After a core reset the error bit and the read data are
 zero. TRST_N and Test-Logic-Reset keep the result of the last completed
 request.
 
-In-field build rules
---------------------
+In-field build
+--------------
 
-The in-field build (AXI4 reader, APB4 slave, interrupt, safety-manager port)
-is not part of this release. The bus and underrun error codes are reserved for
-it. These rules are fixed now so that the shared units need no change later:
+The in-field build, lnl_top_infield, runs the same core from a 64-bit AXI4
+read stream in memory, with APB4 configuration, an interrupt and a port to the
+safety manager. It has no TAP, no tester channels and no chan_out. Everything
+in this document applies to it except the TAP, the sync word and the tester
+ingress rules, which this section replaces.
 
-* A start pulse from the safety manager restarts the phase counter. The cycle
-  in which the start is accepted has phase 3 and is cycle S, so session
-  cycles, the start delay and the delivery points all count from the same
-  cycle, whatever the phase was before.
-* After an error, done and the error code are seen a fixed 2 cycles after
-  the error cycle, as in the tester build. The reader does not make done wait
-  for outstanding read beats. A separate draining status stays set until every
-  outstanding beat has returned or the drain limit has passed, and CTRL.start
-  is refused while it is set. An early RLAST ends its burst, and the beats the
-  burst still owed are not waited for.
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk, rst_n
+     - in
+     - 1
+     - Core clock and reset, as in the tester build. The reset is also the
+       AXI and APB reset.
+   * - arid, araddr, arlen, arsize, arburst, arcache, arprot
+     - out
+     - 4, 40, 8, 3, 2, 4, 3
+     - AXI4 read address. arsize is 3 (8 bytes), arburst INCR, arcache 0x2,
+       arprot 0
+   * - arvalid / arready
+     - out / in
+     - 1
+     - Read address handshake
+   * - rid, rdata, rresp, rlast
+     - in
+     - 4, 64, 2, 1
+     - AXI4 read data
+   * - rvalid / rready
+     - in / out
+     - 1
+     - Read data handshake
+   * - psel, penable, pwrite
+     - in
+     - 1
+     - APB4 control
+   * - paddr
+     - in
+     - 14
+     - Byte address, register word address in bits 13:2
+   * - pwdata, pstrb, pprot
+     - in
+     - 32, 4, 3
+     - Write data, write strobes, protection
+   * - prdata, pready, pslverr
+     - out
+     - 32, 1, 1
+     - Read data, ready, error
+   * - irq
+     - out
+     - 1
+     - Interrupt, active high level
+   * - sm_start
+     - in
+     - 1
+     - Session start pulse from the safety manager
+   * - sm_busy, sm_done, sm_pass, sm_fail
+     - out
+     - 1
+     - Session state
+   * - sm_error
+     - out
+     - 4
+     - Error code, as STATUS
+   * - sm_cycles
+     - out
+     - 64
+     - Session cycle count, as CYCLES
+   * - scan_in, scan_out, scan_enable, domain_clk
+     - 
+     - 
+     - As in the tester build
+
+Session start
+~~~~~~~~~~~~~
+
+A session starts on sm_start high in cycle a, or on a CTRL.start write whose
+PREADY cycle is a. The start cycle S is a + 1. The phase counter is loaded so
+that cycle S has phase 3, whatever its phase was before, so ticks, session
+cycles, the start delay and the delivery points all count from S. A start is
+refused while a session runs, while the reader drains (STREAM_STATUS.draining)
+and while the active bank holds no committed profile. A refused sm_start has
+no effect, and a refused CTRL.start write gets PSLVERR. An sm_start in the same
+cycle as an accepted CTRL.start is ignored.
+
+Stream words and the reader
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stream word w (w = 0 to STREAM_WORDS - 1) is the 64-bit word at byte address
+STREAM_BASE + 8w, and its bit i is stream bit 64w + i. STREAM_BASE must be a
+multiple of 8.
+
+From cycle S + 1 the reader requests the stream words in order with INCR
+bursts. A burst starts at the next word not yet requested and has
+min(burst length, words not yet requested, words up to the next 4 KB
+boundary) beats, so it never crosses a 4 KB boundary. It is requested when the
+outstanding bursts are fewer than the outstanding limit and the prefetch FIFO
+count plus the beats requested but not yet returned plus this burst's beats is
+at most 32. arvalid stays high with stable fields until arready. arid carries
+the session tag, which counts up by one at every start. rready is high in
+every cycle outside reset. A beat whose rid is not the session tag is dropped,
+so beats of an earlier session never enter the FIFO.
+
+A burst ends with its last beat by count. A beat that carries rlast before
+the last beat by count ends the burst there, and the beats it still owed are
+not waited for. Each beat enters the 32-word prefetch FIFO with a bad flag,
+set when rresp is 2 (SLVERR) or 3 (DECERR), when rlast is high before the last
+beat by count, or when rlast is low on the last beat by count. rresp 1 is
+taken as 0.
+
+Delivery points are the cycles S + D + kP for k = 0, 1, 2 and so on, with D
+the start delay (at least 1) and P the period (at least 1). A delivery point
+is needed when the window count W at the start of the cycle is at most 64 and
+fewer than STREAM_WORDS words have been delivered. At a needed delivery point:
+
+* if the prefetch FIFO is empty, the cycle is an underrun error;
+* otherwise, if its oldest word is bad, the cycle is a bus error, and
+  BUS_ERROR holds that word's byte address;
+* otherwise the word moves into the window at the end of the cycle, which
+  grows by 64.
+
+A delivery point that is not needed moves nothing and raises nothing, so a bad
+word that is never needed raises no error. The decoder is starved in a cycle
+in which it is not idle, its action's queue and room conditions hold, and it
+takes nothing because the window holds too few bits (a raw field longer than
+W, or a row whose first codeword ends past V and is not invalid). A cycle in
+which the decoder is starved after every stream word has been delivered is an
+underrun error. Memory latency therefore decides the schedule only through
+an underrun.
+
+Session end and draining
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Done, pass, fail and the error code follow the tester build's rules, and done
+never waits for the bus. When the session ends (the final compare or an
+error, in cycle e), the reader raises no new request after cycle e (one
+already raised stays valid until arready) and
+STREAM_STATUS.draining is set from cycle e + 1 if any beat is outstanding. It
+clears in the cycle after the last outstanding beat has returned, or after
+STREAM_DRAIN.limit cycles from e + 1, whichever comes first. Beats that return
+after that carry an old session tag and are dropped.
+
+When several errors arrive in one cycle, a decode error wins over a stream
+error (bus or underrun), which wins over a timeout, which wins over an abort.
+
+Safety manager and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+sm_done, sm_pass, sm_fail, sm_error and sm_cycles show STATUS.done, pass,
+fail, the error code and CYCLES, in the same cycles. sm_busy is high from
+cycle S until done is seen, and while the reader drains.
+
+IRQ_STATUS has five sources. A source bit is set at the end of every cycle in
+which its event holds, and a write of one clears it at the end of the write's
+PREADY cycle unless its event holds in that cycle. irq is high from the cycle
+after IRQ_STATUS AND IRQ_ENABLE becomes non-zero, until the cycle after it
+becomes zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - 0
+     - Done rises
+   * - 1
+     - Fail rises
+   * - 2
+     - Done rises with an error code
+   * - 3
+     - The failure log holds an entry
+   * - 4
+     - The failure-log overflow flag is set
+
+APB4
+~~~~
+
+Every transfer has one wait state. A transfer whose access phase begins in
+cycle a (psel and penable high) has pready high in cycle a + 1, and completes
+there. pslverr is high in that cycle for an unmapped address, a write to a
+read-only register, a refused write, or a write whose pstrb is not 0xF, and
+the transfer then has no effect. prdata holds the read data in that cycle and
+zero on an error. pprot is not checked. While the core is in reset pready is
+low, so no transfer completes.
+
+In-field registers
+~~~~~~~~~~~~~~~~~~
+
+These registers exist in the in-field build only. In the tester build their
+addresses are unmapped. STREAM registers are configuration and are locked
+from the start until done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x050, 0x051
+     - STREAM_BASE
+     - RW
+     - Byte address of word 0, bits 31:0 and 39:32. Bits 2:0 read as zero and
+       are ignored
+   * - 0x052
+     - STREAM_WORDS
+     - RW
+     - Stream length in 64-bit words
+   * - 0x053
+     - STREAM_BURST
+     - RW
+     - 5:0 burst length 1 to 32, 11:8 outstanding limit 1 to 8. Reset 16 and 4.
+       A write out of range is refused
+   * - 0x054
+     - STREAM_TIMING
+     - RW
+     - 7:0 period P, 1 to 255, 31:16 start delay D, 1 to 65535. Reset P 16,
+       D 64. A write out of range is refused
+   * - 0x055
+     - STREAM_DRAIN
+     - RW
+     - 15:0 drain limit in cycles, reset 1024
+   * - 0x056
+     - STREAM_STATUS
+     - RO
+     - 0 draining, 31:8 words delivered (low 24 bits)
+   * - 0x057, 0x058
+     - BUS_ERROR
+     - RO
+     - Byte address of the bad word of the last bus error, bits 31:0 and 39:32
+   * - 0x05C
+     - IRQ_ENABLE
+     - RW
+     - 4:0 source enables, reset 0. Writable during a session
+   * - 0x05D
+     - IRQ_STATUS
+     - RW1C
+     - 4:0 source bits
+
+LBIST only
+~~~~~~~~~~
+
+LBIST bit 31 (only) ends a session after the N LBIST patterns, with no stream
+phase. N must then be at least 1, or CTRL.start and sm_start are refused.
+LBIST pattern N - 1 is the last pattern: it unloads alone, and its last unload
+shift is the last flush shift for the final compare. The LBIST golden compare
+and the final compare then read the MISR in the same cycle. In the in-field
+build the reader requests nothing in such a session. The bit exists in both
+builds.
+
+The rules below, fixed with the tester build, hold here:
+
+* After an error, done and the error code are seen a fixed 2 cycles after the
+  error cycle, as in the tester build.
 * Software can activate a committed shadow profile while no session runs
   (PROFILE_CTRL.activate), so an LBIST phase started right after key-on uses
   the intended geometry. The LBIST geometry is latched at cycle S and every

@@ -6,19 +6,37 @@
 module lnl_core
   import lnl_pkg::*;
 #(
-    parameter int unsigned WORD_W = 16
+    parameter int unsigned WORD_W       = 16,
+    parameter int unsigned WORD_LANES   = 4,
+    // In-field build: starts at once on CTRL.start or start_pulse, maps the
+    // stream and interrupt registers
+    parameter bit          INFIELD      = 1'b0
 ) (
     input logic clk,
     input logic rst,
 
     // Stream ingress and session broadcast
-          lnl_word_if.sink words,
-          lnl_session_if   session,
-    input logic            sync_hit,
-    input logic            reader_idle,
+          lnl_word_if.sink       words,
+          lnl_session_if.control session,
+    input logic                  sync_hit,
+    input logic                  start_pulse,
 
-    // Register bus
-    lnl_reg_if.device bus,
+    // Stream reader of the in-field build
+    output lnl_stream_cfg_t    stream_cfg,
+    input  lnl_reader_status_t reader_status,
+    input  logic               stream_error_valid,
+    input  lnl_error_e         stream_error_code,
+    output logic               decoder_starved,
+
+    // Register bus, interrupt and safety-manager view
+          lnl_reg_if.device        bus,
+    output logic                   irq,
+    output logic                   busy,
+    output logic                   done,
+    output logic                   pass,
+    output logic                   fail,
+    output lnl_error_e             error,
+    output logic            [63:0] cycles,
 
     // Partition and responses
     output logic [ LNL_CHAINS-1:0] scan_in,
@@ -60,7 +78,8 @@ module lnl_core
 
   // Stream and decode
   lnl_bit_window #(
-      .WORD_W(WORD_W)
+      .WORD_W    (WORD_W),
+      .WORD_LANES(WORD_LANES)
   ) u_bit_window (
       .clk    (clk),
       .rst    (rst),
@@ -74,6 +93,8 @@ module lnl_core
       .dec    (dec),
       .profile(prof)
   );
+
+  assign decoder_starved = window.starved;
 
   lnl_profile_tables u_profile_tables (
       .clk    (clk),

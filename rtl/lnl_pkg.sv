@@ -35,6 +35,8 @@ package lnl_pkg;
   localparam int unsigned LNL_WINDOW_VIEW = 64;
   localparam int unsigned LNL_WINDOW_CNT_W = 8;
   localparam int unsigned LNL_CONSUME_W = 7;
+  localparam int unsigned LNL_WORD_LANES_MAX = 4;
+  localparam int unsigned LNL_LANE_CNT_W = 3;
   localparam int unsigned LNL_HEADER_BITS = 32;
   localparam int unsigned LNL_MASK_READS = 4;
   localparam int unsigned LNL_EXPECT_BITS = 32;
@@ -51,6 +53,12 @@ package lnl_pkg;
   localparam int unsigned LNL_GROUP_W = 13;
   localparam int unsigned LNL_TAP_W = 6;
   localparam int unsigned LNL_COMMIT_CYCLES_MAX = 24;
+
+  // Decode row: a Cell codeword and up to four Block codewords in one cycle
+  localparam int unsigned LNL_ROW_CODES = 5;
+  localparam int unsigned LNL_ROW_BLOCKS = 4;
+  localparam int unsigned LNL_ROW_CNT_W = 3;
+  localparam int unsigned LNL_BLOCK_CNT_W = 4;
 
   // Queues
   localparam int unsigned LNL_CMD_DEPTH = 64;
@@ -77,8 +85,37 @@ package lnl_pkg;
   // Header layout
   localparam logic [3:0] LNL_HEADER_CHECK_SEED = 4'hA;
 
+  // In-field stream reader
+  localparam int unsigned LNL_AXI_ADDR_W = 40;
+  localparam int unsigned LNL_AXI_DATA_W = 64;
+  localparam int unsigned LNL_AXI_ID_W = 4;
+  localparam int unsigned LNL_AXI_LEN_W = 8;
+  localparam int unsigned LNL_PREFETCH_DEPTH = 32;
+  localparam int unsigned LNL_PREFETCH_CNT_W = 6;
+  localparam int unsigned LNL_BURST_MAX = 32;
+  localparam int unsigned LNL_OUTSTANDING_MAX = 8;
+  localparam int unsigned LNL_AXI_BOUNDARY = 4096;
+  localparam int unsigned LNL_STREAM_WORDS_W = 32;
+  localparam logic [1:0] LNL_AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] LNL_AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] LNL_AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] LNL_AXI_RESP_DECERR = 2'b11;
+  localparam logic [1:0] LNL_AXI_BURST_INCR = 2'b01;
+  localparam logic [2:0] LNL_AXI_SIZE_8 = 3'b011;
+  localparam logic [3:0] LNL_AXI_CACHE = 4'b0010;
+  localparam logic [2:0] LNL_AXI_PROT = 3'b000;
+
+  // Interrupt sources
+  localparam int unsigned LNL_IRQ_SOURCES = 5;
+  localparam int unsigned LNL_IRQ_DONE = 0;
+  localparam int unsigned LNL_IRQ_FAIL = 1;
+  localparam int unsigned LNL_IRQ_ERROR = 2;
+  localparam int unsigned LNL_IRQ_LOG_NOT_EMPTY = 3;
+  localparam int unsigned LNL_IRQ_LOG_OVERFLOW = 4;
+
   // Access
   localparam int unsigned LNL_REG_ADDR_W = 12;
+  localparam int unsigned LNL_APB_ADDR_W = LNL_REG_ADDR_W + 2;
   localparam int unsigned LNL_REG_DATA_W = 32;
   localparam logic [31:0] LNL_IDCODE = 32'h1A4E_1C01;
   localparam logic [31:0] LNL_BLOCK_ID = 32'h4C4E_4C31;
@@ -134,13 +171,19 @@ package lnl_pkg;
   } lnl_cmd_kind_e;
 
   // Decoder operations requested by the decode controller
-  typedef enum logic [2:0] {
-    LNL_DEC_NONE  = 3'd0,
-    LNL_DEC_CODE  = 3'd1,
-    LNL_DEC_BLOCK = 3'd2,
-    LNL_DEC_RAW32 = 3'd3,
-    LNL_DEC_RAW64 = 3'd4
+  typedef enum logic [1:0] {
+    LNL_DEC_NONE  = 2'd0,
+    LNL_DEC_STEP  = 2'd1,
+    LNL_DEC_RAW32 = 2'd2,
+    LNL_DEC_RAW64 = 2'd3
   } lnl_dec_op_e;
+
+  // Decode mode of the first codeword of a row
+  typedef enum logic [1:0] {
+    LNL_MODE_CELL   = 2'd0,
+    LNL_MODE_LENGTH = 2'd1,
+    LNL_MODE_BLOCK  = 2'd2
+  } lnl_dec_mode_e;
 
   typedef struct packed {
     logic [3:0]     check;
@@ -225,6 +268,7 @@ package lnl_pkg;
     logic [LNL_SE_W-1:0]                 se_setup;
     logic [LNL_SE_W-1:0]                 se_hold;
     logic [31:0]                         watchdog;
+    logic                                lbist_only;
     logic [15:0]                         lbist_patterns;
     lnl_cell_t                           lbist_cell;
     logic [LNL_CAPTURE_CODE_W-1:0]       lbist_capture_code;
@@ -235,6 +279,24 @@ package lnl_pkg;
     logic [LNL_CHAINS-1:0]               static_mask;
     lnl_desc_t [LNL_DESCRIPTORS-1:0]     desc;
   } lnl_cfg_t;
+
+  // Stream reader settings of the in-field build
+  typedef struct packed {
+    logic [LNL_AXI_ADDR_W-1:0]     base;
+    logic [LNL_STREAM_WORDS_W-1:0] words;
+    logic [5:0]                    burst_len;
+    logic [3:0]                    outstanding;
+    logic [7:0]                    period;
+    logic [15:0]                   start_delay;
+    logic [15:0]                   drain_limit;
+  } lnl_stream_cfg_t;
+
+  // Stream reader state seen by the register file
+  typedef struct packed {
+    logic                          draining;
+    logic [LNL_AXI_ADDR_W-1:0]     error_addr;
+    logic [LNL_STREAM_WORDS_W-1:0] delivered;
+  } lnl_reader_status_t;
 
   // Session status seen by the register file
   typedef struct packed {
@@ -288,6 +350,17 @@ package lnl_pkg;
   localparam logic [11:0] LNL_REG_FAIL_LOG0 = 12'h030;
   localparam logic [11:0] LNL_REG_FAIL_LOG1 = 12'h031;
   localparam logic [11:0] LNL_REG_FAIL_LOG_STATUS = 12'h032;
+  localparam logic [11:0] LNL_REG_STREAM_BASE_LO = 12'h050;
+  localparam logic [11:0] LNL_REG_STREAM_BASE_HI = 12'h051;
+  localparam logic [11:0] LNL_REG_STREAM_WORDS = 12'h052;
+  localparam logic [11:0] LNL_REG_STREAM_BURST = 12'h053;
+  localparam logic [11:0] LNL_REG_STREAM_TIMING = 12'h054;
+  localparam logic [11:0] LNL_REG_STREAM_DRAIN = 12'h055;
+  localparam logic [11:0] LNL_REG_STREAM_STATUS = 12'h056;
+  localparam logic [11:0] LNL_REG_BUS_ERROR_LO = 12'h057;
+  localparam logic [11:0] LNL_REG_BUS_ERROR_HI = 12'h058;
+  localparam logic [11:0] LNL_REG_IRQ_ENABLE = 12'h05C;
+  localparam logic [11:0] LNL_REG_IRQ_STATUS = 12'h05D;
   localparam logic [11:0] LNL_REG_PROFILE_CTRL = 12'h040;
   localparam logic [11:0] LNL_REG_PROFILE_STATUS = 12'h041;
   localparam logic [11:0] LNL_REG_PROF_LEN_COUNT = 12'h080;

@@ -10,9 +10,14 @@ interface lnl_session_if;
   // stop rises the cycle after an error and stays high until CTRL.start arms
   // the next session
   logic                            stop;
+  // High from the cycle after the session ends (final compare or error) until
+  // the next start
+  logic                            ended;
   // High from S + 1 until the LBIST golden compare, low throughout when N is 0
   logic                            lbist_active;
   logic          [           15:0] lbist_patterns;
+  // No stream phase: LBIST pattern N - 1 is the last pattern of the session
+  logic                            lbist_only;
   lnl_geometry_t                   lbist_geometry;
 
   modport control(
@@ -21,8 +26,10 @@ interface lnl_session_if;
       output start,
       output running,
       output stop,
+      output ended,
       output lbist_active,
       output lbist_patterns,
+      output lbist_only,
       output lbist_geometry
   );
   modport unit(
@@ -31,8 +38,10 @@ interface lnl_session_if;
       input start,
       input running,
       input stop,
+      input ended,
       input lbist_active,
       input lbist_patterns,
+      input lbist_only,
       input lbist_geometry
   );
 endinterface

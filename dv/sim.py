@@ -10,7 +10,10 @@ ROOT = pathlib.Path(__file__).resolve().parents[1]
 # LNL_RTL_ROOT names a directory holding a copy of rtl/ (a mutant under test);
 # rtl/ sources then come from the copy and binaries are built beside it
 RTL_ROOT = pathlib.Path(os.environ.get("LNL_RTL_ROOT", ROOT)).resolve()
-BUILD = RTL_ROOT / "sim" if "LNL_RTL_ROOT" in os.environ else ROOT / "build" / "sim"
+# LNL_BUILD_DIR moves the binaries of a plain run, so that runs side by side
+# keep apart
+BUILD_ROOT = pathlib.Path(os.environ.get("LNL_BUILD_DIR", ROOT / "build")).resolve()
+BUILD = RTL_ROOT / "sim" if "LNL_RTL_ROOT" in os.environ else BUILD_ROOT / "sim"
 
 # LNL_COVERAGE=1 builds with line and user coverage into build/coverage and
 # writes one data file per run for make coverage

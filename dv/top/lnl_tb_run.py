@@ -8,7 +8,7 @@ from dv import sim
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
-BUILD = ROOT / "build" / "top"
+BUILD = sim.BUILD_ROOT / "top"
 
 
 def cloud_table():

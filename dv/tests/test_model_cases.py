@@ -124,10 +124,15 @@ def test_flipped_expect_bit_fails_and_is_logged(tmp_path):
 @pytest.mark.parametrize("kind,code", [("header", 1), ("swap", 2)])
 def test_error_case_files(tmp_path, kind, code):
     out, status = top_case(tmp_path, ["--capture", "standin", "--error", kind])
-    assert status["error_code"] == code and not status["pass"]
-    final = parse_ops(out / "final.txt")
-    assert final[-2] == ["read", "002", f"{0x4 | code << 8:08x}", "00000f1c"]
-    assert final[-1] == ["read", "004", f"{status['error_cycle']:08x}", "ffffffff"]
+    assert status["error_code"] == code and not status["pass"] and not status["fail"]
+    reads = {op[1]: op[2:] for op in parse_ops(out / "final.txt") if op[0] == "read"}
+    assert reads["002"] == [f"{0x4 | code << 8:08x}", "00000f1f"]
+    registers = status["registers"]
+    assert registers["CYCLES"] == status["error_cycle"] == status["done_cycle"] - 2
+    for address, name in (("004", "CYCLES"), ("006", "PATTERNS"), ("007", "STALLS"), ("00b", "SHIFTS")):
+        assert int(reads[address][0], 16) == registers[name]
     events = [line.split() for line in (out / "events.txt").read_text().splitlines()]
+    assert ["error", str(status["error_cycle"]), str(code)] in events
     pulses = [int(e[1]) for e in events if e[0] in ("shift", "capture")]
     assert max(pulses) <= status["error_cycle"] + 1
+    assert sum(e[0] == "shift" for e in events) == registers["SHIFTS"]

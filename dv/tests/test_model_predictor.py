@@ -8,10 +8,11 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from lnl_model import cubes
 from lnl_model.capture import XSourceCapture
-from lnl_model.decoder import COND_HEADER, NO_COMMAND
-from lnl_model.predictor import STREAM_FIFO_WORDS, tick_of
+from lnl_model.decoder import BLOCK_KINDS, HEADER
+from lnl_model.ingress import STREAM_FIFO_WORDS, FillingIngress
 from lnl_model.profile import DEFAULT_DESCRIPTOR, Descriptor
 from lnl_model.session import SessionConfig, build_stream, run_session
+from lnl_model.stall import stall_figure
 
 STREAM_SEED, LBIST_SEED = cubes.seeds()
 DESCRIPTORS = [DEFAULT_DESCRIPTOR,
@@ -53,6 +54,7 @@ SESSIONS = {
     "compare": dict(name="cone", compare=(1, 3), chains=193, length=40),
     "swap": dict(patterns=4, second_length=24, chains=130, lbist=1, setup=64, hold=64),
     "full_size": dict(patterns=2, length=1024, compare=(0,)),
+    "lbist_full_size": dict(patterns=1, length=1024, lbist=1),
 }
 
 
@@ -161,7 +163,7 @@ def test_loc_pulses_consecutive_per_domain(result):
 
 
 def test_records_arrive_before_first_load(result):
-    headers = [c for c, a in zip(result.timing.action_cycles, result.decoded.actions) if a[1] == COND_HEADER]
+    headers = [c for c, a in zip(result.timing.action_cycles, result.decoded.actions) if a.kind == HEADER]
     lbist = result.config.lbist_patterns
     for pulse, load, _ in result.timing.shifts:
         if load and load[1] == 0 and load[0] >= lbist:
@@ -171,16 +173,50 @@ def test_records_arrive_before_first_load(result):
 def test_paper_split_bounds_the_session(result):
     # download, serialization, group loading and failed-cluster loading
     timing = result.timing
-    counts = result.decoded.counts
     download = 4 * len(timing.taken_ticks)
-    serialization = len(result.decoded.actions)
-    clusters = sum(a[2] for a in result.decoded.actions if a[2] > 0)
-    failed = counts["failed_cluster"]
+    serialization = len(set(timing.action_cycles))
+    clusters = sum(a.command for a in result.decoded.actions if a.command > 0)
     shift = 4 * timing.shift_ticks
     lbist = sum(p.length * p.per_slice for p in result.patterns if not p.stream)
     assert timing.final_cycle >= max(download, serialization, clusters + lbist, shift)
     overhead = sum(2 * (result.config.setup + result.config.hold) + 40 for _ in result.patterns)
     assert timing.final_cycle <= download + serialization + clusters + lbist + shift + overhead
+
+
+def test_decoder_cycles_follow_the_row_rule(result):
+    """Rebuild the window from the word and action cycles and check every cycle's take."""
+    timing = result.timing
+    actions = result.decoded.actions
+    words = np.array(timing.word_cycles)
+    consumed = {}
+    by_cycle = {}
+    for index, cycle in enumerate(timing.action_cycles):
+        by_cycle.setdefault(cycle, []).append(index)
+        consumed[cycle] = consumed.get(cycle, 0) + actions[index].bits
+    cycles = sorted(by_cycle)
+    used = np.cumsum([consumed[c] for c in cycles])
+    checked = 0
+    for n, cycle in enumerate(cycles):
+        if cycle > words[-1]:
+            break
+        window = 16 * int(np.searchsorted(words, cycle)) - (int(used[n - 1]) if n else 0)
+        taken = [actions[i] for i in by_cycle[cycle]]
+        if not taken[0].codeword:
+            assert len(taken) == 1 and taken[0].bits <= window
+            continue
+        view = min(64, window)
+        assert all(a.codeword for a in taken)
+        assert sum(a.bits for a in taken) <= view
+        assert sum(a.kind in BLOCK_KINDS for a in taken) <= 4
+        assert all(not a.completes for a in taken[:-1])
+        following = actions[by_cycle[cycle][-1] + 1]
+        blocks = sum(a.kind in BLOCK_KINDS for a in taken)
+        if not taken[-1].completes and not following.needs_room and not (
+                following.kind in BLOCK_KINDS and blocks == 4):
+            # the row stopped only because the next codeword ends past V
+            assert sum(a.bits for a in taken) + following.bits > view
+            checked += 1
+    assert checked or not timing.row_cycles
 
 
 def test_chan_out_follows_unload_shifts(result):
@@ -268,10 +304,11 @@ def test_chain_length_change_unloads_alone():
     assert changed and all(any(u[0] == p for u in alone) for p in changed)
 
 
-def test_full_size_fills_the_stream_fifo():
-    result, _ = session(**SESSIONS["full_size"])
+def test_lbist_phase_fills_the_stream_fifo():
+    # the decoder stops on a full command FIFO while the LBIST pattern loads
+    result, _ = session(**SESSIONS["lbist_full_size"])
     ticks = [tick for tick, _ in result.timing.taken_ticks]
-    assert ticks[-1] > len(ticks) + 1000
+    assert ticks[-1] > len(ticks) + 500
 
 
 @pytest.mark.parametrize("chains", [256, 200, 64])
@@ -294,3 +331,21 @@ def test_lean_session_matches_full_session():
     assert (lean.misr_final, lean.misr_lbist) == (full.misr_final, full.misr_lbist)
     assert lean.timing.final_cycle == full.timing.final_cycle
     assert lean.timing.stall_ticks == full.timing.stall_ticks
+    assert lean.timing.registers == full.timing.registers
+
+
+@pytest.mark.parametrize("name", ["uniform", "cone"])
+def test_stall_target_and_split(name):
+    result, encoding = stall_figure(name, 4)
+    timing = result.timing
+    assert timing.stall_ticks <= 0.20 * timing.shift_ticks
+    assert timing.stream_bound_ticks + timing.decoder_bound_ticks == timing.stall_ticks
+    assert timing.row_cycles >= encoding.counts["group"] + encoding.counts["failed_cluster"]
+
+    # With the window topped up in every cycle the decoder is starved only in
+    # cycle 1. The budget puts both sets well inside the decoder's rows, so
+    # only the start of the session may stall.
+    config = result.config
+    unlimited = run_session(config, encoding.bits, encoding.profiles, ingress=FillingIngress()).timing
+    assert unlimited.starved_cycles == 1 and unlimited.stream_bound_ticks <= 1
+    assert unlimited.stall_ticks <= 0.01 * unlimited.shift_ticks

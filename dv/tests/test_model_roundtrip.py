@@ -7,7 +7,8 @@ import pytest
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from lnl_model import cubes, prpg
-from lnl_model.decoder import NO_COMMAND, PATTERN_COMMAND, decode
+from lnl_model.decoder import (BLOCK, CELL, CONTINUATION, FAIL_CELL, LAST_BLOCK, LENGTH, NO_COMMAND, PATTERN_COMMAND,
+                               decode)
 from lnl_model.encoder import encode
 from lnl_model.profile import CLUSTER_WIDTH, cluster_widths
 
@@ -47,12 +48,28 @@ def check_round_trip(patterns, max_blocks=31):
     # codeword and cluster conservation
     assert decoded.counts == {k: v for k, v in encoding.counts.items() if k != "bits"}
     assert decoded.bits_used == len(encoding.bits)
-    assert sum(a[0] for a in decoded.actions) == len(encoding.bits)
-    commands = [a[2] for a in decoded.actions if a[2] != NO_COMMAND]
+    assert sum(a.bits for a in decoded.actions) == len(encoding.bits)
+    commands = [a.command for a in decoded.actions if a.command != NO_COMMAND]
     assert commands.count(PATTERN_COMMAND) == len(patterns)
     assert sum(c for c in commands if c > 0) == states_used
-    codeword_actions = sum(1 for a in decoded.actions if a[1] in (0, 1) and a[0] not in (0, 64))
-    assert codeword_actions == decoded.counts["codewords"]
+    kinds = [a.kind for a in decoded.actions]
+    assert sum(a.codeword for a in decoded.actions) == decoded.counts["codewords"]
+    assert kinds.count(FAIL_CELL) == decoded.counts["failed_cluster"]
+    assert kinds.count(LAST_BLOCK) == decoded.counts["failed_cluster"]
+    assert kinds.count(LENGTH) == decoded.counts["group"]
+
+    # a Cell codeword is followed by a Length, a fail-cluster codeword by one Block per 8 bits of width
+    widths = [w for cube in patterns for _ in range(cube.chain_length) for w in cluster_widths(cube.chain_count)]
+    placed = 0
+    for i, action in enumerate(decoded.actions):
+        if action.kind == CELL:
+            assert decoded.actions[i + 1].kind == LENGTH
+        if action.kind == FAIL_CELL:
+            blocks = -(-widths[placed] // 8)
+            assert [a.kind for a in decoded.actions[i + 1:i + 1 + blocks]] == [BLOCK] * (blocks - 1) + [LAST_BLOCK]
+        if action.command > 0:
+            placed += action.command
+    assert placed == len(widths)
     return encoding, decoded
 
 
@@ -91,5 +108,5 @@ def test_group_crosses_pattern_boundary():
     # all-X cubes give groups of the maximal length, which run across patterns
     patterns = cubes.uniform_cubes(3, 64, 1024, seed=5, care_fraction=0.0)
     encoding, decoded = check_round_trip(patterns)
-    continuations = [a for a in decoded.actions if a[0] == 0]
+    continuations = [a for a in decoded.actions if a.kind == CONTINUATION]
     assert continuations

@@ -1,21 +1,33 @@
 """Stream decoder: slices, pattern records, expect words and decoder actions."""
 
 from dataclasses import dataclass, field
+from typing import NamedTuple
 
 import numpy as np
 
 from . import prpg
 from .bits import BitReader
+from .code import MAX_LENGTH
 from .profile import CLUSTER_WIDTH, MAX_CHAINS, Header, cluster_widths
 
 BLOCK_BITS = 8
 
-# Action conditions
-COND_NONE = 0
-COND_COMMAND = 1
-COND_HEADER = 2
-COND_EXPECT = 3
-COND_ERROR = 4
+# Action kinds: raw reads and continuations, then the codewords of a row
+HEADER = 0
+MASK_WORD = 1
+EXPECT_WORD = 2
+CONTINUATION = 3
+CELL = 4
+FAIL_CELL = 5
+LENGTH = 6
+BLOCK = 7
+LAST_BLOCK = 8
+
+KIND_NAMES = ("header", "mask word", "expect word", "continuation", "cell", "fail-cluster cell",
+              "length", "block", "last block")
+CODEWORD_KINDS = frozenset((CELL, FAIL_CELL, LENGTH, BLOCK, LAST_BLOCK))
+BLOCK_KINDS = frozenset((BLOCK, LAST_BLOCK))
+ROOM_KINDS = frozenset((HEADER, CONTINUATION, LENGTH, LAST_BLOCK))
 
 # Command field of an action
 NO_COMMAND = -2
@@ -25,14 +37,44 @@ ERROR_FRAMING = 1
 ERROR_PROFILE = 2
 
 
+class Action(NamedTuple):
+    """One decoder action: a raw read, a continuation or one codeword of a row.
+
+    bits is what the action consumes, the codeword length plus 8 for a raw
+    block. An invalid codeword consumes nothing, and its bits is the number of
+    valid bits from its start with which it is seen as invalid. error is the
+    code raised in the cycle that takes the action (or sees the invalid
+    codeword).
+    """
+    kind: int
+    bits: int
+    command: int = NO_COMMAND
+    record: int = 0
+    expect: int = 0
+    error: int = 0
+    invalid: bool = False
+
+    @property
+    def codeword(self):
+        return self.kind in CODEWORD_KINDS
+
+    @property
+    def completes(self):
+        return self.command != NO_COMMAND
+
+    @property
+    def needs_room(self):
+        return self.kind in ROOM_KINDS
+
+
 class StreamError(Exception):
     """A stream fault the core detects, with the action that detects it."""
 
     code = ERROR_FRAMING
 
-    def __init__(self, message, nbits, cond, command=NO_COMMAND):
+    def __init__(self, message, action):
         super().__init__(message)
-        self.action = (nbits, cond, command, 0, 0)
+        self.action = action._replace(error=self.code)
 
 
 class FramingError(StreamError):
@@ -76,6 +118,15 @@ def mask_above(chain_count):
     return ((1 << MAX_CHAINS) - 1) ^ ((1 << chain_count) - 1)
 
 
+def invalid_bits(length_table, window):
+    """Valid bits from a codeword start at which the zero-padded view matches nothing."""
+    for valid in range(1, MAX_LENGTH + 1):
+        padded = window >> (MAX_LENGTH - valid) << (MAX_LENGTH - valid)
+        if length_table[padded] == 0:
+            return valid
+    raise ValueError("window matches a codeword")
+
+
 class Decoder:
     def __init__(self, bits, profiles, static_mask=0):
         self.reader = BitReader(bits)
@@ -93,24 +144,24 @@ class Decoder:
         self.profile = profile
         self.index_table, self.length_table = profile.code().table()
 
-    def act(self, nbits, cond, command=NO_COMMAND, record=0, expect=0):
-        self.actions.append((nbits, cond, command, record, expect))
+    def act(self, kind, bits, command=NO_COMMAND, record=0, expect=0):
+        self.actions.append(Action(kind, bits, command, record, expect))
 
     def raw(self, width, what):
         if self.reader.remaining() < width:
             raise StreamEnd(f"stream ends inside {what}")
         return self.reader.raw(width)
 
-    def codeword(self):
+    def codeword(self, kind):
+        """Index and length of the next codeword, read in a slot of the given kind."""
         reader = self.reader
         if reader.remaining() <= 0:
             raise StreamEnd("stream ends before a codeword")
         window = reader.peek16()
         length = int(self.length_table[window])
         if length == 0:
-            # seen in the first cycle whose zero-padded window matches nothing
-            valid = next(v for v in range(17) if self.length_table[window >> (16 - v) << (16 - v)] == 0)
-            raise FramingError(f"no codeword at bit {reader.pos}", valid, COND_ERROR)
+            seen = invalid_bits(self.length_table, window)
+            raise FramingError(f"no codeword at bit {reader.pos}", Action(kind, seen, invalid=True))
         if length > reader.remaining():
             raise StreamEnd("stream ends inside a codeword")
         reader.pos += length
@@ -123,19 +174,19 @@ class Decoder:
     def pattern(self):
         header, valid = Header.parse(self.raw(32, "a header"))
         if not valid or header.seq != len(self.records) & 0xFF:
-            raise FramingError(f"bad header for stream pattern {len(self.records)}", 32, COND_HEADER)
+            raise FramingError(f"bad header for stream pattern {len(self.records)}", Action(HEADER, 32))
         if header.swap:
             self.bank += 1
             if self.bank >= len(self.profiles):
-                raise ProfileError("swap without a ready shadow", 32, COND_HEADER)
+                raise ProfileError("swap without a ready shadow", Action(HEADER, 32))
             self.use_profile(self.profiles[self.bank])
         profile = self.profile
         new_mask = header.mask_mode == 1
-        self.act(32, COND_HEADER, PATTERN_COMMAND, record=0 if new_mask else 1)
+        self.act(HEADER, 32, PATTERN_COMMAND, record=0 if new_mask else 1)
         if new_mask:
             self.last_new_mask = self.raw(256, "a mask")
             for word in range(4):
-                self.act(64, COND_NONE, record=1 if word == 3 else 0)
+                self.act(MASK_WORD, 64, record=1 if word == 3 else 0)
         mask = {0: 0, 1: self.last_new_mask, 2: self.last_new_mask, 3: self.static_mask}[header.mask_mode]
         record = Record(seq=header.seq, capture_code=header.capture_code, mask_mode=header.mask_mode,
                         compare=header.compare, last=header.last, chain_count=profile.chain_count,
@@ -150,29 +201,32 @@ class Decoder:
         if self.leftover:
             run = min(self.leftover, total)
             if header.last and self.leftover > run:
-                raise FramingError("group continues past the last pattern", 0, COND_COMMAND, run)
-            self.act(0, COND_COMMAND, run)
+                raise FramingError("group continues past the last pattern", Action(CONTINUATION, 0, run))
+            self.act(CONTINUATION, 0, run)
             self.place(self.leftover_cell, run)
             self.leftover -= run
             placed += run
 
         while placed < total:
-            index, length = self.codeword()
+            width = widths[placed % len(widths)]
+            blocks = -(-width // BLOCK_BITS)
+            index, length = self.codeword(CELL)
             self.counts["cell"] += 1
-            self.act(length, COND_NONE)
             if index == profile.fail_cluster:
-                self.failed_cluster(widths[placed % len(widths)])
+                self.act(FAIL_CELL, length)
+                self.failed_cluster(width, blocks)
                 placed += 1
                 continue
+            self.act(CELL, length)
             cell = profile.cells[index]
-            index, length = self.codeword()
+            index, length = self.codeword(LENGTH)
             size = 1 << profile.log2_len[index]
             run = min(size, total - placed)
-            if header.last and size > run:
-                raise FramingError("group runs past the last pattern", length, COND_COMMAND, run)
             self.counts["length"] += 1
             self.counts["group"] += 1
-            self.act(length, COND_COMMAND, run)
+            if header.last and size > run:
+                raise FramingError("group runs past the last pattern", Action(LENGTH, length, run))
+            self.act(LENGTH, length, run)
             self.place(cell, run)
             self.leftover, self.leftover_cell = size - run, cell
             placed += run
@@ -181,29 +235,29 @@ class Decoder:
         if header.compare:
             for _ in range(profile.chain_length):
                 words.append(self.raw(32, "an expect section"))
-                self.act(32, COND_EXPECT, expect=1)
+                self.act(EXPECT_WORD, 32, expect=1)
         self.expect.append(words)
         record.clusters = (first, len(self.taps))
         return header.last
 
-    def failed_cluster(self, width):
+    def failed_cluster(self, width, blocks):
         profile = self.profile
         self.counts["failed_cluster"] += 1
-        blocks = -(-width // BLOCK_BITS)
         word = 0
         for b in range(blocks):
-            index, length = self.codeword()
+            last = b == blocks - 1
+            kind = LAST_BLOCK if last else BLOCK
+            index, length = self.codeword(kind)
             self.counts["block"] += 1
-            nbits = length
+            bits = length
             if index == profile.fail_block:
                 block = self.raw(BLOCK_BITS, "a raw block")
-                nbits += BLOCK_BITS
+                bits += BLOCK_BITS
                 self.counts["raw_block"] += 1
             else:
                 block = profile.dictionary[index]
             word |= block << (BLOCK_BITS * b)
-            last = b == blocks - 1
-            self.act(nbits, COND_COMMAND if last else COND_NONE, 1 if last else NO_COMMAND)
+            self.act(kind, bits, 1 if last else NO_COMMAND)
         self.literal[len(self.taps)] = word & ((1 << width) - 1)
         self.taps.append(-1)
         self.inverts.append(0)

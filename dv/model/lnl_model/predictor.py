@@ -1,4 +1,4 @@
-"""Cycle predictor of a tester-build session.
+"""Cycle predictor of a session.
 
 Cycles are counted from S, the cycle of the session start pulse, so cycle 1 is
 the phase-0 cycle of the first tick after the sync tick (tick 1).
@@ -7,15 +7,22 @@ the phase-0 cycle of the first tick after the sync tick (tick 1).
 from collections import deque
 from dataclasses import dataclass, field
 
-from .decoder import COND_COMMAND, COND_ERROR, COND_EXPECT, COND_HEADER, COND_NONE, NO_COMMAND, PATTERN_COMMAND
+from .decoder import BLOCK_KINDS, CONTINUATION, EXPECT_WORD, HEADER, MASK_WORD, NO_COMMAND, PATTERN_COMMAND
+from .ingress import TesterIngress
 
-STREAM_FIFO_WORDS = 128
-WINDOW_BITS = 128
-INGRESS_BITS = 16
+VIEW_BITS = 64
+ROW_BLOCKS = 4
 COMMAND_FIFO = 64
 RECORD_QUEUE = 3
 EXPECT_QUEUE = 4
 DEADLOCK_CYCLES = 200_000
+
+ERROR_FRAMING = 1
+ERROR_PROFILE = 2
+ERROR_BUS = 3
+ERROR_UNDERRUN = 4
+ERROR_TIMEOUT = 5
+ERROR_ABORT = 6
 
 
 @dataclass
@@ -30,26 +37,42 @@ class SessionPattern:
 
 @dataclass
 class Timing:
-    taken_ticks: list = field(default_factory=list)
-    word_cycles: list = field(default_factory=list)
+    ingress_log: dict = field(default_factory=dict)
     action_cycles: list = field(default_factory=list)
     shifts: list = field(default_factory=list)
     captures: list = field(default_factory=list)
     scan_enable: list = field(default_factory=list)
     stall_ticks: int = 0
     shift_ticks: int = 0
+    stream_bound_ticks: int = 0
+    decoder_bound_ticks: int = 0
+    starved_cycles: int = 0
+    row_cycles: int = 0
     final_cycle: int = 0
-    gates_open: int = 0
-    error_cycle: int = None
     done_cycle: int = 0
+    error_code: int = 0
+    error_cycle: int = None
+    last_shift: int = None
+    last_capture: int = None
+    scan_enable_low: int = None
+    gates_open: int = 0
+    registers: dict = field(default_factory=dict)
+
+    @property
+    def taken_ticks(self):
+        return self.ingress_log.get("taken_ticks", [])
+
+    @property
+    def word_cycles(self):
+        return self.ingress_log.get("word_cycles", [])
+
+    @property
+    def clocks_free(self):
+        return self.gates_open
 
     @property
     def cycle_count(self):
-        return self.final_cycle
-
-
-def tick_of(cycle):
-    return (cycle + 3) // 4
+        return self.registers.get("CYCLES", self.final_cycle)
 
 
 def capture_schedule(descriptor, last_shift, setup, hold):
@@ -70,23 +93,83 @@ def capture_schedule(descriptor, last_shift, setup, hold):
     return fall, pulses, pulses[-1][0]
 
 
-def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0, keep_shifts=True, error_action=None):
-    """Simulate the timing contract cycle by cycle until the final compare.
+def decoder_step(actions, index, window, records, expects, room):
+    """The decoder's action in one cycle.
 
-    error_action is the index of the action in which the decoder finds an
-    error. Its pushes still happen, and the session stops after it.
+    Returns (taken, consumed, error, starved): the number of actions taken from
+    index, the bits they consume, the error code raised and whether the decoder
+    is starved for window bits.
     """
-    timing = Timing()
+    action = actions[index]
+    kind = action.kind
+    if kind == CONTINUATION:
+        if not room:
+            return 0, 0, 0, False
+        return 1, 0, action.error, False
+    if kind == HEADER or kind == MASK_WORD or kind == EXPECT_WORD:
+        if kind == HEADER and (records >= RECORD_QUEUE or not room):
+            return 0, 0, 0, False
+        if kind == EXPECT_WORD and expects >= EXPECT_QUEUE:
+            return 0, 0, 0, False
+        if window < action.bits:
+            return 0, 0, 0, True
+        return 1, action.bits, action.error, False
+
+    # codeword row
+    view = min(VIEW_BITS, window)
+    offset = 0
+    blocks = 0
+    taken = 0
+    count = len(actions)
+    while index + taken < count:
+        action = actions[index + taken]
+        if not action.codeword:
+            break
+        is_block = action.kind in BLOCK_KINDS
+        if is_block and blocks >= ROW_BLOCKS:
+            break
+        if action.needs_room and not room:
+            break
+        if action.invalid and view - offset >= action.bits:
+            return taken, offset, action.error, False
+        end = offset + action.bits
+        if action.invalid or end > view:
+            return taken, offset, 0, taken == 0
+        offset = end
+        taken += 1
+        blocks += is_block
+        if action.error:
+            return taken, offset, action.error, False
+        if action.command != NO_COMMAND:
+            break
+    return taken, offset, 0, False
+
+
+def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, keep_shifts=True,
+            ingress=None, watchdog=0, abort_cycle=None):
+    """Step a session cycle by cycle until the final compare or an error.
+
+    actions come from the decoder, and an action with an error code raises it
+    in the cycle that takes it. ingress defaults to the tester build's. watchdog
+    is the WATCHDOG register (0 disables it), and abort_cycle the cycle in
+    which the core sees CTRL.abort.
+    """
+    if ingress is None:
+        ingress = TesterIngress(stream_words)
+    word_bits = ingress.word_bits
+    timing = Timing(ingress_log=ingress.log)
     action_count = len(actions)
     action_cycles = [0] * action_count
     stream_geometry = [p.per_slice for p in patterns if p.stream]
 
-    fifo = 0
+    # decoder and queues
     window = 0
     next_action = 0
     commands = deque()
+    completed = NO_COMMAND
     records = 0
     expects = 0
+    behind_stream = False
 
     # assembler
     first = patterns[0]
@@ -106,37 +189,37 @@ def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0, keep
     earliest = 1 + setup
     timing.scan_enable.append((1, 1))
     last_progress = 0
+    shift_pulses = []
+    unload_ends = []
+    final_cycle = None
 
     cycle = 0
-    error_cycle = None
-    while mode != "done":
+    error_code = 0
+    while True:
         cycle += 1
-        if error_cycle is not None and cycle > error_cycle + 1:
-            break
         phase = (cycle - 1) & 3
         if cycle - last_progress > DEADLOCK_CYCLES:
             raise RuntimeError(f"no progress since cycle {last_progress}")
 
-        # ingress and window
-        push_word = phase == 2 and fifo < STREAM_FIFO_WORDS
-        take_word = fifo > 0 and window <= WINDOW_BITS - INGRESS_BITS
+        # ingress
+        exhausted = ingress.exhausted()
+        moved, stream_error = ingress.cycle(cycle, phase, window)
 
         # decoder
-        act = None
+        taken = consumed = decode_error = 0
+        starved = False
         if next_action < action_count:
-            nbits, cond, command, record_push, expect_push = actions[next_action]
-            if window >= nbits:
-                if cond == COND_NONE:
-                    act = actions[next_action]
-                elif cond == COND_COMMAND:
-                    act = actions[next_action] if len(commands) < COMMAND_FIFO else None
-                elif cond == COND_HEADER:
-                    ready = records < RECORD_QUEUE and len(commands) < COMMAND_FIFO
-                    act = actions[next_action] if ready else None
-                elif cond == COND_EXPECT:
-                    act = actions[next_action] if expects < EXPECT_QUEUE else None
-                elif cond == COND_ERROR:
-                    act = actions[next_action]
+            room = len(commands) + (completed != NO_COMMAND) < COMMAND_FIFO
+            taken, consumed, decode_error, starved = decoder_step(actions, next_action, window, records,
+                                                                  expects, room)
+            if starved:
+                timing.starved_cycles += 1
+                behind_stream = True
+                if exhausted and not stream_error:
+                    stream_error = ERROR_UNDERRUN
+            elif not taken:
+                # a full queue or FIFO means the decoder has caught up
+                behind_stream = False
 
         # assembler
         place = False
@@ -155,8 +238,8 @@ def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0, keep
         # sequencer, phase 0 only
         shift = False
         pop_slice = pop_record = pop_expect = False
-        # no tick decision once the error is seen
-        if phase == 0 and cycle + 2 >= earliest and error_cycle is None:
+        loading = unloading = False
+        if phase == 0 and mode != "done" and cycle + 2 >= earliest:
             ready = True
             if mode == "decide":
                 current = patterns[unload_pattern]
@@ -189,31 +272,40 @@ def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0, keep
             else:
                 pop_record = pop_expect = False
                 timing.stall_ticks += 1
+                if behind_stream:
+                    timing.stream_bound_ticks += 1
+                else:
+                    timing.decoder_bound_ticks += 1
 
-        # end of cycle: ingress
-        if push_word:
-            fifo += 1
-            if len(timing.taken_ticks) < stream_words:
-                timing.taken_ticks.append((tick_of(cycle), cycle))
-        if take_word:
-            fifo -= 1
-            window += INGRESS_BITS
-            if len(timing.word_cycles) < stream_words:
-                timing.word_cycles.append(cycle)
+        # errors of this cycle, winner first
+        if decode_error:
+            error_code = decode_error
+        elif stream_error:
+            error_code = stream_error
+        elif watchdog and cycle == watchdog:
+            error_code = ERROR_TIMEOUT
+        elif abort_cycle is not None and cycle == abort_cycle:
+            error_code = ERROR_ABORT
 
-        # end of cycle: decoder
-        if act is not None and next_action == error_action:
-            error_cycle = cycle
-        if act is not None:
-            nbits, cond, command, record_push, expect_push = act
-            window -= nbits
-            if command != NO_COMMAND:
-                commands.append(command)
-            records += record_push
-            expects += expect_push
+        # end of cycle: window
+        window += moved * word_bits - consumed
+
+        # end of cycle: decoder pushes, with commands one cycle behind
+        if completed != NO_COMMAND:
+            commands.append(completed)
+        completed = NO_COMMAND
+        for _ in range(taken):
+            action = actions[next_action]
+            records += action.record
+            expects += action.expect
+            if action.command != NO_COMMAND:
+                completed = action.command
             action_cycles[next_action] = cycle
             next_action += 1
+        if taken:
             last_progress = cycle
+            if actions[next_action - 1].codeword:
+                timing.row_cycles += 1
 
         # end of cycle: assembler
         if pattern_command:
@@ -239,6 +331,7 @@ def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0, keep
             pulse = cycle + 2
             last_progress = cycle
             timing.shift_ticks += 1
+            shift_pulses = shift_pulses[-1:] + [pulse]
             if pop_slice:
                 full[take] = False
                 take ^= 1
@@ -252,6 +345,8 @@ def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0, keep
                 load_index += 1
             if unloading:
                 unload_index += 1
+                if unload_index == patterns[unload_pattern].length:
+                    unload_ends.append(pulse)
             if loading and load_index == patterns[load_pattern].length:
                 fall, pulses, last_pulse = capture_schedule(patterns[load_pattern].descriptor, pulse, setup, hold)
                 timing.scan_enable.append((fall, 0))
@@ -262,35 +357,56 @@ def predict(actions, patterns, setup, hold, stream_words, lbist_patterns=0, keep
                 unload_pattern, unload_index = load_pattern, 0
             elif mode == "unload" and unload_index == patterns[unload_pattern].length:
                 if patterns[unload_pattern].last:
-                    timing.final_cycle = pulse + 2
-                    timing.scan_enable.append((pulse + hold, 0))
-                    timing.gates_open = pulse + hold + 1
+                    final_cycle = pulse + 2
                     mode = "done"
                 else:
                     mode = "load"
                     load_pattern, load_index = unload_pattern + 1, 0
 
+        if error_code or cycle == final_cycle:
+            break
+
     timing.action_cycles = action_cycles[:next_action]
-    if error_cycle is not None:
-        stop_after_error(timing, error_cycle, hold)
+    timing.last_shift = shift_pulses[-1] if shift_pulses else None
+    if error_code:
+        stop_after_error(timing, cycle, error_code, hold, shift_pulses, unload_ends)
     else:
-        timing.done_cycle = timing.final_cycle + 1
+        timing.final_cycle = final_cycle
+        timing.done_cycle = final_cycle + 1
+        timing.scan_enable_low = timing.last_shift + hold
+        timing.scan_enable.append((timing.scan_enable_low, 0))
+        timing.gates_open = timing.scan_enable_low + 1
+        timing.last_capture = max((c for _, c, _ in timing.captures), default=None)
+        timing.registers = dict(STALLS=timing.stall_ticks, SHIFTS=timing.shift_ticks,
+                                PATTERNS=len(unload_ends), CYCLES=final_cycle)
     return timing
 
 
-def stop_after_error(timing, error_cycle, hold):
-    """Drop what the error cancels: pulses after e + 1, and close scan enable and the gates."""
+def stop_after_error(timing, error_cycle, error_code, hold, shift_pulses, unload_ends):
+    """Drop what an error in cycle e cancels, and close scan enable and the gates.
+
+    The sequencer decides nothing after e, and no pulse occurs after e + 1, so
+    a shift decided in cycle e (pulse e + 2) is neither pulsed nor counted.
+    """
     limit = error_cycle + 1
+    if shift_pulses and shift_pulses[-1] > limit:
+        shift_pulses = shift_pulses[:-1]
+        timing.shift_ticks -= 1
     timing.shifts = [s for s in timing.shifts if s[0] <= limit]
     timing.captures = [c for c in timing.captures if c[1] <= limit]
     timing.scan_enable = [e for e in timing.scan_enable if e[0] <= limit]
-    pulses = [s[0] for s in timing.shifts] + [c[1] for c in timing.captures]
-    last_pulse = max(pulses) if pulses else 0
-    low_from = max(error_cycle + 2, last_pulse + hold)
+    timing.last_shift = shift_pulses[-1] if shift_pulses else None
+    timing.last_capture = max((c for _, c, _ in timing.captures), default=None)
+    pulses = [p for p in (timing.last_shift, timing.last_capture) if p is not None]
+    last_pulse = max(pulses) if pulses else None
+    low_from = error_cycle + 2 if last_pulse is None else max(error_cycle + 2, last_pulse + hold)
     if timing.scan_enable[-1][1] == 1:
         timing.scan_enable.append((low_from, 0))
-    timing.shift_ticks = len(timing.shifts)
+    timing.error_code = error_code
     timing.error_cycle = error_cycle
     timing.done_cycle = error_cycle + 2
+    timing.scan_enable_low = low_from
     timing.gates_open = low_from + 1
     timing.final_cycle = 0
+    timing.registers = dict(STALLS=timing.stall_ticks, SHIFTS=timing.shift_ticks,
+                            PATTERNS=sum(1 for p in unload_ends if p <= limit), CYCLES=error_cycle)

@@ -6,7 +6,7 @@ import numpy as np
 
 from . import compactor, prpg
 from .capture import standin_capture
-from .decoder import decode, mask_above
+from .decoder import Decoded, decode, mask_above
 from .encoder import encode
 from .predictor import SessionPattern, capture_schedule, predict
 from .profile import DEFAULT_DESCRIPTOR, MAX_CHAINS, Descriptor, clusters_per_slice
@@ -25,6 +25,8 @@ class SessionConfig:
     hold: int = 4
     descriptors: list = field(default_factory=lambda: [DEFAULT_DESCRIPTOR] * 16)
     static_mask: int = 0
+    watchdog: int = 0
+    lbist_only: bool = False
 
 
 @dataclass
@@ -45,6 +47,10 @@ class SessionResult:
     x_violations: list
     expect_mismatches: list
     loaded_chain_counts: list
+
+    @property
+    def error_code(self):
+        return self.timing.error_code
 
     @property
     def passed(self):
@@ -123,11 +129,18 @@ def build_stream(cubes, config, capture=standin_capture, **options):
     return encode(cubes, config.stream_seed, expect=expect, **options)
 
 
-def run_session(config, bits, profiles, capture=standin_capture, report_errors=False, keep=True):
+def run_session(config, bits, profiles, capture=standin_capture, report_errors=False, keep=True,
+                ingress=None, abort_cycle=None):
     """Decode, predict and respond. Without keep, the LBIST slices, captured
-    values and per-shift events are not kept, which long LBIST sessions need."""
-    decoded = decode(bits, profiles, config.stream_seed, static_mask=config.static_mask,
-                     report_errors=report_errors)
+    values and per-shift events are not kept, which long LBIST sessions need.
+    ingress replaces the tester build's, and abort_cycle is the cycle in which
+    the core sees CTRL.abort."""
+    if config.lbist_only:
+        assert config.lbist_patterns >= 1, "an LBIST-only session needs LBIST patterns"
+        decoded = Decoded(records=[], slices=[], expect=[], actions=[], counts={})
+    else:
+        decoded = decode(bits, profiles, config.stream_seed, static_mask=config.static_mask,
+                         report_errors=report_errors)
     lbist_geometry = profiles[0]
 
     # session patterns
@@ -136,8 +149,9 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
         descriptor = Descriptor.parse(config.descriptors[config.lbist_capture])
         per_slice = clusters_per_slice(lbist_geometry.chain_count)
         lbist = iter_lbist_slices(config, lbist_geometry.chain_count, lbist_geometry.chain_length)
-        for _ in range(config.lbist_patterns):
-            patterns.append(SessionPattern(lbist_geometry.chain_length, per_slice, False, False, False, descriptor))
+        for n in range(config.lbist_patterns):
+            last = config.lbist_only and n == config.lbist_patterns - 1
+            patterns.append(SessionPattern(lbist_geometry.chain_length, per_slice, False, last, False, descriptor))
             loaded.append(next(lbist) if keep else None)
             masks.append(config.static_mask | mask_above(lbist_geometry.chain_count))
             counts.append(lbist_geometry.chain_count)
@@ -153,8 +167,8 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
 
     stream_words = -(-decoded.bits_used // 16)
     timing = predict(decoded.actions, patterns, config.setup, config.hold, stream_words,
-                     lbist_patterns=config.lbist_patterns, keep_shifts=keep,
-                     error_action=decoded.error[2] if decoded.error else None)
+                     lbist_patterns=config.lbist_patterns, keep_shifts=keep, ingress=ingress,
+                     watchdog=config.watchdog, abort_cycle=abort_cycle)
 
     # responses
     captured, unload_words, unload_x, enables = [], [], [], []

@@ -3,7 +3,10 @@
 import argparse
 
 from . import cubes
+from .ingress import FillingIngress
 from .session import SessionConfig, build_stream, run_session
+
+TARGET = 0.20
 
 
 def stall_figure(name, patterns, chain_count=256, chain_length=1024):
@@ -12,6 +15,26 @@ def stall_figure(name, patterns, chain_count=256, chain_length=1024):
     encoding = build_stream(cubes.cube_set(name, patterns, chain_count, chain_length), config)
     result = run_session(config, encoding.bits, encoding.profiles)
     return result, encoding
+
+
+def unlimited_stalls(result, encoding):
+    """Stall ticks of the same stream with the window topped up in every cycle."""
+    return run_session(result.config, encoding.bits, encoding.profiles, ingress=FillingIngress()).timing.stall_ticks
+
+
+def report(name, patterns, chain_count, chain_length, result, encoding):
+    timing = result.timing
+    counts = encoding.counts
+    overhead = timing.stall_ticks / timing.shift_ticks
+    return (f"{name}: {chain_count} x {chain_length}, {patterns} patterns, "
+            f"{timing.stall_ticks} stall ticks / {timing.shift_ticks} shift ticks = "
+            f"{100 * overhead:.1f}% stall overhead (target {100 * TARGET:.0f}%, "
+            f"{'met' if overhead <= TARGET else 'missed'}), "
+            f"{timing.stream_bound_ticks} stream-bound and {timing.decoder_bound_ticks} decoder-bound stall ticks, "
+            f"{unlimited_stalls(result, encoding)} stall ticks with an unlimited stream, "
+            f"{counts['bits']} stream bits, {counts['codewords']} codewords, "
+            f"{counts['failed_cluster']} failed clusters, {timing.row_cycles} codeword rows, "
+            f"{timing.final_cycle} cycles")
 
 
 def main(argv=None):
@@ -23,13 +46,7 @@ def main(argv=None):
     args = parser.parse_args(argv)
     for name in args.set:
         result, encoding = stall_figure(name, args.patterns, args.chains, args.length)
-        timing = result.timing
-        counts = encoding.counts
-        print(f"{name}: {args.chains} x {args.length}, {args.patterns} patterns, "
-              f"{timing.stall_ticks} stall ticks / {timing.shift_ticks} shift ticks = "
-              f"{100 * timing.stall_ticks / timing.shift_ticks:.1f}% stall overhead "
-              f"(target 20%), {counts['bits']} stream bits, {counts['codewords']} codewords, "
-              f"{counts['failed_cluster']} failed clusters, {timing.final_cycle} cycles")
+        print(report(name, args.patterns, args.chains, args.length, result, encoding))
 
 
 if __name__ == "__main__":

@@ -1,0 +1,287 @@
+"""In-field stream reader: bursts, prefetch, delivery points, bus errors, underrun and draining."""
+
+import random
+import sys
+
+import pytest
+
+from dv import sim
+
+ROOT = sim.ROOT
+sys.path.insert(0, str(ROOT / "dv" / "unit" / "axi_reader"))
+
+import reader_cases as rc  # noqa: E402
+from reader_cases import Scenario, Session  # noqa: E402
+
+SOURCES = [
+    "rtl/lnl_pkg.sv",
+    "rtl/lnl_session_if.sv",
+    "rtl/lnl_word_if.sv",
+    "rtl/lnl_storage.sv",
+    "rtl/lnl_fifo.sv",
+    "rtl/lnl_axi_reader.sv",
+    "rtl/chk/lnl_axi_reader_chk.sv",
+    "dv/unit/axi_reader/tb_axi_reader.sv",
+]
+
+CASES = sim.BUILD_ROOT / "axi_reader_cases"
+
+FAST = dict(latency_min=1, latency_max=4, gap_percent=0, ready_percent=100)
+SLOW = dict(latency_min=20, latency_max=40, gap_percent=30, ready_percent=40)
+
+
+@pytest.fixture(scope="module")
+def binary():
+    return sim.build("axi_reader_unit", "tb_axi_reader", [str(ROOT / s) for s in SOURCES],
+                     extra=["--timescale", "1ns/1ps"])
+
+
+def simulate(binary, scenario, name, seed=1):
+    scn_path, desire_path = scenario.write(CASES, name)
+    log = CASES / f"{name}.log"
+    sim.run(binary, [f"+scenario={scn_path}", f"+desire={desire_path}", f"+log={log}"],
+            seed=seed)
+    model = rc.check(scenario, log)
+    assert not model.errors, "\n".join(model.errors)
+    return model
+
+
+def steady_desire(cycles, every=4, amount=16):
+    return [amount if i % every == 0 else 0 for i in range(cycles)]
+
+
+def test_clean_stream_delivers_every_word(binary):
+    desire = steady_desire(4000, every=2, amount=12)
+    session = Session(start=10, finish=3000, base=0x12_3456_7000, words=150, burst_len=16,
+                      outstanding=4, period=8, delay=80, **FAST)
+    model = simulate(binary, Scenario([session], 3100, desire=desire), "clean")
+    record = model.sessions[0]
+    assert record["first_request"] == record["start"] + 1
+    assert len(record["moves"]) == 150
+    ideal = rc.ideal_moves(session, desire, 3000)
+    assert [m - record["start"] for m in record["moves"]] == ideal[:150]
+    # After the last word the decoder keeps asking, so the session ends in an underrun
+    assert record["error"] is not None and record["error"][1] == rc.ERR_UNDERRUN
+    assert record["error"][0] > record["moves"][-1]
+
+
+@pytest.mark.parametrize("seed", [11, 12, 13, 14])
+def test_random_configurations(binary, seed):
+    rng = random.Random(seed)
+    sessions = []
+    start = 10
+    for _ in range(3):
+        words = rng.randint(1, 300)
+        period = rng.randint(4, 20)
+        session = Session(start=start, base=rng.randrange(0, 1 << 37) * 8, words=words,
+                          burst_len=rng.randint(1, 32), outstanding=rng.randint(1, 8),
+                          period=period, delay=rng.randint(60, 200),
+                          drain=rng.randint(0, 200), latency_min=rng.randint(1, 6),
+                          latency_max=rng.randint(6, 20), gap_percent=rng.randint(0, 20),
+                          ready_percent=rng.randint(50, 100))
+        session.finish = start + session.delay + words * period // 2 + rng.randint(0, 400)
+        sessions.append(session)
+        start = session.finish + rng.randint(2, 60)
+    desire = rc.random_desire(rng, 6000, busy=0.3, top=40)
+    model = simulate(binary, Scenario(sessions, start + 400, desire=desire), f"random{seed}",
+                     seed=seed)
+    assert sum(len(r["moves"]) for r in model.sessions) > 0
+
+
+def test_page_split_and_high_address(binary):
+    desire = steady_desire(3000, every=2, amount=20)
+    session = Session(start=10, finish=2500, base=0xFF_FFFF_EF88, words=200, burst_len=12,
+                      outstanding=8, period=6, delay=60, **FAST)
+    model = simulate(binary, Scenario([session], 2600, desire=desire), "page_split")
+    assert len(model.sessions[0]["moves"]) == 200
+    assert model.sessions[0]["requests"] > 200 // 12 + 1
+
+
+@pytest.mark.parametrize("burst_len,outstanding", [(1, 8), (32, 1), (5, 3), (32, 8)])
+def test_outstanding_and_room_limits(binary, burst_len, outstanding):
+    desire = steady_desire(3000, every=1, amount=64)
+    session = Session(start=10, finish=2000, base=0x40_0000, words=400, burst_len=burst_len,
+                      outstanding=outstanding, period=2, delay=200, latency_min=12,
+                      latency_max=20, gap_percent=5, ready_percent=100)
+    model = simulate(binary, Scenario([session], 2100, desire=desire),
+                     f"limits_{burst_len}_{outstanding}")
+    record = model.sessions[0]
+    assert record["max_open"] == min(outstanding, rc.PREFETCH_DEPTH // burst_len)
+
+
+def bus_error_case(binary, name, fault_word, kind, latency, seed=1, words=120):
+    desire = steady_desire(3000, every=3, amount=24)
+    session = Session(start=10, finish=2500, base=0x8000_0000, words=words, burst_len=8,
+                      outstanding=4, period=10, delay=150, **latency)
+    faults = [(session.base + 8 * fault_word, kind, 0)]
+    model = simulate(binary, Scenario([session], 2600, faults=faults, desire=desire), name,
+                     seed=seed)
+    record = model.sessions[0]
+    ideal = rc.ideal_moves(session, desire, 2500)
+    return record, ideal, session
+
+
+@pytest.mark.parametrize("kind", ["slverr", "decerr", "early", "missing"])
+def test_bus_error_same_cycle_under_two_latencies(binary, kind):
+    # Word 23 is the last beat of the third burst of eight, where rlast is due,
+    # and word 20 sits inside that burst
+    fault_word = 20 if kind == "early" else 23
+    fast, ideal, session = bus_error_case(binary, f"bus_{kind}_fast", fault_word, kind, FAST)
+    slow, _, _ = bus_error_case(binary, f"bus_{kind}_slow", fault_word, kind, SLOW, seed=2)
+    expected = (fast["start"] + ideal[fault_word], rc.ERR_BUS)
+    assert fast["error"] == expected
+    assert slow["error"][1] == rc.ERR_BUS
+    assert slow["error"][0] - slow["start"] == fast["error"][0] - fast["start"]
+    assert fast["delivered"] == fault_word
+
+
+def test_early_rlast_mid_burst(binary):
+    record, ideal, _ = bus_error_case(binary, "early_mid", 13, "early", FAST)
+    assert record["error"] == (record["start"] + ideal[13], rc.ERR_BUS)
+
+
+def test_exokay_is_good(binary):
+    record, ideal, session = bus_error_case(binary, "exokay", 7, "exokay", FAST, words=40)
+    assert len(record["moves"]) == 40
+    assert record["error"][1] == rc.ERR_UNDERRUN
+
+
+def test_bad_word_never_needed(binary):
+    desire = steady_desire(3000, every=3, amount=24)
+    session = Session(start=10, finish=350, base=0x2000, words=200, burst_len=16,
+                      outstanding=2, period=10, delay=100, **FAST)
+    faults = [(session.base + 8 * 30, "slverr", 0)]
+    model = simulate(binary, Scenario([session], 1200, faults=faults, desire=desire),
+                     "never_needed")
+    record = model.sessions[0]
+    assert record["error"] is None
+    assert 0 < len(record["moves"]) < 30
+
+
+def test_partial_burst_then_nothing(binary):
+    desire = steady_desire(3000, every=3, amount=24)
+    session = Session(start=10, finish=2500, base=0x3000, words=100, burst_len=16,
+                      outstanding=4, period=10, delay=100, drain=300, **FAST)
+    faults = [(session.base + 8 * 37, "stall", 100000)]
+    model = simulate(binary, Scenario([session], 2600, faults=faults, desire=desire),
+                     "partial")
+    record = model.sessions[0]
+    ideal = rc.ideal_moves(session, desire, 2500)
+    assert record["error"] == (record["start"] + ideal[37], rc.ERR_UNDERRUN)
+    assert record["delivered"] == 37
+
+
+def test_slow_memory_underrun_at_first_point(binary):
+    desire = steady_desire(1000, every=3, amount=24)
+    session = Session(start=10, finish=900, base=0x5000, words=50, burst_len=16,
+                      outstanding=2, period=10, delay=5, latency_min=30, latency_max=30,
+                      gap_percent=0, ready_percent=100)
+    model = simulate(binary, Scenario([session], 1000, desire=desire), "slow_first")
+    record = model.sessions[0]
+    assert record["error"] == (record["start"] + 5, rc.ERR_UNDERRUN)
+
+
+def test_underrun_after_last_word(binary):
+    desire = steady_desire(2000, every=2, amount=30)
+    session = Session(start=10, finish=1800, base=0x6000, words=10, burst_len=4,
+                      outstanding=2, period=5, delay=40, **FAST)
+    model = simulate(binary, Scenario([session], 1900, desire=desire), "end_underrun")
+    record = model.sessions[0]
+    assert len(record["moves"]) == 10
+    assert record["error"][1] == rc.ERR_UNDERRUN
+    assert record["error"][0] > record["moves"][-1]
+
+
+def test_empty_stream(binary):
+    desire = [0] * 30 + [8] * 100
+    session = Session(start=10, finish=500, base=0x6000, words=0, **FAST)
+    model = simulate(binary, Scenario([session], 600, desire=desire), "empty")
+    record = model.sessions[0]
+    assert record["requests"] == 0
+    assert record["error"] == (record["start"] + 30, rc.ERR_UNDERRUN)
+
+
+def test_lbist_only_requests_nothing(binary):
+    lbist = Session(start=10, finish=400, base=0x7000, words=100, lbist_only=1, **FAST)
+    stream = Session(start=420, finish=1500, base=0x7000, words=40, period=10, delay=60,
+                     **FAST)
+    model = simulate(binary, Scenario([lbist, stream], 1600,
+                                      desire=[0] + [16] * 1999), "lbist_only")
+    assert model.sessions[0]["requests"] == 0
+    assert model.sessions[0]["error"] is None
+    assert len(model.sessions[1]["moves"]) == 40
+
+
+def test_drain_ends_by_return(binary):
+    desire = steady_desire(2000, every=3, amount=24)
+    first = Session(start=10, finish=100, abort=1, base=0x9000, words=200, burst_len=16,
+                    outstanding=4, period=10, delay=300, drain=1000, latency_min=150,
+                    latency_max=170, gap_percent=10, ready_percent=100)
+    second = Session(start=130, finish=1500, base=0x9000, words=60, burst_len=16,
+                     outstanding=4, period=10, delay=100, drain=1000, **FAST)
+    model = simulate(binary, Scenario([first, second], 1600, desire=desire), "drain_return")
+    drains = model.ev["DRAIN"]
+    assert drains and drains[0][1] == 1
+    # Every beat came back before the limit, so the retry holds all its words
+    assert model.sessions[1]["start"] - model.sessions[0]["end"] < 1000
+    assert len(model.sessions[1]["moves"]) == 60
+
+
+def test_stale_beats_after_abort_and_retry(binary):
+    desire = steady_desire(3000, every=3, amount=24)
+    first = Session(start=10, finish=60, abort=1, base=0xA000, words=200, burst_len=16,
+                    outstanding=4, period=10, delay=100, drain=20, latency_min=150,
+                    latency_max=200, gap_percent=0, ready_percent=100)
+    second = Session(start=70, finish=2000, base=0xA000, words=100, burst_len=8,
+                     outstanding=4, period=12, delay=300, drain=100, latency_min=2,
+                     latency_max=6, gap_percent=0, ready_percent=100)
+    model = simulate(binary, Scenario([first, second], 2200, desire=desire), "stale")
+    assert model.sessions[1]["stale"] > 0
+    assert len(model.sessions[1]["moves"]) == 100
+
+
+def test_reset_mid_traffic(binary):
+    desire = steady_desire(3000, every=3, amount=24)
+    first = Session(start=10, finish=2000, base=0xB000, words=300, burst_len=16,
+                    outstanding=4, period=10, delay=60, latency_min=10, latency_max=30,
+                    gap_percent=10, ready_percent=60)
+    # The retry starts in the first cycle after reset ends
+    second = Session(start=208, finish=2000, base=0xB000, words=80, burst_len=16,
+                     outstanding=4, period=10, delay=60, **FAST)
+    model = simulate(binary, Scenario([first, second], 2100, resets=[(200, 8)],
+                                      desire=desire), "reset_mid")
+    assert model.sessions[1]["start"] == 208
+    assert len(model.sessions[1]["moves"]) == 80
+    assert model.sessions[0]["end"] is None
+
+
+@pytest.mark.parametrize("offset", [1, 2, 5, 9])
+def test_no_request_after_end(binary, offset):
+    # Single-beat bursts go out back to back, so a request is decided in the
+    # cycle the session ends
+    desire = steady_desire(2000, every=3, amount=24)
+    first = Session(start=10, finish=10 + offset, abort=offset % 2, base=0xC000, words=100,
+                    burst_len=1, outstanding=8, period=10, delay=100, drain=50,
+                    latency_min=3, latency_max=3, gap_percent=0, ready_percent=100)
+    second = Session(start=20, finish=1500, base=0xC000, words=40, burst_len=1,
+                     outstanding=8, period=10, delay=100, **FAST)
+    model = simulate(binary, Scenario([first, second], 1600, desire=desire),
+                     f"after_end_{offset}")
+    assert model.sessions[0]["requests"] == offset
+    assert len(model.sessions[1]["moves"]) == 40
+
+
+@pytest.mark.parametrize("offset", [3, 6])
+def test_withdrawn_request_is_not_owed(binary, offset):
+    # One burst at a time with one cycle of latency: requests are decided in
+    # cycles S, S + 3, S + 6, and each earlier beat is back before the end
+    desire = steady_desire(2000, every=3, amount=24)
+    first = Session(start=10, finish=10 + offset, abort=1, base=0xD000, words=100,
+                    burst_len=1, outstanding=1, period=10, delay=100, drain=50,
+                    latency_min=1, latency_max=1, gap_percent=0, ready_percent=100)
+    second = Session(start=20, finish=1500, base=0xD000, words=20, burst_len=4,
+                     outstanding=2, period=10, delay=100, **FAST)
+    model = simulate(binary, Scenario([first, second], 1600, desire=desire),
+                     f"withdrawn_{offset}")
+    assert model.sessions[0]["requests"] == offset // 3
+    assert not model.ev["DRAIN"]

@@ -1,0 +1,365 @@
+"""Scenarios and a reference model of the in-field stream reader."""
+
+import dataclasses
+import pathlib
+
+MASK64 = (1 << 64) - 1
+MASK40 = (1 << 40) - 1
+PREFETCH_DEPTH = 32
+WINDOW_VIEW = 64
+PAGE_BYTES = 4096
+WORD_BYTES = 8
+ERR_BUS = 3
+ERR_UNDERRUN = 4
+RESP_SLVERR = 2
+RESP_DECERR = 3
+
+FAULT_KINDS = {"slverr": 1, "decerr": 2, "exokay": 3, "early": 4, "missing": 5, "stall": 6}
+
+# Cycles 0 to 3 are always in reset
+POWER_ON_RESET = 4
+
+
+def word_data(addr):
+    """Memory contents of the testbench, a fixed mix of the byte address."""
+    return ((addr * 0x9E3779B97F4A7C15) & MASK64) ^ ((((addr & 0xFFFFFF) << 40) | addr) & MASK64)
+
+
+@dataclasses.dataclass
+class Session:
+    start: int
+    finish: int = 0
+    abort: int = 0
+    base: int = 0x1000
+    words: int = 64
+    burst_len: int = 16
+    outstanding: int = 4
+    period: int = 16
+    delay: int = 64
+    drain: int = 1024
+    lbist_only: int = 0
+    latency_min: int = 2
+    latency_max: int = 12
+    gap_percent: int = 10
+    ready_percent: int = 70
+
+
+@dataclasses.dataclass
+class Scenario:
+    sessions: list
+    cycles: int
+    faults: list = dataclasses.field(default_factory=list)
+    resets: list = dataclasses.field(default_factory=list)
+    desire: list = dataclasses.field(default_factory=list)
+
+    def write(self, folder, name):
+        folder = pathlib.Path(folder)
+        folder.mkdir(parents=True, exist_ok=True)
+        lines = [f"cycles {self.cycles}"]
+        for s in self.sessions:
+            lines.append(
+                f"session {s.start} {s.finish} {s.abort} {s.base:x} {s.words} {s.burst_len} "
+                f"{s.outstanding} {s.period} {s.delay} {s.drain} {s.lbist_only} "
+                f"{s.latency_min} {s.latency_max} {s.gap_percent} {s.ready_percent}")
+        for addr, kind, arg in self.faults:
+            lines.append(f"fault {addr:x} {FAULT_KINDS[kind]} {arg}")
+        for at, length in self.resets:
+            lines.append(f"reset {at} {length}")
+        scenario = folder / f"{name}.scn"
+        scenario.write_text("\n".join(lines) + "\n")
+        desire = folder / f"{name}.desire"
+        desire.write_text("\n".join(f"{d:02x}" for d in self.desire) + "\n")
+        return scenario, desire
+
+    def in_reset(self, cycle):
+        if cycle < POWER_ON_RESET:
+            return True
+        return any(at <= cycle < at + length for at, length in self.resets)
+
+
+def parse_log(path):
+    events = {"ARV": [], "ARA": [], "R": [], "MOVE": [], "ERR": [], "DRAIN": [],
+              "STATUS": [], "STARVED": [], "START": [], "END": [], "QUIET": [],
+              "RREADY": [], "AVAIL": [], "DONE": []}
+    for line in pathlib.Path(path).read_text().splitlines():
+        fields = line.split()
+        if not fields:
+            continue
+        kind = fields[0]
+        if kind == "ARV":
+            events[kind].append((int(fields[1]), int(fields[2]), int(fields[3], 16),
+                                 int(fields[4])))
+        elif kind == "R":
+            events[kind].append((int(fields[1]), int(fields[2]), int(fields[3]),
+                                 int(fields[4]), int(fields[5], 16)))
+        elif kind == "MOVE":
+            events[kind].append((int(fields[1]), int(fields[2], 16)))
+        elif kind == "STATUS":
+            events[kind].append((int(fields[1]), int(fields[2]), int(fields[3], 16)))
+        else:
+            events[kind].append(tuple(int(f) for f in fields[1:]))
+    return events
+
+
+def burst_beats(addr, left, burst_len):
+    page_words = (PAGE_BYTES - addr % PAGE_BYTES) // WORD_BYTES
+    return min(burst_len, left, page_words)
+
+
+def ideal_moves(session, desire, cycles):
+    """Cycles (from S) of the words moved when the FIFO never runs dry."""
+    moves = []
+    window = 0
+    for rel in range(1, cycles):
+        point = rel >= session.delay and (rel - session.delay) % session.period == 0
+        move = point and window <= WINDOW_VIEW and len(moves) < session.words
+        want = desire[rel] if rel < len(desire) else 0
+        taken = want if 0 < want <= window else 0
+        window = window - taken + (WINDOW_VIEW if move else 0)
+        if move:
+            moves.append(rel)
+    return moves
+
+
+class ReaderModel:
+    """Cycle model of the reader after the interface specification, In-field build.
+
+    The logged address and data handshakes are stimulus at the ports. From them
+    and the scripted window demand we predict every word moved, every error with
+    its cycle and code, BUS_ERROR, the words delivered and the draining status.
+    """
+
+    def __init__(self, scenario, events):
+        self.scn = scenario
+        self.ev = events
+        self.errors = []
+        self.stale_beats = 0
+        self.sessions = []
+
+    def fail(self, text):
+        if len(self.errors) < 40:
+            self.errors.append(text)
+
+    def run(self):
+        scn = self.scn
+        ev = self.ev
+        by_cycle = {}
+        for kind in ("ARV", "R", "MOVE", "ERR", "START", "END", "STATUS"):
+            for item in ev[kind]:
+                by_cycle.setdefault((kind, item[0]), []).append(item)
+        starved_logged = {item[0] for item in ev["STARVED"]}
+        draining_logged = self._draining_trace()
+        done = ev["DONE"][0][0] if ev["DONE"] else 0
+        if not done:
+            self.fail("simulation did not finish")
+        for kind in ("QUIET", "RREADY", "AVAIL"):
+            for item in ev[kind]:
+                self.fail(f"{kind} violation in cycle {item[0]}")
+
+        error_addr = 0
+        tag = None
+        session = None
+        plan_index = -1
+        fifo = []
+        tracker = []
+        beat_index = 0
+        owed = 0
+        open_bursts = 0
+        over_since = None
+        next_addr = 0
+        left = 0
+        window = 0
+        delivered = 0
+        end_cycle = None
+        record = None
+        session_start = 0
+        session_drain = 0
+
+        for c in range(done + 1):
+            if scn.in_reset(c):
+                error_addr = 0
+                tag = None
+                session = None
+                fifo, tracker = [], []
+                beat_index = owed = open_bursts = 0
+                over_since = None
+                for kind in ("ARV", "R", "MOVE", "ERR"):
+                    if (kind, c) in by_cycle:
+                        self.fail(f"{kind} in reset cycle {c}")
+                continue
+
+            starting = by_cycle.get(("START", c))
+            open_now = session is not None and end_cycle is None and not session.lbist_only
+
+            # Read address, counted from the cycle it is raised
+            for _, arid, araddr, arlen in by_cycle.get(("ARV", c), []):
+                beats = arlen + 1
+                if session is None or end_cycle is not None:
+                    self.fail(f"request raised in cycle {c} outside a session")
+                    continue
+                if session.lbist_only:
+                    self.fail(f"request in cycle {c} of an LBIST-only session")
+                if tag is None:
+                    tag = arid
+                if arid != tag:
+                    self.fail(f"arid {arid} in cycle {c}, session tag {tag}")
+                expect = burst_beats(next_addr, left, session.burst_len)
+                if araddr != next_addr or beats != expect:
+                    self.fail(f"request in cycle {c}: {araddr:#x}+{beats}, expected "
+                              f"{next_addr:#x}+{expect}")
+                if araddr // PAGE_BYTES != (araddr + 8 * beats - 1) // PAGE_BYTES:
+                    self.fail(f"request in cycle {c} crosses a 4 KB boundary")
+                next_addr = (next_addr + 8 * expect) & MASK40
+                left -= expect
+                tracker.append(beats)
+                owed += beats
+                open_bursts += 1
+                record["requests"] += 1
+                if record["first_request"] is None:
+                    record["first_request"] = c
+                record["max_open"] = max(record["max_open"], open_bursts)
+            if session is not None and end_cycle is None:
+                if len(fifo) + owed > PREFETCH_DEPTH:
+                    self.fail(f"cycle {c}: {len(fifo)} words held and {owed} owed")
+                if open_bursts > session.outstanding:
+                    self.fail(f"cycle {c}: {open_bursts} bursts outstanding")
+
+            # Draining status, from the counts at the start of the cycle
+            expect_draining = (over_since is not None and owed > 0
+                               and c - over_since < session_drain)
+            if expect_draining != draining_logged(c):
+                self.fail(f"draining {int(draining_logged(c))} in cycle {c}, expected "
+                          f"{int(expect_draining)}")
+
+            # Delivery point, decoder demand and errors
+            error = None
+            move = None
+            if open_now and c > session_start:
+                rel = c - session_start
+                point = rel >= session.delay and (rel - session.delay) % session.period == 0
+                need = point and window <= WINDOW_VIEW and delivered < session.words
+                want = scn.desire[rel] if rel < len(scn.desire) else 0
+                starved = want > window
+                all_delivered = delivered == session.words
+                if starved != (c in starved_logged):
+                    self.fail(f"window stand-in starved {c in starved_logged} in cycle {c}")
+                if need:
+                    record["needed"] += 1
+                    if not fifo:
+                        error = ERR_UNDERRUN
+                    elif fifo[0][1]:
+                        error = ERR_BUS
+                        error_addr = (session.base + 8 * delivered) & MASK40
+                    else:
+                        move = fifo.pop(0)[0]
+                        if move != word_data((session.base + 8 * delivered) & MASK40):
+                            self.fail(f"word {delivered} in the FIFO does not match memory")
+                        delivered += 1
+                if error is None and starved and all_delivered:
+                    error = ERR_UNDERRUN
+                taken = want if 0 < want <= window else 0
+                window = window - taken + (WINDOW_VIEW if move is not None else 0)
+
+            logged_moves = by_cycle.get(("MOVE", c), [])
+            if move is not None:
+                record["moves"].append(c)
+                if len(logged_moves) != 1 or logged_moves[0][1] != move:
+                    self.fail(f"cycle {c}: expected word {move:#018x} to move, saw "
+                              f"{[hex(m[1]) for m in logged_moves]}")
+            elif logged_moves:
+                self.fail(f"unexpected word move in cycle {c}")
+            logged_errors = [item[1] for item in by_cycle.get(("ERR", c), [])]
+            if error is not None:
+                record["error"] = (c, error)
+                if logged_errors != [error]:
+                    self.fail(f"cycle {c}: expected error {error}, saw {logged_errors}")
+            elif logged_errors:
+                self.fail(f"unexpected error {logged_errors} in cycle {c}")
+
+            # Session end, by error or by the plan
+            if session is not None and end_cycle is None and c > session_start:
+                finish = error is not None or c == session.finish
+                logged_end = by_cycle.get(("END", c))
+                if finish != bool(logged_end):
+                    self.fail(f"session end in cycle {c}: expected {finish}")
+                if finish:
+                    end_cycle = c
+                    over_since = c + 1
+                    session_drain = session.drain
+                    record["end"] = c
+                    record["delivered"] = delivered
+
+            # Read data
+            for _, rid, rresp, rlast, rdata in by_cycle.get(("R", c), []):
+                if tag is None or rid != tag or not tracker:
+                    self.stale_beats += 1
+                    if record is not None:
+                        record["stale"] += 1
+                    continue
+                last_by_count = beat_index == tracker[0] - 1
+                bad = rresp in (RESP_SLVERR, RESP_DECERR) or bool(rlast) != last_by_count
+                fifo.append((rdata, bad))
+                if len(fifo) > PREFETCH_DEPTH:
+                    self.fail(f"prefetch FIFO overflows in cycle {c}")
+                if rlast or last_by_count:
+                    owed -= tracker[0] - beat_index
+                    tracker.pop(0)
+                    open_bursts -= 1
+                    beat_index = 0
+                else:
+                    owed -= 1
+                    beat_index += 1
+
+            # Drain limit reached: nothing is owed any more
+            if over_since is not None and c - over_since >= session_drain:
+                tracker = []
+                owed = open_bursts = beat_index = 0
+
+            for _, delivered_seen, addr_seen in by_cycle.get(("STATUS", c), []):
+                if delivered_seen != delivered or addr_seen != error_addr:
+                    self.fail(f"status in cycle {c}: {delivered_seen} words, {addr_seen:#x}; "
+                              f"expected {delivered}, {error_addr:#x}")
+
+            # Start clears the FIFO and the counts at the end of cycle S
+            if starting:
+                plan_index = starting[0][1]
+                if c > POWER_ON_RESET and draining_logged(c - 1):
+                    self.fail(f"start in cycle {c} while draining")
+                session = scn.sessions[plan_index]
+                session_start = c
+                if tag is not None:
+                    tag = (tag + 1) % 16
+                fifo, tracker = [], []
+                beat_index = owed = open_bursts = 0
+                over_since = None
+                end_cycle = None
+                next_addr = session.base & ~7
+                left = session.words if not session.lbist_only else 0
+                window = 0
+                delivered = 0
+                record = {"start": c, "plan": plan_index, "moves": [], "error": None,
+                          "end": None, "delivered": 0, "stale": 0, "requests": 0,
+                          "max_open": 0, "needed": 0, "first_request": None}
+                self.sessions.append(record)
+        return self
+
+    def _draining_trace(self):
+        changes = sorted(self.ev["DRAIN"])
+
+        def at(cycle):
+            value = 0
+            for when, level in changes:
+                if when > cycle:
+                    break
+                value = level
+            return bool(value)
+        return at
+
+
+def check(scenario, log):
+    """Run the model over a log; return it with its list of mismatches."""
+    return ReaderModel(scenario, parse_log(log)).run()
+
+
+def random_desire(rng, cycles, busy=0.5, top=64):
+    return [rng.randint(1, top) if rng.random() < busy else 0 for _ in range(cycles)]

@@ -1,0 +1,245 @@
+// Bound checker of the AXI stream reader
+module lnl_axi_reader_chk
+  import lnl_pkg::*;
+(
+    input logic                                     clk,
+    input logic                                     rst,
+    input logic                                     start,
+    input logic                                     session_over,
+    input logic                                     stream_open,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lnl_stream_cfg_t                          cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Address channel
+    input logic            [      LNL_AXI_ID_W-1:0] arid,
+    input logic            [    LNL_AXI_ADDR_W-1:0] araddr,
+    input logic            [     LNL_AXI_LEN_W-1:0] arlen,
+    input logic            [                   2:0] arsize,
+    input logic            [                   1:0] arburst,
+    input logic            [                   3:0] arcache,
+    input logic            [                   2:0] arprot,
+    input logic                                     arvalid,
+    input logic                                     arready,
+    input logic                                     ar_raised,
+    input logic                                     ar_loaded,
+    // Data channel
+    input logic            [      LNL_AXI_ID_W-1:0] rid,
+    input logic            [                   1:0] rresp,
+    input logic                                     rlast,
+    input logic                                     rvalid,
+    input logic                                     rready,
+    input logic            [      LNL_AXI_ID_W-1:0] tag,
+    input logic                                     beat_tracked,
+    input logic                                     last_by_count,
+    input logic            [LNL_PREFETCH_CNT_W-1:0] beat_index,
+    input logic            [LNL_PREFETCH_CNT_W-1:0] head_beats,
+    input logic                                     tracker_empty,
+    // Counts
+    input logic            [LNL_PREFETCH_CNT_W-1:0] owed,
+    input logic            [                   3:0] bursts,
+    input logic            [                   3:0] tracker_count,
+    input logic                                     tracker_full,
+    input logic                                     tracker_push,
+    input logic                                     tracker_pop,
+    input logic            [LNL_PREFETCH_CNT_W-1:0] prefetch_count,
+    input logic                                     prefetch_full,
+    input logic                                     prefetch_empty,
+    input logic                                     prefetch_push,
+    input logic                                     prefetch_pop,
+    input logic                                     flush,
+    // Delivery and errors
+    input logic                                     point,
+    input logic                                     needed,
+    input logic            [    LNL_LANE_CNT_W-1:0] avail,
+    input logic            [    LNL_LANE_CNT_W-1:0] room,
+    input logic                                     underrun_point,
+    input logic                                     underrun_end,
+    input logic                                     bus_error,
+    input logic                                     error_valid,
+    input lnl_error_e                               error_code,
+    input logic                                     draining,
+    input logic            [LNL_STREAM_WORDS_W-1:0] delivered
+);
+
+  localparam int unsigned PAGE_WORDS = LNL_AXI_BOUNDARY / 8;
+
+  logic [LNL_PREFETCH_CNT_W:0] reserved;
+  logic [                10:0] burst_last_word;
+
+  assign reserved = {1'b0, prefetch_count} + {1'b0, owed};
+  assign burst_last_word = 11'(araddr[11:3]) + 11'(arlen);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // Read address stability
+  ar_held :
+  assert property (arvalid && !arready |=> arvalid);
+  ar_stable :
+  assert property (arvalid && !arready |=> $stable(
+      {arid, araddr, arlen, arsize, arburst, arcache, arprot}
+  ));
+  ar_fixed_fields :
+  assert property (arvalid |-> arsize == LNL_AXI_SIZE_8 && arburst == LNL_AXI_BURST_INCR &&
+                   arcache == LNL_AXI_CACHE && arprot == LNL_AXI_PROT);
+  ar_word_aligned :
+  assert property (arvalid |-> araddr[2:0] == 3'b000);
+  ar_no_page_cross :
+  assert property (arvalid |-> burst_last_word < 11'(PAGE_WORDS));
+  ar_len_max :
+  assert property (arvalid |-> arlen < LNL_AXI_LEN_W'(LNL_BURST_MAX));
+  ar_len_cfg :
+  assert property (arvalid && !ar_raised |-> arlen < LNL_AXI_LEN_W'(cfg.burst_len));
+  ar_tag :
+  assert property (arvalid && !ar_raised |-> arid == tag);
+  ar_none_after_end :
+  assert property (arvalid && session_over |-> ar_raised);
+  ar_raised_loaded :
+  assert property (ar_raised |-> ar_loaded);
+  ar_raised_means_pending :
+  assert property (ar_raised |-> $past(arvalid && !arready));
+
+  // Outstanding bursts and owed beats
+  bursts_limit :
+  assert property (stream_open |-> bursts <= cfg.outstanding);
+  bursts_max :
+  assert property (bursts <= 4'(LNL_OUTSTANDING_MAX));
+  reserve_limit :
+  assert property (reserved <= (LNL_PREFETCH_CNT_W + 1)'(LNL_PREFETCH_DEPTH));
+  tracker_behind_bursts :
+  assert property (!flush && !start |-> tracker_count <= bursts);
+  owed_with_bursts :
+  assert property ((bursts == '0) |-> (owed == '0));
+
+  // Queues
+  prefetch_no_overflow :
+  assert property (prefetch_push |-> !prefetch_full);
+  prefetch_no_underflow :
+  assert property (prefetch_pop |-> !prefetch_empty);
+  tracker_no_overflow :
+  assert property (tracker_push |-> !tracker_full);
+  tracker_no_underflow :
+  assert property (tracker_pop |-> !tracker_empty);
+  beat_index_idle :
+  assert property (tracker_empty |-> beat_index == '0);
+  beat_in_burst :
+  assert property (!tracker_empty |-> beat_index < head_beats);
+  stale_beat_dropped :
+  assert property (beat_tracked |-> rid == tag);
+
+  // Data channel stays open outside reset
+  rready_high :
+  assert property (rready);
+  rready_while_owed :
+  assert property (owed != '0 |-> rready);
+  draining_after_end :
+  assert property (draining |-> session_over && owed != '0);
+
+  // Delivery
+  avail_one_word :
+  assert property (avail <= LNL_LANE_CNT_W'(1));
+  avail_at_needed_point :
+  assert property (avail != '0 |-> needed && room != '0);
+  needed_at_point :
+  assert property (needed |-> point && stream_open);
+  delivered_in_range :
+  assert property (stream_open |-> delivered <= cfg.words);
+  error_code_stream :
+  assert property (error_valid |-> error_code == LNL_ERR_BUS || error_code == LNL_ERR_UNDERRUN);
+  error_only_open :
+  assert property (error_valid |-> stream_open);
+  no_move_with_error :
+  assert property (error_valid |-> avail == '0);
+  start_clears :
+  assert property (start |=> prefetch_empty && delivered == '0);
+
+  // Reset
+  quiet_in_reset :
+  assert property (disable iff (1'b0) rst |-> !arvalid && !rready && avail == '0 && !error_valid);
+
+  // Coverage
+  several_bursts :
+  cover property (bursts >= 4'd3 && stream_open);
+  prefetch_filled :
+  cover property (prefetch_full);
+  page_split_burst :
+  cover property (arvalid && !ar_raised && burst_last_word == 11'(PAGE_WORDS - 1) &&
+                  arlen < LNL_AXI_LEN_W'(cfg.burst_len - 1'b1));
+  slverr_beat :
+  cover property (beat_tracked && rresp == LNL_AXI_RESP_SLVERR);
+  decerr_beat :
+  cover property (beat_tracked && rresp == LNL_AXI_RESP_DECERR);
+  early_rlast :
+  cover property (beat_tracked && rlast && !last_by_count);
+  missing_rlast :
+  cover property (beat_tracked && !rlast && last_by_count);
+  stale_beat :
+  cover property (rvalid && rready && rid != tag);
+  drain_by_return :
+  cover property (draining ##1 !draining && owed == '0 && !flush);
+  drain_by_limit :
+  cover property (draining ##1 flush);
+  underrun_at_point :
+  cover property (underrun_point);
+  underrun_at_end :
+  cover property (underrun_end);
+  bus_error_seen :
+  cover property (bus_error);
+
+endmodule
+
+bind lnl_axi_reader lnl_axi_reader_chk u_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .start         (session.start),
+    .session_over  (session_over),
+    .stream_open   (stream_open),
+    .cfg           (cfg),
+    .arid          (arid),
+    .araddr        (araddr),
+    .arlen         (arlen),
+    .arsize        (arsize),
+    .arburst       (arburst),
+    .arcache       (arcache),
+    .arprot        (arprot),
+    .arvalid       (arvalid),
+    .arready       (arready),
+    .ar_raised     (ar_raised),
+    .ar_loaded     (ar_loaded),
+    .rid           (rid),
+    .rresp         (rresp),
+    .rlast         (rlast),
+    .rvalid        (rvalid),
+    .rready        (rready),
+    .tag           (tag),
+    .beat_tracked  (beat_tracked),
+    .last_by_count (last_by_count),
+    .beat_index    (beat_index),
+    .head_beats    (head_beats),
+    .tracker_empty (tracker_empty),
+    .owed          (owed),
+    .bursts        (bursts),
+    .tracker_count (tracker_count),
+    .tracker_full  (tracker_full),
+    .tracker_push  (ar_first),
+    .tracker_pop   (beat_tracked && burst_end),
+    .prefetch_count(prefetch_count),
+    .prefetch_full (prefetch_full),
+    .prefetch_empty(prefetch_empty),
+    .prefetch_push (prefetch_push),
+    .prefetch_pop  (prefetch_pop),
+    .flush         (flush),
+    .point         (point),
+    .needed        (needed),
+    .avail         (words.avail),
+    .room          (words.room),
+    .underrun_point(underrun_point),
+    .underrun_end  (underrun_end),
+    .bus_error     (bus_error),
+    .error_valid   (error_valid),
+    .error_code    (error_code),
+    .draining      (status.draining),
+    .delivered     (delivered)
+);

@@ -938,7 +938,9 @@ min(burst length, words not yet requested, words up to the next 4 KB
 boundary) beats, so it never crosses a 4 KB boundary. It is requested when the
 outstanding bursts are fewer than the outstanding limit and the prefetch FIFO
 count plus the beats requested but not yet returned plus this burst's beats is
-at most 32. arvalid stays high with stable fields until arready. arid carries
+at most 32. Outstanding bursts and beats owed count a burst from the cycle in
+which it is decided, one cycle before arvalid rises. arvalid stays high with
+stable fields until arready. arid carries
 the session tag, which counts up by one at every start. rready is high in
 every cycle outside reset. A beat whose rid is not the session tag is dropped,
 so beats of an earlier session never enter the FIFO.
@@ -979,8 +981,11 @@ error, in cycle e), the reader raises no new request after cycle e (one
 already raised stays valid until arready) and
 STREAM_STATUS.draining is set from cycle e + 1 if any beat is outstanding. It
 clears in the cycle after the last outstanding beat has returned, or after
-STREAM_DRAIN.limit cycles from e + 1, whichever comes first. Beats that return
-after that carry an old session tag and are dropped.
+STREAM_DRAIN.limit cycles from e + 1, whichever comes first. A burst decided
+in cycle e is withdrawn and never raised. When the limit passes, the beats
+still owed are forgotten, and any that return before the next start, or later
+with an old session tag, are dropped. The session tag has 4 bits, so a beat
+held back through 16 sessions would be taken.
 
 When several errors arrive in one cycle, a decode error wins over a stream
 error (bus or underrun), which wins over a timeout, which wins over an abort.

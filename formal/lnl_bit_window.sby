@@ -1,19 +1,19 @@
-# Unbounded proof (k-induction, depth 3) at the full 128-bit window, for
-# the tester's 16-bit words and the in-field 64-bit words
+# Unbounded proof (k-induction, depth 1) at the full 128-bit window, for
+# the tester's four 16-bit lanes and the in-field single 64-bit word
 [tasks]
 word16
 word64
 
 [options]
 mode prove
-depth 3
+depth 1
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-word16: read_slang lnl_pkg.sv lnl_session_if.sv lnl_word_if.sv lnl_window_if.sv lnl_bit_window.sv lnl_bit_window_formal.sv --top lnl_bit_window_formal -G WORD_W=16
-word64: read_slang lnl_pkg.sv lnl_session_if.sv lnl_word_if.sv lnl_window_if.sv lnl_bit_window.sv lnl_bit_window_formal.sv --top lnl_bit_window_formal -G WORD_W=64
+word16: read_slang lnl_pkg.sv lnl_session_if.sv lnl_word_if.sv lnl_window_if.sv lnl_bit_window.sv lnl_bit_window_formal.sv --top lnl_bit_window_formal -G WORD_W=16 -G WORD_LANES=4
+word64: read_slang lnl_pkg.sv lnl_session_if.sv lnl_word_if.sv lnl_window_if.sv lnl_bit_window.sv lnl_bit_window_formal.sv --top lnl_bit_window_formal -G WORD_W=64 -G WORD_LANES=1
 prep -top lnl_bit_window_formal
 flatten
 techmap t:$shiftx

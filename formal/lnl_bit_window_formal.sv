@@ -2,23 +2,27 @@
 module lnl_bit_window_formal
   import lnl_pkg::*;
 #(
-    parameter int unsigned WORD_W = 16
+    parameter int unsigned WORD_W     = 16,
+    parameter int unsigned WORD_LANES = 4
 ) (
-    input logic                     clk,
-    input logic                     rst,
-    input logic                     start,
-    input logic                     words_valid,
-    input logic [       WORD_W-1:0] words_data,
-    input logic [LNL_CONSUME_W-1:0] consume,
-    input logic                     watch,
-    input logic [              5:0] watch_bit
+    input logic                                  clk,
+    input logic                                  rst,
+    input logic                                  start,
+    input logic [LNL_LANE_CNT_W-1:0]             avail,
+    input logic [    WORD_LANES-1:0][WORD_W-1:0] data,
+    input logic [ LNL_CONSUME_W-1:0]             consume,
+    input logic                                  watch,
+    input logic [               1:0]             watch_lane,
+    input logic [               5:0]             watch_bit
 );
 
   localparam int unsigned CountW = LNL_WINDOW_CNT_W;
-  localparam logic [CountW-1:0] RoomLimit = CountW'(LNL_WINDOW_BITS - WORD_W);
 
   lnl_session_if session ();
-  lnl_word_if #(.WIDTH(WORD_W)) words ();
+  lnl_word_if #(
+      .WIDTH(WORD_W),
+      .LANES(WORD_LANES)
+  ) words ();
   lnl_window_if window ();
 
   assign session.start          = start;
@@ -26,15 +30,20 @@ module lnl_bit_window_formal
   assign session.armed          = 1'b0;
   assign session.running        = 1'b0;
   assign session.stop           = 1'b0;
+  assign session.ended          = 1'b0;
   assign session.lbist_active   = 1'b0;
   assign session.lbist_patterns = '0;
+  assign session.lbist_only     = 1'b0;
   assign session.lbist_geometry = '0;
-  assign words.valid            = words_valid;
-  assign words.data             = words_data;
+  assign words.avail            = avail;
+  assign words.data             = data;
   assign window.consume         = consume;
+  assign window.consume_sel     = (LNL_WINDOW_VIEW + 1)'(1) << consume;
+  assign window.starved         = 1'b0;
 
   lnl_bit_window #(
-      .WORD_W(WORD_W)
+      .WORD_W    (WORD_W),
+      .WORD_LANES(WORD_LANES)
   ) u_window (
       .clk    (clk),
       .rst    (rst),
@@ -51,24 +60,42 @@ module lnl_bit_window_formal
   end
 
   // Bit count model and one watched bit
-  logic              accept;
-  logic [CountW-1:0] model_count;
-  logic              tracking;
-  logic [CountW-1:0] distance;
-  logic              token;
-  logic [CountW-1:0] distance_in;
+  logic [LNL_LANE_CNT_W-1:0] room;
+  logic [LNL_LANE_CNT_W-1:0] moved;
+  logic [        CountW-1:0] model_count;
+  logic                      tracking;
+  logic [        CountW-1:0] distance;
+  logic                      token;
+  logic                      catch_token;
+  logic [        CountW-1:0] distance_in;
 
-  assign accept = words_valid && words.ready;
-  assign distance_in = model_count + CountW'(watch_bit) - CountW'(consume);
+  always_comb begin
+    room = '0;
+    for (int n = 1; n <= WORD_LANES; n++) begin
+      if (int'(model_count) + n * WORD_W <= LNL_WINDOW_BITS) begin
+        room = LNL_LANE_CNT_W'(n);
+      end
+    end
+    if (rst || start) begin
+      room = '0;
+    end
+  end
+
+  assign moved = (avail < room) ? avail : room;
+  assign catch_token = !tracking && watch && (LNL_LANE_CNT_W'(watch_lane) < moved);
+  assign distance_in = model_count + CountW'(watch_lane) * CountW'(WORD_W) + CountW'(watch_bit)
+      - CountW'(consume);
 
   // The decoder consumes at most the view and at most the valid bits
   always_comb begin
     if (!started) begin
       assume (rst);
     end
+    assume (avail <= LNL_LANE_CNT_W'(WORD_LANES));
     assume (consume <= LNL_CONSUME_W'(LNL_WINDOW_VIEW));
     assume (CountW'(consume) <= model_count);
     assume (32'(watch_bit) < WORD_W);
+    assume (32'(watch_lane) < WORD_LANES);
   end
 
   always_ff @(posedge clk) begin
@@ -77,11 +104,11 @@ module lnl_bit_window_formal
       tracking    <= 1'b0;
       distance    <= '0;
     end else begin
-      model_count <= model_count + (accept ? CountW'(WORD_W) : '0) - CountW'(consume);
+      model_count <= model_count + CountW'(moved) * CountW'(WORD_W) - CountW'(consume);
       if (tracking) begin
         tracking <= (CountW'(consume) <= distance);
         distance <= distance - CountW'(consume);
-      end else if (watch && accept) begin
+      end else if (catch_token) begin
         tracking <= 1'b1;
         distance <= distance_in;
       end
@@ -89,22 +116,16 @@ module lnl_bit_window_formal
   end
 
   always_ff @(posedge clk) begin
-    if (!tracking && watch && accept) begin
-      token <= words_data[watch_bit];
+    if (catch_token) begin
+      token <= data[watch_lane][watch_bit];
     end
   end
 
-  // Window internals that make the token argument inductive
-  localparam int unsigned PointerW = $clog2(LNL_WINDOW_BITS);
-
-  logic [PointerW-1:0] token_ptr;
-
-  assign token_ptr = u_window.read_ptr + PointerW'(distance);
-
+  // Window internals that make the argument inductive
   always_comb begin
     if (started && !rst) begin
-      a_write_ptr : assert (u_window.write_ptr == u_window.read_ptr + PointerW'(model_count));
-      a_token_stored : assert (!tracking || (u_window.buffer[token_ptr] == token));
+      a_token_stored : assert (!tracking || (u_window.buffer[distance[6:0]] == token));
+      a_padding_stored : assert ((u_window.buffer >> model_count) == '0);
       a_count_range : assert (model_count <= CountW'(LNL_WINDOW_BITS));
     end
   end
@@ -112,7 +133,7 @@ module lnl_bit_window_formal
   always_comb begin
     if (started && !rst) begin
       a_count : assert (window.count == model_count);
-      a_ready : assert (words.ready == (!start && (model_count <= RoomLimit)));
+      a_room : assert (words.room == room);
       a_token_inside : assert (!tracking || (distance < model_count));
       a_token_in_view :
       assert (!tracking || (distance >= CountW'(LNL_WINDOW_VIEW))

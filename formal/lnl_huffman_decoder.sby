@@ -1,14 +1,15 @@
-# The decoder holds no state, so one step is a complete proof. Reduced code:
-# codeword lengths 1 to 6 (up to 32 symbols, 64-bit view), because the
-# decoder has no size parameter and the full 16 lengths do not finish.
+# The decoder holds no state, so a check of one step is a complete proof.
+# Reduced code: codeword lengths 1 to 4 (up to 16 symbols) with the decoder
+# built for 4-bit codes, the full 64-bit view and all five slots.
 [options]
-mode prove
+mode bmc
+depth 1
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_huffman_decoder_formal.sv --top lnl_huffman_decoder_formal -G MAX_LENGTH=6
+read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_huffman_decoder_formal_chk.sv lnl_huffman_decoder_formal.sv --top lnl_huffman_decoder_formal -G MAX_LENGTH=4
 prep -top lnl_huffman_decoder_formal
 flatten
 setundef -anyseq
@@ -19,4 +20,5 @@ rtl/lnl_window_if.sv
 rtl/lnl_dec_if.sv
 rtl/lnl_profile_if.sv
 rtl/lnl_huffman_decoder.sv
+rtl/chk/lnl_huffman_decoder_formal_chk.sv
 formal/lnl_huffman_decoder_formal.sv

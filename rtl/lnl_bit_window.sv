@@ -1,12 +1,13 @@
-// Bit window between the stream FIFO and the Huffman decoder. We keep 128 bits
-// in a circular buffer with a read pointer and a count, append a whole stream
-// word whenever it fits, and show the decoder the next 64 bits rotated down to
-// bit 0. The rotate runs from registered state only, so the decoder's consume
-// arrives late and feeds nothing but the pointer and count adders.
+// Bit window between the stream FIFO and the Huffman decoder. We keep up to
+// 128 bits in a register with the next stream bit in bit 0, so the decoder's
+// view comes straight from flops. New words are placed above the held bits from
+// registered state, and the decoder's late one-hot consume only drives the
+// final shift and the count subtract.
 module lnl_bit_window
   import lnl_pkg::*;
 #(
-    parameter int unsigned WORD_W = 16
+    parameter int unsigned WORD_W     = 16,
+    parameter int unsigned WORD_LANES = 4
 ) (
     input logic                clk,
     input logic                rst,
@@ -17,74 +18,71 @@ module lnl_bit_window
 
   localparam int unsigned WINDOW_BITS = LNL_WINDOW_BITS;
   localparam int unsigned VIEW_BITS = LNL_WINDOW_VIEW;
-  localparam int unsigned POINTER_W = $clog2(WINDOW_BITS);
-  localparam int unsigned SPAN_W = POINTER_W + 1;
   localparam int unsigned COUNT_W = LNL_WINDOW_CNT_W;
-  localparam logic [COUNT_W-1:0] ROOM_LIMIT = COUNT_W'(WINDOW_BITS - WORD_W);
-  localparam logic [COUNT_W-1:0] WORD_BITS = COUNT_W'(WORD_W);
-  localparam logic [POINTER_W-1:0] WORD_STEP = POINTER_W'(WORD_W);
+  localparam int unsigned LANE_CNT_W = LNL_LANE_CNT_W;
+  localparam int unsigned LANE_BITS = WORD_W * WORD_LANES;
+  localparam int unsigned SHIFTS = VIEW_BITS + 1;
 
-  if (WORD_W > VIEW_BITS || WORD_W == 0) begin : g_word_width_check
-    $error("lnl_bit_window: WORD_W must be 1 to 64");
+  if (WORD_W == 0 || WORD_W > VIEW_BITS || WORD_LANES == 0 ||
+      WORD_LANES > LNL_WORD_LANES_MAX || LANE_BITS > WINDOW_BITS) begin : g_width_check
+    $error("lnl_bit_window: WORD_W must be 1 to 64 and WORD_LANES 1 to 4");
   end
 
-  logic [  WINDOW_BITS-1:0] buffer;
-  logic [    POINTER_W-1:0] read_ptr;
-  logic [    POINTER_W-1:0] write_ptr;
-  logic [      COUNT_W-1:0] count;
-  logic                     accept;
+  logic [WINDOW_BITS-1:0] buffer;
+  logic [    COUNT_W-1:0] count;
 
-  logic [  WINDOW_BITS-1:0] word_placed;
-  logic [  WINDOW_BITS-1:0] word_lanes;
-  logic [2*WINDOW_BITS-1:0] data_twice;
-  logic [2*WINDOW_BITS-1:0] lanes_twice;
-  logic [       SPAN_W-1:0] place_base;
-  logic [2*WINDOW_BITS-1:0] buffer_twice;
-  logic [    VIEW_BITS-1:0] view;
-  logic [    VIEW_BITS-1:0] view_valid;
+  logic [ LANE_CNT_W-1:0] room;
+  logic [ LANE_CNT_W-1:0] moved;
+  logic [  LANE_BITS-1:0] lane_data;
+  logic [  LANE_BITS-1:0] lane_keep;
+  logic [WINDOW_BITS-1:0] placed;
+  logic [WINDOW_BITS-1:0] merged;
+  logic [    COUNT_W-1:0] merged_count;
+  logic [WINDOW_BITS-1:0] shifted;
 
-  // Word intake
-  assign words.ready = !rst && !session.start && (count <= ROOM_LIMIT);
-  assign accept      = words.valid && words.ready;
-
-  // Rotate the incoming word up to the write pointer
-  assign data_twice  = {2{WINDOW_BITS'(words.data)}};
-  assign lanes_twice = {2{WINDOW_BITS'({WORD_W{1'b1}})}};
-  assign place_base  = SPAN_W'(WINDOW_BITS) - SPAN_W'(write_ptr);
-  assign word_placed = data_twice[place_base+:WINDOW_BITS];
-  assign word_lanes  = lanes_twice[place_base+:WINDOW_BITS];
-
-  // Buffer bits are data, qualified by count
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      buffer <= (buffer & ~word_lanes) | (word_placed & word_lanes);
+  // Room in whole words from the registered count
+  always_comb begin
+    room = '0;
+    for (int n = 1; n <= WORD_LANES; n++) begin
+      if (count <= COUNT_W'(WINDOW_BITS - n * WORD_W)) begin
+        room = LANE_CNT_W'(n);
+      end
     end
   end
 
-  // Pointers and count
+  assign words.room = (rst || session.start) ? '0 : room;
+  assign moved = (words.avail < words.room) ? words.avail : words.room;
+
+  // Words moved this cycle, placed above the held bits
+  for (genvar n = 0; n < WORD_LANES; n++) begin : g_lane
+    assign lane_data[n*WORD_W+:WORD_W] = words.data[n];
+    assign lane_keep[n*WORD_W+:WORD_W] = {WORD_W{moved > LANE_CNT_W'(n)}};
+  end
+
+  assign placed = WINDOW_BITS'(lane_data & lane_keep) << count;
+  assign merged = buffer | placed;
+  assign merged_count = count + COUNT_W'(moved) * COUNT_W'(WORD_W);
+
+  // Consumed bits leave through a one-hot shift
+  always_comb begin
+    shifted = '0;
+    for (int s = 0; s < SHIFTS; s++) begin
+      shifted |= window.consume_sel[s] ? merged >> s : '0;
+    end
+  end
+
+  // Bits at or past the count stay zero, so the buffer is cleared with it
   always_ff @(posedge clk) begin
     if (rst || session.start) begin
-      read_ptr  <= '0;
-      write_ptr <= '0;
-      count     <= '0;
+      buffer <= '0;
+      count  <= '0;
     end else begin
-      read_ptr <= read_ptr + POINTER_W'(window.consume);
-      if (accept) begin
-        write_ptr <= write_ptr + WORD_STEP;
-      end
-      count <= count + (accept ? WORD_BITS : '0) - COUNT_W'(window.consume);
+      buffer <= shifted;
+      count  <= merged_count - COUNT_W'(window.consume);
     end
   end
 
-  // Decoder view
-  assign buffer_twice = {buffer, buffer};
-  assign view = buffer_twice[SPAN_W'(read_ptr)+:VIEW_BITS];
-
-  for (genvar i = 0; i < VIEW_BITS; i++) begin : g_view_valid
-    assign view_valid[i] = (count > COUNT_W'(i));
-  end
-
-  assign window.bits  = view & view_valid;
+  assign window.bits  = buffer[VIEW_BITS-1:0];
   assign window.count = count;
 
 endmodule

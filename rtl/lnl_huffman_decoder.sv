@@ -1,135 +1,326 @@
-// One decoder operation a cycle on the window's next bits. We compare the next
-// 16 bits with the 16 left-justified length limits in parallel, take the
-// shortest match, and spot the two fail codewords with masked equalities so the
-// take and consume decision never waits for the index add. A fail-block
-// codeword takes its 8 raw bits in the same cycle.
+// Row decoder: up to five codewords of one step, or one raw field, per cycle.
+// We decode the code length and both fail flags at every offset of the view in
+// parallel, turn each into a one-hot next offset, and walk the slots by
+// AND-OR over the at most 24 offsets that can precede a position, so no slot
+// waits for an adder. Index, log2 length and raw block are likewise formed at
+// every offset and picked with the slot's one-hot offset.
 module lnl_huffman_decoder
   import lnl_pkg::*;
-(
+#(
+    // Longest codeword decoded; formal runs use shorter codes
+    parameter int unsigned CODE_BITS = LNL_MAX_CODE_LEN
+) (
     lnl_window_if.reader    window,
     lnl_dec_if.decoder      dec,
     lnl_profile_if.observer profile
 );
 
-  localparam int unsigned CODE_BITS = LNL_MAX_CODE_LEN;
-  localparam int unsigned LEN_W = LNL_CODE_LEN_W;
+  localparam int unsigned VIEW_BITS = LNL_WINDOW_VIEW;
+  localparam int unsigned TABLE_BITS = LNL_MAX_CODE_LEN;
+  localparam int unsigned BLOCK_BITS = LNL_BLOCK_BITS;
+  localparam int unsigned STEP_MAX = CODE_BITS + BLOCK_BITS;
+  localparam int unsigned POSITIONS = VIEW_BITS + 1;
+  localparam int unsigned PADDED_BITS = VIEW_BITS + STEP_MAX;
+  localparam int unsigned RAW_BITS = POSITIONS + BLOCK_BITS - 1;
+  localparam int unsigned SLOTS = LNL_ROW_CODES;
+  localparam int unsigned ROW_BLOCKS = LNL_ROW_BLOCKS;
+  localparam int unsigned LENGTH_OFFSETS = CODE_BITS + 1;
   localparam int unsigned INDEX_W = LNL_INDEX_W;
   localparam int unsigned COUNT_W = LNL_WINDOW_CNT_W;
   localparam int unsigned CONSUME_W = LNL_CONSUME_W;
-  localparam int unsigned VIEW_BITS = LNL_WINDOW_VIEW;
+  localparam int unsigned BLOCKS_W = LNL_BLOCK_CNT_W;
   localparam int unsigned RAW_SHORT_BITS = 32;
-  localparam logic [CONSUME_W-1:0] BLOCK_RAW_BITS = CONSUME_W'(LNL_BLOCK_BITS);
 
-  // The fail-cluster length is not needed here, a fail-cluster codeword is
-  // taken like any other
+  // The fail-cluster length is not needed, only its masked equality
   /* verilator lint_off UNUSEDSIGNAL */
-  lnl_dec_table_t                 tables;
+  lnl_dec_table_t                                      tables;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [CODE_BITS-1:0] next_code;
-  logic           [CODE_BITS-1:0] length_match;
-  logic           [CODE_BITS-1:0] length_hit;
-  logic           [CODE_BITS-1:0] length_fits;
-  logic                           code_match;
-  logic                           code_fits;
-  logic           [    LEN_W-1:0] code_len;
-  logic           [  INDEX_W-1:0] code_low;
-  logic           [  INDEX_W-1:0] code_delta;
+  logic           [   PADDED_BITS-1:0]                 padded;
+  logic           [      RAW_BITS-1:0]                 after_fail_block;
+  logic           [     POSITIONS-1:0]                 within_view;
 
-  logic                           fail_cluster_hit;
-  logic                           fail_block_hit;
-  logic                           raw_block_follows;
-  logic           [CONSUME_W-1:0] raw_block_amount;
-  logic                           raw_block_fits;
+  // Per-offset decode
+  logic           [     POSITIONS-1:0][ CODE_BITS-1:0] code_bits;
+  logic           [     POSITIONS-1:0][ CODE_BITS-1:0] length_match;
+  logic           [     POSITIONS-1:0][ CODE_BITS-1:0] length_hit;
+  logic           [     POSITIONS-1:0]                 code_valid;
+  logic           [     POSITIONS-1:0]                 block_raw;
+  logic           [     POSITIONS-1:0][  STEP_MAX-1:0] step_code;
+  logic           [     POSITIONS-1:0][  STEP_MAX-1:0] step_block;
+  logic           [     POSITIONS-1:0]                 fits_code;
+  logic           [     POSITIONS-1:0]                 fits_block;
+  logic           [     POSITIONS-1:0][   INDEX_W-1:0] index_at;
+  logic           [     POSITIONS-1:0][BLOCK_BITS-1:0] raw_at;
+  logic           [LENGTH_OFFSETS-1:0][LNL_LOG2_W-1:0] log2_at;
 
-  logic                           op_code;
-  logic                           op_raw;
-  logic           [CONSUME_W-1:0] raw_amount;
-  logic                           raw_fits;
-  logic           [CONSUME_W-1:0] code_amount;
-  logic                           code_ready;
-  logic           [CONSUME_W-1:0] amount;
+  // Row structure
+  logic                                                step_op;
+  logic                                                raw_op;
+  logic                                                cell_row;
+  logic                                                length_row;
+  logic                                                block_row;
+  logic                                                fail_cluster_row;
+  logic                                                length_follows;
+  logic           [         SLOTS-1:0]                 slot_exists;
+  logic           [         SLOTS-1:0]                 slot_block;
+  logic           [         SLOTS-1:0]                 slot_completes;
+  logic           [         SLOTS-1:0]                 slot_allowed;
+
+  // Slot chain
+  logic           [         SLOTS-1:0][ POSITIONS-1:0] slot_at;
+  logic           [         SLOTS-1:0][ POSITIONS-1:0] slot_end;
+  logic           [         SLOTS-1:0]                 slot_valid;
+  logic           [         SLOTS-1:0]                 slot_fits;
+  logic           [         SLOTS-1:0]                 slot_fail_block;
+  logic           [         SLOTS-1:0]                 slot_reached;
+  logic           [         SLOTS-1:0]                 slot_taken;
+  logic           [         SLOTS-1:0]                 slot_invalid;
+  logic           [         SLOTS-1:0]                 slot_last;
+  logic           [     POSITIONS-1:0]                 length_at;
+
+  logic                                                raw_fits;
+  logic           [     POSITIONS-1:0]                 raw_sel;
+  logic           [     POSITIONS-1:0]                 step_sel;
 
   assign tables = profile.table_active;
 
-  // Next 16 bits, first stream bit in the MSB
-  for (genvar i = 0; i < CODE_BITS; i++) begin : g_next_code
-    assign next_code[CODE_BITS-1-i] = window.bits[i];
+  // Zero padding past the view
+  assign padded = PADDED_BITS'(window.bits);
+  assign after_fail_block = RAW_BITS'(padded >> tables.fail_block_len);
+
+  assign within_view[0] = 1'b1;
+  for (genvar q = 1; q < POSITIONS; q++) begin : g_within_view
+    assign within_view[q] = (window.count >= COUNT_W'(q));
   end
 
-  // Length compares and shortest match
-  for (genvar l = 0; l < CODE_BITS; l++) begin : g_length
-    assign length_match[l] = ({1'b0, next_code} < tables.limit[l]);
-    assign length_fits[l]  = (window.count > COUNT_W'(l));
+  // Length and fail flags at every offset
+  for (genvar p = 0; p < POSITIONS; p++) begin : g_offset
+    for (genvar i = 0; i < CODE_BITS; i++) begin : g_code_bit
+      assign code_bits[p][CODE_BITS-1-i] = padded[p+i];
+    end
+
+    // Limits are left-justified, so only the top l bits take part
+    for (genvar l = 0; l < CODE_BITS; l++) begin : g_length
+      assign length_match[p][l] = ({1'b0, code_bits[p][CODE_BITS-1-:l+1]} <
+                                   tables.limit[l][LNL_LIMIT_W-1-:l+2]);
+      if (l == 0) begin : g_first
+        assign length_hit[p][l] = length_match[p][l];
+      end else begin : g_next
+        assign length_hit[p][l] = length_match[p][l] && !length_match[p][l-1];
+      end
+    end
+
+    assign code_valid[p] = length_match[p][CODE_BITS-1];
+    assign block_raw[p] = ((code_bits[p] & tables.fail_block_mask[TABLE_BITS-1-:CODE_BITS]) ==
+                           tables.fail_block_code[TABLE_BITS-1-:CODE_BITS]);
+
+    // Distance to the next offset, one-hot, bit d for d + 1 bits
+    always_comb begin
+      step_code[p]  = '0;
+      step_block[p] = '0;
+      for (int d = 0; d < CODE_BITS; d++) begin
+        step_code[p][d]  = length_hit[p][d];
+        step_block[p][d] = length_hit[p][d] && !block_raw[p];
+      end
+      for (int d = 0; d < CODE_BITS; d++) begin
+        step_block[p][d+BLOCK_BITS] |= length_hit[p][d] && block_raw[p];
+      end
+    end
+
+    always_comb begin
+      fits_code[p]  = 1'b0;
+      fits_block[p] = 1'b0;
+      for (int d = 0; d < STEP_MAX; d++) begin
+        if (p + d + 1 < POSITIONS) begin
+          fits_code[p]  = fits_code[p] || (step_code[p][d] && within_view[p+d+1]);
+          fits_block[p] = fits_block[p] || (step_block[p][d] && within_view[p+d+1]);
+        end
+      end
+    end
+
+    // Index of the codeword at this offset
+    always_comb begin
+      logic [INDEX_W-1:0] value_low;
+      logic [INDEX_W-1:0] delta;
+      value_low = '0;
+      delta = '0;
+      for (int l = 0; l < CODE_BITS; l++) begin
+        if (length_hit[p][l]) begin
+          value_low |= INDEX_W'(code_bits[p] >> (CODE_BITS - 1 - l));
+          delta |= tables.delta[l];
+        end
+      end
+      index_at[p] = value_low + delta;
+    end
+
+    assign raw_at[p] = after_fail_block[p+:BLOCK_BITS];
   end
+
+  // A Length codeword sits at offset 0 or right behind the Cell codeword
+  for (genvar p = 0; p < LENGTH_OFFSETS; p++) begin : g_log2
+    assign log2_at[p] = profile.active.log2_len[index_at[p]];
+  end
+
+  // Row structure, known before the chain
+  assign step_op = dec.go && (dec.op == LNL_DEC_STEP);
+  assign raw_op = dec.go && ((dec.op == LNL_DEC_RAW32) || (dec.op == LNL_DEC_RAW64));
+  assign cell_row = (dec.mode == LNL_MODE_CELL);
+  assign length_row = (dec.mode == LNL_MODE_LENGTH);
+  assign block_row = (dec.mode == LNL_MODE_BLOCK);
+  assign fail_cluster_row = cell_row &&
+      ((code_bits[0] & tables.fail_cluster_mask[TABLE_BITS-1-:CODE_BITS]) ==
+       tables.fail_cluster_code[TABLE_BITS-1-:CODE_BITS]);
+  assign length_follows = cell_row && !fail_cluster_row;
 
   always_comb begin
-    logic shorter;
-    shorter = 1'b0;
-    for (int l = 0; l < CODE_BITS; l++) begin
-      length_hit[l] = length_match[l] && !shorter;
-      shorter       = shorter || length_match[l];
+    for (int k = 0; k < SLOTS; k++) begin
+      if (k == 0) begin
+        slot_exists[k] = 1'b1;
+        slot_block[k] = block_row;
+        slot_completes[k] = length_row || (block_row && dec.blocks_left == BLOCKS_W'(1));
+      end else begin
+        slot_exists[k] = (length_follows && k == 1) ||
+            (block_row && k < ROW_BLOCKS && BLOCKS_W'(k) < dec.blocks_left) ||
+            (fail_cluster_row && BLOCKS_W'(k - 1) < dec.blocks_left);
+        slot_block[k] = !length_follows;
+        slot_completes[k] = (length_follows && k == 1) ||
+            (block_row && dec.blocks_left == BLOCKS_W'(k + 1)) ||
+            (fail_cluster_row && dec.blocks_left == BLOCKS_W'(k));
+      end
+      slot_allowed[k] = slot_exists[k] && (!slot_completes[k] || dec.room);
     end
   end
 
-  assign code_match = |length_match;
-  assign code_fits  = |(length_hit & length_fits);
+  // Slot chain on one-hot offsets
+  assign slot_at[0] = POSITIONS'(1);
 
-  // Length, codeword value and delta of the shortest match
-  always_comb begin
-    code_len   = '0;
-    code_low   = '0;
-    code_delta = '0;
-    for (int l = 0; l < CODE_BITS; l++) begin
-      if (length_hit[l]) begin
-        code_len |= LEN_W'(l + 1);
-        code_low |= INDEX_W'(next_code >> (CODE_BITS - 1 - l));
-        code_delta |= tables.delta[l];
+  for (genvar k = 0; k < SLOTS; k++) begin : g_chain
+    if (k > 0) begin : g_start
+      assign slot_at[k] = slot_end[k-1];
+    end
+
+    for (genvar q = 0; q < POSITIONS; q++) begin : g_end
+      always_comb begin
+        slot_end[k][q] = 1'b0;
+        for (int d = 0; d < STEP_MAX; d++) begin
+          if (q - d - 1 >= k && q - d - 1 <= STEP_MAX * k) begin
+            slot_end[k][q] = slot_end[k][q] || (slot_at[k][q-d-1] &&
+                (slot_block[k] ? step_block[q-d-1][d] : step_code[q-d-1][d]));
+          end
+        end
       end
     end
   end
 
-  assign dec.index = code_low + code_delta;
-
-  // Fail codewords
-  assign fail_cluster_hit = ((next_code & tables.fail_cluster_mask) == tables.fail_cluster_code);
-  assign fail_block_hit = ((next_code & tables.fail_block_mask) == tables.fail_block_code);
-
-  // Raw block behind a fail-block codeword
-  assign raw_block_follows = (dec.op == LNL_DEC_BLOCK) && fail_block_hit;
-  assign raw_block_amount = CONSUME_W'(tables.fail_block_len) + BLOCK_RAW_BITS;
-  assign raw_block_fits = (window.count >= COUNT_W'(raw_block_amount));
-  assign dec.raw_block = LNL_BLOCK_BITS'(window.bits >> tables.fail_block_len);
-
-  // Codeword operations
-  assign op_code = (dec.op == LNL_DEC_CODE) || (dec.op == LNL_DEC_BLOCK);
-  assign code_amount = raw_block_follows ? raw_block_amount : CONSUME_W'(code_len);
-  assign code_ready = code_match && (raw_block_follows ? raw_block_fits : code_fits);
-
-  assign dec.invalid = op_code && !code_match;
-  assign dec.fail_cluster = op_code && fail_cluster_hit;
-  assign dec.fail_block = raw_block_follows;
-
-  // Raw reads
-  assign op_raw = (dec.op == LNL_DEC_RAW32) || (dec.op == LNL_DEC_RAW64);
-  assign raw_amount = (dec.op == LNL_DEC_RAW64) ? CONSUME_W'(VIEW_BITS) :
-      CONSUME_W'(RAW_SHORT_BITS);
-  assign raw_fits = (window.count >= COUNT_W'(raw_amount));
-  assign dec.raw = (dec.op == LNL_DEC_RAW64) ? window.bits :
-      VIEW_BITS'(window.bits[RAW_SHORT_BITS-1:0]);
-
-  // Take and consume
+  // Outcome at each slot's offset
   always_comb begin
-    dec.take = 1'b0;
-    amount   = '0;
-    if (op_code) begin
-      dec.take = dec.go && code_ready;
-      amount   = code_amount;
-    end else if (op_raw) begin
-      dec.take = dec.go && raw_fits;
-      amount   = raw_amount;
+    for (int k = 0; k < SLOTS; k++) begin
+      slot_valid[k] = 1'b0;
+      slot_fits[k] = 1'b0;
+      slot_fail_block[k] = 1'b0;
+      dec.index[k] = '0;
+      dec.raw_block[k] = '0;
+      for (int p = k; p < POSITIONS; p++) begin
+        if (p <= STEP_MAX * k) begin
+          slot_valid[k] = slot_valid[k] || (slot_at[k][p] && code_valid[p]);
+          slot_fits[k] = slot_fits[k] ||
+              (slot_at[k][p] && (slot_block[k] ? fits_block[p] : fits_code[p]));
+          slot_fail_block[k] = slot_fail_block[k] || (slot_at[k][p] && block_raw[p]);
+          dec.index[k] |= slot_at[k][p] ? index_at[p] : '0;
+          dec.raw_block[k] |= slot_at[k][p] ? raw_at[p] : '0;
+        end
+      end
     end
   end
 
-  assign window.consume = dec.take ? amount : '0;
+  // Take rule
+  for (genvar k = 0; k < SLOTS; k++) begin : g_take
+    if (k == 0) begin : g_first
+      assign slot_reached[k] = step_op;
+    end else begin : g_next
+      assign slot_reached[k] = slot_taken[k-1] && !slot_completes[k-1];
+    end
+    assign slot_taken[k]   = slot_reached[k] && slot_allowed[k] && slot_valid[k] && slot_fits[k];
+    assign slot_invalid[k] = slot_reached[k] && slot_allowed[k] && !slot_valid[k];
+  end
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_last
+    if (k == SLOTS - 1) begin : g_end
+      assign slot_last[k] = slot_taken[k];
+    end else begin : g_inner
+      assign slot_last[k] = slot_taken[k] && !slot_taken[k+1];
+    end
+  end
+
+  // The Length codeword's offset for the log2 lookup
+  assign length_at = length_row ? slot_at[0] : slot_at[1];
+
+  always_comb begin
+    dec.length_log2 = '0;
+    for (int p = 0; p < LENGTH_OFFSETS; p++) begin
+      dec.length_log2 |= length_at[p] ? log2_at[p] : '0;
+    end
+  end
+
+  // Row outcome
+  always_comb begin
+    dec.blocks_taken = '0;
+    for (int k = 0; k < SLOTS; k++) begin
+      dec.blocks_taken += LNL_ROW_CNT_W'(slot_taken[k] && slot_block[k]);
+    end
+  end
+
+  assign dec.taken = slot_taken;
+  assign dec.invalid = |slot_invalid;
+  assign dec.complete = |(slot_taken & slot_completes);
+  assign dec.fail_cluster = slot_taken[0] && fail_cluster_row;
+  assign dec.fail_block = slot_taken & slot_block & slot_fail_block;
+
+  // Raw reads
+  assign raw_fits = (dec.op == LNL_DEC_RAW64) ? within_view[VIEW_BITS] :
+      within_view[RAW_SHORT_BITS];
+  assign dec.raw = (dec.op == LNL_DEC_RAW64) ? window.bits :
+      VIEW_BITS'(window.bits[RAW_SHORT_BITS-1:0]);
+
+  always_comb begin
+    raw_sel = '0;
+    if (dec.op == LNL_DEC_RAW64) begin
+      raw_sel[VIEW_BITS] = 1'b1;
+    end else begin
+      raw_sel[RAW_SHORT_BITS] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    step_sel = '0;
+    for (int k = 0; k < SLOTS; k++) begin
+      step_sel |= slot_last[k] ? slot_end[k] : '0;
+    end
+  end
+
+  assign dec.take = step_op ? slot_taken[0] : raw_op && raw_fits;
+
+  // Consumed bits, one-hot first because the window shifts by it
+  always_comb begin
+    window.consume_sel = '0;
+    if (raw_op && raw_fits) begin
+      window.consume_sel = raw_sel;
+    end else if (step_op && slot_taken[0]) begin
+      window.consume_sel = step_sel;
+    end else begin
+      window.consume_sel[0] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    window.consume = '0;
+    for (int q = 0; q < POSITIONS; q++) begin
+      window.consume |= window.consume_sel[q] ? CONSUME_W'(q) : '0;
+    end
+  end
+
+  // A completing slot held back by command room is not waiting for bits
+  assign window.starved = (step_op && !slot_taken[0] && !dec.invalid && slot_allowed[0]) ||
+      (raw_op && !raw_fits);
 
 endmodule

@@ -42,6 +42,7 @@ def test_full_fifo_drops_ticks(binary):
     stats = run_case(binary, "fifo_full", seed=3)
     assert int(stats["dropped"]) >= 12
     assert int(stats["taken"]) == int(stats["popped"])
+    assert int(stats["full_moves"]) > 0
 
 
 @pytest.mark.parametrize("seed", [4, 5, 6])
@@ -49,6 +50,7 @@ def test_random_traffic(binary, seed):
     stats = run_case(binary, "random_traffic", seed=seed)
     assert int(stats["taken"]) == int(stats["popped"])
     assert int(stats["dropped"]) > 0
+    assert int(stats["full_moves"]) > 0
 
 
 def test_no_sampling_in_reset(binary):

@@ -2,27 +2,40 @@
 module lnl_bit_window_chk
   import lnl_pkg::*;
 #(
-    parameter int unsigned WORD_W = 16
+    parameter int unsigned WORD_W     = 16,
+    parameter int unsigned WORD_LANES = 4
 ) (
     input logic                        clk,
     input logic                        rst,
     input logic                        start,
-    input logic                        words_valid,
-    input logic                        words_ready,
+    input logic [  LNL_LANE_CNT_W-1:0] avail,
+    input logic [  LNL_LANE_CNT_W-1:0] room,
+    input logic [  LNL_LANE_CNT_W-1:0] moved,
     input logic [LNL_WINDOW_CNT_W-1:0] count,
     input logic [   LNL_CONSUME_W-1:0] consume,
-    input logic [ LNL_WINDOW_VIEW-1:0] bits
+    input logic [   LNL_WINDOW_VIEW:0] consume_sel,
+    input logic [ LNL_WINDOW_VIEW-1:0] bits,
+    input logic [ LNL_WINDOW_BITS-1:0] buffer,
+    input logic                        starved
 );
 
-  localparam int unsigned ROOM_LIMIT = LNL_WINDOW_BITS - WORD_W;
+  localparam int unsigned COUNT_W = LNL_WINDOW_CNT_W;
 
-  logic                        accept;
-  logic [LNL_WINDOW_CNT_W-1:0] added;
-  logic [ LNL_WINDOW_VIEW-1:0] beyond_count;
+  logic [ LNL_LANE_CNT_W-1:0] room_rule;
+  logic [        COUNT_W-1:0] added;
+  logic [LNL_WINDOW_BITS-1:0] beyond_count;
 
-  assign accept = words_valid && words_ready;
-  assign added = accept ? LNL_WINDOW_CNT_W'(WORD_W) : '0;
-  assign beyond_count = (count >= LNL_WINDOW_CNT_W'(LNL_WINDOW_VIEW)) ? '0 : bits >> count;
+  always_comb begin
+    room_rule = '0;
+    for (int n = 1; n <= WORD_LANES; n++) begin
+      if (int'(count) + n * WORD_W <= LNL_WINDOW_BITS) begin
+        room_rule = LNL_LANE_CNT_W'(n);
+      end
+    end
+  end
+
+  assign added = COUNT_W'(moved) * COUNT_W'(WORD_W);
+  assign beyond_count = buffer >> count;
 
   default clocking @(posedge clk);
   endclocking
@@ -30,44 +43,57 @@ module lnl_bit_window_chk
   default disable iff (rst);
 
   // Count bounds
-  count_range :
-  assert property (count <= LNL_WINDOW_CNT_W'(LNL_WINDOW_BITS));
-  consume_range :
-  assert property (LNL_WINDOW_CNT_W'(consume) <= count && consume <= LNL_CONSUME_W'(LNL_WINDOW_VIEW));
-  count_step :
-  assert property (!start |=> count == $past(
-      count
-  ) + $past(
-      added
-  ) - LNL_WINDOW_CNT_W'($past(
-      consume
-  )));
-  cleared :
-  assert property (start |=> count == '0);
-  cleared_by_reset :
-  assert property (disable iff (1'b0) rst |=> count == '0);
+  a_count_range :
+  assert property (count <= COUNT_W'(LNL_WINDOW_BITS));
+  a_consume_range :
+  assert property (COUNT_W'(consume) <= count && consume <= LNL_CONSUME_W'(LNL_WINDOW_VIEW));
+  a_consume_one_hot :
+  assert property ($onehot(consume_sel) && consume_sel[consume]);
+  a_count_step :
+  assert property (!start |=> count == $past(count) + $past(added) - COUNT_W'($past(consume)));
+  a_cleared :
+  assert property (start |=> count == '0 && buffer == '0);
+  a_cleared_by_reset :
+  assert property (disable iff (1'b0) rst |=> count == '0 && buffer == '0);
 
-  // Word intake
-  ready_rule :
-  assert property (words_ready == (!start && count <= LNL_WINDOW_CNT_W'(ROOM_LIMIT)));
-  no_intake_in_reset :
-  assert property (disable iff (1'b0) rst |-> !words_ready);
+  // Word hand-over
+  a_room_rule :
+  assert property (room == (start ? '0 : room_rule));
+  a_moved_rule :
+  assert property (moved == ((avail < room) ? avail : room));
+  a_no_intake_in_reset :
+  assert property (disable iff (1'b0) rst |-> room == '0);
 
-  // Zero padding
-  padding_zero :
+  // Zero padding, and the view is the buffer front
+  a_padding_zero :
   assert property (beyond_count == '0);
+  a_view_from_buffer :
+  assert property (bits == buffer[LNL_WINDOW_VIEW-1:0]);
+
+  // Coverage
+  c_window_starved :
+  cover property (starved);
+  c_window_full :
+  cover property (count == COUNT_W'(LNL_WINDOW_BITS));
+  c_all_lanes_moved :
+  cover property (moved == LNL_LANE_CNT_W'(WORD_LANES));
 
 endmodule
 
 bind lnl_bit_window lnl_bit_window_chk #(
-    .WORD_W(WORD_W)
+    .WORD_W    (WORD_W),
+    .WORD_LANES(WORD_LANES)
 ) u_chk (
     .clk        (clk),
     .rst        (rst),
     .start      (session.start),
-    .words_valid(words.valid),
-    .words_ready(words.ready),
+    .avail      (words.avail),
+    .room       (words.room),
+    .moved      (moved),
     .count      (window.count),
     .consume    (window.consume),
-    .bits       (window.bits)
+    .consume_sel(window.consume_sel),
+    .bits       (window.bits),
+    .buffer     (buffer),
+    .starved    (window.starved)
 );

@@ -2,17 +2,17 @@
 module lnl_bit_window_formal_chk
   import lnl_pkg::*;
 #(
-    parameter int unsigned WORD_W = 16
+    parameter int unsigned WORD_W     = 16,
+    parameter int unsigned WORD_LANES = 4
 ) (
-    input logic                        clk,
-    input logic                        rst,
-    input logic                        start,
-    input logic                        words_valid,
-    input logic                        words_ready,
-    input logic [          WORD_W-1:0] words_data,
-    input logic [LNL_WINDOW_CNT_W-1:0] count,
-    input logic [   LNL_CONSUME_W-1:0] consume,
-    input logic [ LNL_WINDOW_VIEW-1:0] bits
+    input logic                                    clk,
+    input logic                                    rst,
+    input logic                                    start,
+    input logic [  LNL_LANE_CNT_W-1:0]             moved,
+    input logic [      WORD_LANES-1:0][WORD_W-1:0] data,
+    input logic [LNL_WINDOW_CNT_W-1:0]             count,
+    input logic [   LNL_CONSUME_W-1:0]             consume,
+    input logic [ LNL_WINDOW_VIEW-1:0]             bits
 );
 
   localparam int unsigned CountW = LNL_WINDOW_CNT_W;
@@ -20,19 +20,22 @@ module lnl_bit_window_formal_chk
   logic [      15:0] watch_lfsr;
   logic              watch;
   logic [       5:0] watch_bit;
-  logic              accept;
+  logic [       1:0] watch_lane;
+  logic              catch_token;
   logic [CountW-1:0] model_count;
   logic              tracking;
   logic [CountW-1:0] distance;
   logic              token;
   logic [CountW-1:0] distance_in;
 
-  assign watch       = watch_lfsr[0] && watch_lfsr[1];
-  assign watch_bit   = 6'(32'(watch_lfsr[15:10]) % WORD_W);
-  assign accept      = words_valid && words_ready;
-  assign distance_in = model_count + CountW'(watch_bit) - CountW'(consume);
+  assign watch = watch_lfsr[0] && watch_lfsr[1];
+  assign watch_bit = 6'(32'(watch_lfsr[15:10]) % WORD_W);
+  assign watch_lane = 2'(32'(watch_lfsr[9:8]) % WORD_LANES);
+  assign catch_token = !tracking && watch && (LNL_LANE_CNT_W'(watch_lane) < moved);
+  assign distance_in = model_count + CountW'(watch_lane) * CountW'(WORD_W) + CountW'(watch_bit)
+      - CountW'(consume);
 
-  // Watched word and bit, picked by a small LFSR
+  // Watched lane and bit, picked by a small LFSR
   always_ff @(posedge clk) begin
     if (rst) begin
       watch_lfsr <= 16'h0001;
@@ -50,11 +53,11 @@ module lnl_bit_window_formal_chk
       tracking    <= 1'b0;
       distance    <= '0;
     end else begin
-      model_count <= model_count + (accept ? CountW'(WORD_W) : '0) - CountW'(consume);
+      model_count <= model_count + CountW'(moved) * CountW'(WORD_W) - CountW'(consume);
       if (tracking) begin
         tracking <= (CountW'(consume) <= distance);
         distance <= distance - CountW'(consume);
-      end else if (watch && accept) begin
+      end else if (catch_token) begin
         tracking <= 1'b1;
         distance <= distance_in;
       end
@@ -62,8 +65,8 @@ module lnl_bit_window_formal_chk
   end
 
   always_ff @(posedge clk) begin
-    if (!tracking && watch && accept) begin
-      token <= words_data[watch_bit];
+    if (catch_token) begin
+      token <= 1'(data[watch_lane] >> watch_bit);
     end
   end
 
@@ -81,15 +84,15 @@ module lnl_bit_window_formal_chk
 endmodule
 
 bind lnl_bit_window lnl_bit_window_formal_chk #(
-    .WORD_W(WORD_W)
+    .WORD_W    (WORD_W),
+    .WORD_LANES(WORD_LANES)
 ) u_formal_chk (
-    .clk        (clk),
-    .rst        (rst),
-    .start      (session.start),
-    .words_valid(words.valid),
-    .words_ready(words.ready),
-    .words_data (words.data),
-    .count      (window.count),
-    .consume    (window.consume),
-    .bits       (window.bits)
+    .clk    (clk),
+    .rst    (rst),
+    .start  (session.start),
+    .moved  (moved),
+    .data   (words.data),
+    .count  (window.count),
+    .consume(window.consume),
+    .bits   (window.bits)
 );

@@ -2,23 +2,31 @@
 module lnl_tester_ingress_chk
   import lnl_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst,
-    input logic [          LNL_PHASE_W-1:0] phase,
-    input logic                             armed,
-    input logic                             running,
-    input logic                             start,
-    input logic [         LNL_CHANNELS-1:0] channel_word,
-    input logic                             sync_hit,
-    input logic                             fifo_push,
-    input logic                             fifo_pop,
-    input logic                             fifo_full,
-    input logic                             fifo_empty,
-    input logic [LNL_STREAM_FIFO_CNT_W-1:0] fifo_count,
-    input logic                             words_valid,
-    input logic                             words_ready,
-    input logic [         LNL_CHANNELS-1:0] words_data
+    input logic                                               clk,
+    input logic                                               rst,
+    input logic [          LNL_PHASE_W-1:0]                   phase,
+    input logic                                               armed,
+    input logic                                               running,
+    input logic                                               start,
+    input logic [         LNL_CHANNELS-1:0]                   channel_word,
+    input logic                                               sync_hit,
+    input logic                                               fifo_push,
+    input logic                                               fifo_full,
+    input logic                                               dropped,
+    input logic [LNL_STREAM_FIFO_CNT_W-1:0]                   fifo_count,
+    input logic [       LNL_LANE_CNT_W-1:0]                   avail,
+    input logic [       LNL_LANE_CNT_W-1:0]                   room,
+    input logic [       LNL_LANE_CNT_W-1:0]                   popped,
+    input logic [   LNL_WORD_LANES_MAX-1:0][LNL_CHANNELS-1:0] data
 );
+
+  localparam int unsigned COUNT_W = LNL_STREAM_FIFO_CNT_W;
+  localparam int unsigned LANES = LNL_WORD_LANES_MAX;
+
+  logic [LNL_LANE_CNT_W-1:0] avail_rule;
+
+  assign avail_rule = (fifo_count >= COUNT_W'(LANES)) ? LNL_LANE_CNT_W'(LANES) :
+      LNL_LANE_CNT_W'(fifo_count);
 
   default clocking @(posedge clk);
   endclocking
@@ -26,34 +34,57 @@ module lnl_tester_ingress_chk
   default disable iff (rst);
 
   // Stream FIFO
-  fifo_push_not_full :
+  a_push_not_full :
   assert property (fifo_push |-> !fifo_full);
-  fifo_pop_not_empty :
-  assert property (fifo_pop |-> !fifo_empty);
-  fifo_count_range :
-  assert property (fifo_count <= LNL_STREAM_FIFO_CNT_W'(LNL_STREAM_FIFO_DEPTH));
-  fifo_push_phase :
+  a_count_range :
+  assert property (fifo_count <= COUNT_W'(LNL_STREAM_FIFO_DEPTH));
+  a_push_phase :
   assert property (fifo_push |-> phase == LNL_PHASE_PULSE);
-  fifo_cleared :
-  assert property (start |=> fifo_empty);
+  a_count_step :
+  assert property (!start |=> fifo_count == $past(
+      fifo_count
+  ) + COUNT_W'($past(
+      fifo_push
+  )) - COUNT_W'($past(
+      popped
+  )));
+  a_cleared :
+  assert property (start |=> fifo_count == '0);
+
+  // Word hand-over
+  a_avail_rule :
+  assert property (avail == avail_rule);
+  a_popped_rule :
+  assert property (popped == ((avail < room) ? avail : room));
+  a_lanes_held :
+  assert property (avail != '0 && room == '0 && !fifo_push && !start |=> data[0] == $past(data[0]));
+  a_lanes_advance :
+  assert property (avail == LNL_LANE_CNT_W'(LANES) && popped == LNL_LANE_CNT_W'(1) && !start
+                   |=> data[0] == $past(
+      data[1]
+  ) && data[2] == $past(
+      data[3]
+  ));
 
   // Sync word
-  sync_hit_when_armed :
+  a_sync_hit_when_armed :
   assert property (sync_hit |-> armed && !running && phase == LNL_PHASE_PULSE);
-  sync_hit_word :
+  a_sync_hit_word :
   assert property (sync_hit |-> channel_word == LNL_SYNC_WORD);
 
-  // Word handshake
-  words_valid_held :
-  assert property (words_valid && !words_ready && !start |=> words_valid && $stable(words_data));
-
   // Reset
-  no_sample_in_reset :
+  a_no_sample_in_reset :
   assert property (disable iff (1'b0) rst |=> $stable(channel_word));
-  no_word_in_reset :
-  assert property (disable iff (1'b0) rst |-> !words_valid && !sync_hit);
-  empty_after_reset :
-  assert property (disable iff (1'b0) rst |=> !words_valid);
+  a_no_word_in_reset :
+  assert property (disable iff (1'b0) rst |-> avail == '0 && !sync_hit);
+  a_empty_after_reset :
+  assert property (disable iff (1'b0) rst |=> fifo_count == '0);
+
+  // Coverage
+  c_full_tick_dropped :
+  cover property (dropped);
+  c_four_words_moved :
+  cover property (popped == LNL_LANE_CNT_W'(LANES));
 
 endmodule
 
@@ -67,11 +98,11 @@ bind lnl_tester_ingress lnl_tester_ingress_chk u_chk (
     .channel_word(channel_word),
     .sync_hit    (sync_hit),
     .fifo_push   (fifo_push),
-    .fifo_pop    (fifo_pop),
     .fifo_full   (fifo_full),
-    .fifo_empty  (fifo_empty),
+    .dropped     (dropped),
     .fifo_count  (fifo_count),
-    .words_valid (words.valid),
-    .words_ready (words.ready),
-    .words_data  (words.data)
+    .avail       (words.avail),
+    .room        (words.room),
+    .popped      (popped),
+    .data        (words.data)
 );

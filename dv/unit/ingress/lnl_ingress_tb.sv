@@ -13,7 +13,10 @@ module lnl_ingress_tb;
   logic                    dropped;
 
   lnl_session_if session ();
-  lnl_word_if #(.WIDTH(LNL_CHANNELS)) words ();
+  lnl_word_if #(
+      .WIDTH(LNL_CHANNELS),
+      .LANES(LNL_WORD_LANES_MAX)
+  ) words ();
 
   lnl_tester_ingress dut (
       .clk     (clk),
@@ -46,6 +49,7 @@ module lnl_ingress_tb;
   int unsigned        taken_count;
   int unsigned        dropped_count;
   int unsigned        popped_count;
+  int unsigned        full_moves;
   int unsigned        last_hit_cycle;
   int unsigned        last_taken_cycle;
 
@@ -66,7 +70,11 @@ module lnl_ingress_tb;
     end else begin
       chan_in <= tick_value;
     end
-    words.ready <= ($urandom_range(99) < ready_percent);
+    words.room <= ($urandom_range(
+        99
+    ) < ready_percent) ? LNL_LANE_CNT_W'($urandom_range(
+        1, LNL_WORD_LANES_MAX
+    )) : '0;
     cycle <= rst ? 1 : cycle + 1;
   end
 
@@ -82,6 +90,8 @@ module lnl_ingress_tb;
     logic open;
     logic exp_taken;
     logic exp_dropped;
+    int unsigned exp_avail;
+    int unsigned moved;
     exp_hit = 1'b0;
     exp_taken = 1'b0;
     exp_dropped = 1'b0;
@@ -94,8 +104,11 @@ module lnl_ingress_tb;
     if (sync_hit !== exp_hit) fail($sformatf("sync_hit %b, expected %b", sync_hit, exp_hit));
     if (taken !== exp_taken) fail($sformatf("taken %b, expected %b", taken, exp_taken));
     if (dropped !== exp_dropped) fail($sformatf("dropped %b, expected %b", dropped, exp_dropped));
-    if (words.valid !== (!rst && model_fifo.size() != 0))
-      fail($sformatf("words.valid %b with %0d words in the model", words.valid, model_fifo.size()));
+    exp_avail = rst ? 0 : (model_fifo.size() < LNL_WORD_LANES_MAX) ? model_fifo.size() :
+        LNL_WORD_LANES_MAX;
+    if (words.avail !== LNL_LANE_CNT_W'(exp_avail))
+      fail($sformatf("words.avail %0d with %0d words in the model", words.avail, model_fifo.size()
+           ));
     if (sync_hit) begin
       hits++;
       last_hit_cycle = cycle;
@@ -106,13 +119,17 @@ module lnl_ingress_tb;
     end
     if (exp_dropped) dropped_count++;
 
-    // End-of-cycle updates: pop, push, then clear
-    if (words.valid && words.ready && model_fifo.size() != 0) begin
-      if (words.data !== model_fifo[0])
-        fail($sformatf("word %h, expected %h", words.data, model_fifo[0]));
-      void'(model_fifo.pop_front());
-      popped_count++;
+    // Lanes hold the oldest words in order
+    for (int n = 0; n < int'(exp_avail); n++) begin
+      if (words.data[n] !== model_fifo[n])
+        fail($sformatf("lane %0d word %h, expected %h", n, words.data[n], model_fifo[n]));
     end
+
+    // End-of-cycle updates: pop, push, then clear
+    moved = (exp_avail < int'(words.room)) ? exp_avail : int'(words.room);
+    repeat (moved) void'(model_fifo.pop_front());
+    popped_count += moved;
+    if (moved == LNL_WORD_LANES_MAX) full_moves++;
     if (exp_taken) model_fifo.push_back(sampled_value);
     if (rst || session.start) model_fifo.delete();
     if (rst) begin
@@ -213,7 +230,7 @@ module lnl_ingress_tb;
   task automatic test_random_traffic();
     start_session();
     for (int i = 0; i < 40; i++) begin
-      ready_percent = $urandom_range(0, 40);
+      ready_percent = $urandom_range(0, 12);
       cycles($urandom_range(50, 600));
       if ($urandom_range(9) == 0) begin
         session.stop <= 1'b1;
@@ -274,7 +291,7 @@ module lnl_ingress_tb;
     reset_core(3);
     @(posedge clk);
     #1;
-    if (words.valid) fail("word valid after reset");
+    if (words.avail != '0) fail("words offered after reset");
     cycles(20);
     start_session();
     ready_percent = 50;
@@ -296,7 +313,7 @@ module lnl_ingress_tb;
     start_session();
     force_value = 1'b0;
     #1;
-    if (words.valid) fail("word valid after start");
+    if (words.avail != '0) fail("words offered after start");
     ready_percent = 20;
     cycles(600);
     drain();
@@ -318,6 +335,7 @@ module lnl_ingress_tb;
     taken_count = 0;
     dropped_count = 0;
     popped_count = 0;
+    full_moves = 0;
     last_hit_cycle = 0;
     last_taken_cycle = 0;
     model_sampled = 1'b0;
@@ -331,7 +349,7 @@ module lnl_ingress_tb;
     session.lbist_active = 1'b0;
     session.lbist_patterns = '0;
     session.lbist_geometry = '0;
-    words.ready = 1'b0;
+    words.room = '0;
     cycle = 0;
     if (name != "reset_no_sample" && name != "first_cycle_after_reset") begin
       reset_core(4);
@@ -349,8 +367,8 @@ module lnl_ingress_tb;
       default: fail({"unknown test ", name});
     endcase
     cycles(4);
-    $display("STATS hits=%0d taken=%0d dropped=%0d popped=%0d", hits, taken_count, dropped_count,
-             popped_count);
+    $display("STATS hits=%0d taken=%0d dropped=%0d popped=%0d full_moves=%0d", hits, taken_count,
+             dropped_count, popped_count, full_moves);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

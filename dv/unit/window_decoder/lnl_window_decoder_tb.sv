@@ -1,38 +1,42 @@
-// Unit testbench of the bit window and the Huffman decoder. The testbench acts
-// as the stream FIFO and the decode controller, and checks every cycle
-// against the operation list and stream written by the Python test.
+// Unit testbench of the bit window and the row decoder. It replays one vector
+// per cycle (controller request, word supply, reset and profile bank) and
+// compares the outputs with the expected values in the same vector.
 module lnl_window_decoder_tb;
   import lnl_pkg::*;
 
   parameter int unsigned WORD_W = 16;
+  parameter int unsigned WORD_LANES = 4;
 
-  localparam int unsigned MAX_WORDS = 1 << 16;
-  localparam int unsigned MAX_OPS = 1 << 15;
-  localparam int unsigned TABLE_WORDS = 38;
+  localparam int unsigned MAX_WORDS = 1 << 18;
+  localparam int unsigned BANK_WORDS = 88;
+  localparam int unsigned ERROR_LIMIT = 10;
 
-  // Operation list fields
-  localparam int unsigned F_RAW = 0;
-  localparam int unsigned F_RAW_BLOCK = 64;
-  localparam int unsigned F_INDEX = 72;
-  localparam int unsigned F_NEED = 80;
-  localparam int unsigned F_CONSUME = 88;
-  localparam int unsigned F_OP = 96;
-  localparam int unsigned F_INVALID = 100;
-  localparam int unsigned F_FAIL_CLUSTER = 101;
-  localparam int unsigned F_FAIL_BLOCK = 102;
-  localparam int unsigned F_STRADDLE = 103;
+  // Vector control bits
+  localparam int unsigned CTL_RESET = 0;
+  localparam int unsigned CTL_START = 1;
+  localparam int unsigned CTL_BANK = 2;
+  localparam int unsigned CTL_LOAD = 3;
+
+  // Vector check bits
+  localparam int unsigned CHECK_LOG2 = 0;
+  localparam int unsigned CHECK_RAW = 1;
+  localparam int unsigned CHECK_COUNT = 2;
 
   logic clk = 1'b0;
-  logic rst = 1'b1;
+  logic rst;
 
   lnl_session_if session ();
-  lnl_word_if #(.WIDTH(WORD_W)) words ();
+  lnl_word_if #(
+      .WIDTH(WORD_W),
+      .LANES(WORD_LANES)
+  ) words ();
   lnl_window_if window ();
   lnl_dec_if dec ();
   lnl_profile_if profile ();
 
   lnl_bit_window #(
-      .WORD_W(WORD_W)
+      .WORD_W    (WORD_W),
+      .WORD_LANES(WORD_LANES)
   ) u_window (
       .clk    (clk),
       .rst    (rst),
@@ -49,291 +53,223 @@ module lnl_window_decoder_tb;
 
   always #5 clk = !clk;
 
-  logic [WORD_W-1:0] stream_words[MAX_WORDS];
-  logic [127:0] ops[MAX_OPS];
-  logic [31:0] table_words[TABLE_WORDS];
+  logic           [WORD_W-1:0] stream_words   [   MAX_WORDS];
+  logic           [      31:0] table_words    [2*BANK_WORDS];
+  lnl_dec_table_t              tables         [           2];
+  lnl_profile_t                profiles       [           2];
 
-  int unsigned word_count;
-  int unsigned op_count;
-  int unsigned gap_percent;
-  int unsigned stall_percent;
-  int unsigned idle_percent;
-  int unsigned restart_at;
-  logic restart_by_reset;
-  logic restarted;
-  logic restart_now;
+  // One vector
+  logic           [      63:0] v_ctl;
+  logic           [      63:0] v_load;
+  logic           [      63:0] v_avail;
+  logic           [      63:0] v_op;
+  logic           [      63:0] v_go;
+  logic           [      63:0] v_mode;
+  logic           [      63:0] v_blocks_left;
+  logic           [      63:0] v_room;
+  logic           [      63:0] v_word_room;
+  logic           [      63:0] v_count;
+  logic           [      63:0] v_take;
+  logic           [      63:0] v_taken;
+  logic           [      63:0] v_invalid;
+  logic           [      63:0] v_complete;
+  logic           [      63:0] v_fail_cluster;
+  logic           [      63:0] v_log2;
+  logic           [      63:0] v_blocks_taken;
+  logic           [      63:0] v_consume;
+  logic           [      63:0] v_starved;
+  logic           [      63:0] v_index;
+  logic           [      63:0] v_fail_block;
+  logic           [      63:0] v_raw_block;
+  logic           [      63:0] v_raw;
+  logic           [      63:0] v_check;
 
-  // Model state
-  int unsigned word_ptr;
-  int unsigned op_ptr;
-  longint unsigned position;
-  longint unsigned delivered;
-  int unsigned errors;
-  logic waited;
-  logic word_taken;
-  logic after_clear;
+  int unsigned                 errors;
+  int unsigned                 source;
 
-  // Coverage
-  int unsigned takes;
-  int unsigned waited_takes;
-  int unsigned invalid_seen;
-  int unsigned raw_blocks;
-  int unsigned straddled_blocks;
-  int unsigned straddled_raw;
-  int unsigned raw_reads;
-  int unsigned ready_low;
-  int unsigned go_low;
-  int unsigned first_intake;
-
-  function automatic logic stream_bit(longint unsigned k);
-    return stream_words[k/WORD_W][k%WORD_W];
+  function automatic lnl_dec_table_t table_of(int unsigned bank);
+    lnl_dec_table_t t;
+    int unsigned base;
+    base = bank * BANK_WORDS;
+    for (int l = 0; l < LNL_MAX_CODE_LEN; l++) begin
+      t.limit[l] = table_words[base+l][LNL_LIMIT_W-1:0];
+      t.delta[l] = table_words[base+16+l][LNL_INDEX_W-1:0];
+    end
+    t.fail_cluster_code = table_words[base+32][15:0];
+    t.fail_cluster_mask = table_words[base+33][15:0];
+    t.fail_cluster_len = table_words[base+34][LNL_CODE_LEN_W-1:0];
+    t.fail_block_code = table_words[base+35][15:0];
+    t.fail_block_mask = table_words[base+36][15:0];
+    t.fail_block_len = table_words[base+37][LNL_CODE_LEN_W-1:0];
+    return t;
   endfunction
 
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s (op %0d, time %0t)", reason, op_ptr, $time);
-    errors++;
-    if (errors > 10) $fatal(1, "too many errors");
-  endtask
-
-  // Source and controller drive, right after each rising edge
-  task automatic drive();
-    logic [127:0] entry;
-    // Like a FIFO head, a word stays valid until taken. The first cycle after a
-    // clear always offers one, to check intake right after reset.
-    if (after_clear) begin
-      words.valid = (word_ptr < word_count);
-    end else if (!words.valid || word_taken) begin
-      words.valid = (word_ptr < word_count) && ($urandom_range(99) >= gap_percent);
-    end
-    words.data = stream_words[word_ptr];
-    if (rst || restart_now || op_ptr >= op_count) begin
-      dec.op = LNL_DEC_NONE;
-      dec.go = 1'b0;
-    end else begin
-      entry  = ops[op_ptr];
-      dec.op = lnl_dec_op_e'(entry[F_OP+:3]);
-      dec.go = ($urandom_range(99) >= stall_percent);
-      if (!dec.go && $urandom_range(99) < idle_percent) dec.op = LNL_DEC_NONE;
+  task automatic expect_equal(input int unsigned cycle, input string name, input logic [63:0] seen,
+                              input logic [63:0] wanted);
+    if (seen !== wanted) begin
+      $display("ERROR cycle %0d %s: seen %0h, expected %0h", cycle, name, seen, wanted);
+      errors++;
     end
   endtask
 
-  // Checks and model update, mid-cycle on settled values
-  task automatic check();
-    logic [127:0] entry;
-    longint unsigned count;
-    logic [LNL_WINDOW_VIEW-1:0] expected_bits;
-    logic exp_take;
-    logic exp_invalid;
-    logic is_code;
-    logic invalid_entry;
-    int unsigned need;
-
-    count = delivered - position;
-    for (int i = 0; i < LNL_WINDOW_VIEW; i++) begin
-      expected_bits[i] = (i < count) ? stream_bit(position + i) : 1'b0;
+  task automatic drive(input int unsigned bank);
+    rst = v_ctl[CTL_RESET];
+    session.start = v_ctl[CTL_START];
+    profile.table_active = tables[bank];
+    profile.active = profiles[bank];
+    words.avail = LNL_LANE_CNT_W'(v_avail);
+    for (int n = 0; n < WORD_LANES; n++) begin
+      // Lanes past avail carry junk, which the window must ignore
+      words.data[n] = (n < int'(v_avail)) ? stream_words[source+n] : WORD_W'({2{$urandom}});
     end
+    dec.op = lnl_dec_op_e'(v_op[1:0]);
+    dec.go = v_go[0];
+    dec.mode = lnl_dec_mode_e'(v_mode[1:0]);
+    dec.blocks_left = LNL_BLOCK_CNT_W'(v_blocks_left);
+    dec.room = v_room[0];
+  endtask
 
-    if (!rst) begin
-      if (window.count !== LNL_WINDOW_CNT_W'(count))
-        fail($sformatf("window count %0d, expected %0d", window.count, count));
-      if (window.bits !== expected_bits)
-        fail($sformatf("window bits %h, expected %h", window.bits, expected_bits));
-      if (words.ready !== (!session.start && count <= LNL_WINDOW_BITS - WORD_W))
-        fail($sformatf("ready %b with count %0d", words.ready, count));
-    end else if (words.ready !== 1'b0) begin
-      fail("ready in reset");
+  task automatic check(input int unsigned cycle);
+    int unsigned taken_slots;
+    expect_equal(cycle, "word room", 64'(words.room), v_word_room);
+    if (v_check[CHECK_COUNT]) begin
+      expect_equal(cycle, "count", 64'(window.count), v_count);
     end
-    if (!words.ready) ready_low++;
-
-    exp_take = 1'b0;
-    exp_invalid = 1'b0;
-    if (dec.op != LNL_DEC_NONE) begin
-      entry = ops[op_ptr];
-      need = int'(entry[F_NEED+:8]);
-      is_code = dec.op inside {LNL_DEC_CODE, LNL_DEC_BLOCK};
-      invalid_entry = entry[F_INVALID];
-      if (invalid_entry) begin
-        exp_invalid = (count >= need);
-      end else begin
-        exp_take = dec.go && (count >= need);
+    expect_equal(cycle, "take", 64'(dec.take), v_take);
+    expect_equal(cycle, "taken", 64'(dec.taken), v_taken);
+    expect_equal(cycle, "invalid", 64'(dec.invalid), v_invalid);
+    expect_equal(cycle, "complete", 64'(dec.complete), v_complete);
+    expect_equal(cycle, "fail_cluster", 64'(dec.fail_cluster), v_fail_cluster);
+    expect_equal(cycle, "blocks_taken", 64'(dec.blocks_taken), v_blocks_taken);
+    expect_equal(cycle, "consume", 64'(window.consume), v_consume);
+    expect_equal(cycle, "consume_sel", 64'(window.consume_sel >> v_consume), 64'd1);
+    expect_equal(cycle, "starved", 64'(window.starved), v_starved);
+    expect_equal(cycle, "fail_block", 64'(dec.fail_block), v_fail_block);
+    taken_slots = $countones(dec.taken);
+    for (int k = 0; k < LNL_ROW_CODES; k++) begin
+      if (k < int'(taken_slots)) begin
+        expect_equal(cycle, $sformatf("index[%0d]", k), 64'(dec.index[k]),
+                     64'(v_index[LNL_INDEX_W*k+:LNL_INDEX_W]));
       end
-      if (dec.take !== exp_take)
-        fail($sformatf("take %b, expected %b (count %0d, need %0d)", dec.take, exp_take, count, need
-             ));
-      if (dec.invalid !== exp_invalid)
-        fail($sformatf("invalid %b, expected %b (count %0d)", dec.invalid, exp_invalid, count));
-      if (exp_take) begin
-        takes++;
-        if (waited) waited_takes++;
-        if (window.consume !== LNL_CONSUME_W'(entry[F_CONSUME+:8]))
-          fail($sformatf("consume %0d, expected %0d", window.consume, entry[F_CONSUME+:8]));
-        if (is_code) begin
-          if (dec.index !== entry[F_INDEX+:LNL_INDEX_W])
-            fail($sformatf("index %0d, expected %0d", dec.index, entry[F_INDEX+:LNL_INDEX_W]));
-          if (dec.fail_cluster !== entry[F_FAIL_CLUSTER])
-            fail($sformatf("fail_cluster %b, expected %b", dec.fail_cluster, entry[F_FAIL_CLUSTER]
-                 ));
-          if (dec.fail_block !== entry[F_FAIL_BLOCK])
-            fail($sformatf("fail_block %b, expected %b", dec.fail_block, entry[F_FAIL_BLOCK]));
-          if (entry[F_FAIL_BLOCK]) begin
-            raw_blocks++;
-            if (entry[F_STRADDLE]) straddled_blocks++;
-            if (dec.raw_block !== entry[F_RAW_BLOCK+:8])
-              fail($sformatf("raw block %h, expected %h", dec.raw_block, entry[F_RAW_BLOCK+:8]));
-          end
-        end else begin
-          raw_reads++;
-          if (entry[F_STRADDLE]) straddled_raw++;
-          if (dec.raw !== entry[F_RAW+:64])
-            fail($sformatf("raw %h, expected %h", dec.raw, entry[F_RAW+:64]));
-        end
-        position += entry[F_CONSUME+:8];
-        op_ptr++;
-        waited = 1'b0;
-      end else if (invalid_entry && dec.invalid && dec.go) begin
-        invalid_seen++;
-        op_ptr++;
-        waited = 1'b0;
-      end else if (dec.go) begin
-        waited = 1'b1;
+      if (v_fail_block[k]) begin
+        expect_equal(cycle, $sformatf("raw_block[%0d]", k), 64'(dec.raw_block[k]),
+                     64'(v_raw_block[LNL_BLOCK_BITS*k+:LNL_BLOCK_BITS]));
       end
-    end else begin
-      if (dec.take !== 1'b0 || window.consume !== '0) fail("take without an operation");
-      if (dec.invalid !== 1'b0) fail("invalid without an operation");
     end
-    if (!dec.go) go_low++;
-
-    word_taken = words.valid && words.ready;
-    if (word_taken) begin
-      delivered += WORD_W;
-      word_ptr++;
-      if (after_clear) first_intake++;
+    if (v_check[CHECK_LOG2]) begin
+      expect_equal(cycle, "length_log2", 64'(dec.length_log2), v_log2);
     end
-    after_clear = 1'b0;
-
-    // Clear on session start or reset
-    if (rst || session.start) begin
-      word_ptr = 0;
-      op_ptr = 0;
-      position = 0;
-      delivered = 0;
-      waited = 1'b0;
-      word_taken = 1'b0;
-      after_clear = 1'b1;
+    if (v_check[CHECK_RAW]) begin
+      expect_equal(cycle, "raw", dec.raw, v_raw);
     end
   endtask
 
   initial begin
     string tables_file;
     string stream_file;
-    string ops_file;
-    int unsigned seed;
-    int unsigned cycle;
-    lnl_dec_table_t tables;
+    string vectors_file;
+    int unsigned word_count;
+    int unsigned cycles;
+    int unsigned fields;
+    int unsigned moved;
+    int fd;
 
-    if (!$value$plusargs("tables=%s", tables_file)) $fatal(1, "TEST FAILED: no +tables");
-    if (!$value$plusargs("stream=%s", stream_file)) $fatal(1, "TEST FAILED: no +stream");
-    if (!$value$plusargs("ops=%s", ops_file)) $fatal(1, "TEST FAILED: no +ops");
-    if (!$value$plusargs("words=%d", word_count)) $fatal(1, "TEST FAILED: no +words");
-    if (!$value$plusargs("op_count=%d", op_count)) $fatal(1, "TEST FAILED: no +op_count");
-    if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;
-    if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
-    if (!$value$plusargs("idle=%d", idle_percent)) idle_percent = 50;
-    if (!$value$plusargs("restart_at=%d", restart_at)) restart_at = 0;
-    restart_by_reset = $test$plusargs("restart_reset");
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    if (word_count > MAX_WORDS || op_count > MAX_OPS) $fatal(1, "TEST FAILED: lists too long");
-
+    if (!$value$plusargs(
+            "tables=%s", tables_file
+        ) || !$value$plusargs(
+            "stream=%s", stream_file
+        ) || !$value$plusargs(
+            "vectors=%s", vectors_file
+        ) || !$value$plusargs(
+            "words=%d", word_count
+        ) || !$value$plusargs(
+            "cycles=%d", cycles
+        )) begin
+      $fatal(1, "missing plusargs");
+    end
     $readmemh(tables_file, table_words);
     $readmemh(stream_file, stream_words, 0, word_count - 1);
-    $readmemh(ops_file, ops, 0, op_count - 1);
-
-    for (int l = 0; l < LNL_MAX_CODE_LEN; l++) begin
-      tables.limit[l] = table_words[l][LNL_LIMIT_W-1:0];
-      tables.delta[l] = table_words[16+l][LNL_INDEX_W-1:0];
+    for (int bank = 0; bank < 2; bank++) begin
+      tables[bank]   = table_of(bank);
+      profiles[bank] = '0;
+      for (int i = 0; i < LNL_CODES; i++) begin
+        profiles[bank].log2_len[i] = table_words[bank*BANK_WORDS+38+i][LNL_LOG2_W-1:0];
+      end
+      for (int l = 0; l < LNL_MAX_CODE_LEN; l++) begin
+        profiles[bank].len_count[l] = table_words[bank*BANK_WORDS+70+l][LNL_LEN_COUNT_W-1:0];
+      end
+      profiles[bank].fail_cluster = table_words[bank*BANK_WORDS+86][LNL_INDEX_W-1:0];
+      profiles[bank].fail_block   = table_words[bank*BANK_WORDS+87][LNL_INDEX_W-1:0];
     end
-    tables.fail_cluster_code = table_words[32][15:0];
-    tables.fail_cluster_mask = table_words[33][15:0];
-    tables.fail_cluster_len = table_words[34][LNL_CODE_LEN_W-1:0];
-    tables.fail_block_code = table_words[35][15:0];
-    tables.fail_block_mask = table_words[36][15:0];
-    tables.fail_block_len = table_words[37][LNL_CODE_LEN_W-1:0];
-    profile.table_active = tables;
-    profile.active = '0;
-    profile.swap_req = 1'b0;
-    profile.swap_ok = 1'b0;
+    fd = $fopen(vectors_file, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s", vectors_file);
+    end
 
     session.phase = '0;
     session.armed = 1'b0;
-    session.start = 1'b0;
-    session.running = 1'b0;
+    session.running = 1'b1;
     session.stop = 1'b0;
+    session.ended = 1'b0;
     session.lbist_active = 1'b0;
     session.lbist_patterns = '0;
+    session.lbist_only = 1'b0;
     session.lbist_geometry = '0;
-    words.valid = 1'b0;
-    words.data = '0;
-    dec.op = LNL_DEC_NONE;
-    dec.go = 1'b0;
+    profile.swap_req = 1'b0;
+    profile.swap_ok = 1'b0;
 
-    word_ptr = 0;
-    op_ptr = 0;
-    position = 0;
-    delivered = 0;
     errors = 0;
-    waited = 1'b0;
-    word_taken = 1'b0;
-    after_clear = 1'b0;
-    first_intake = 0;
-    restarted = 1'b0;
-    restart_now = 1'b0;
-    takes = 0;
-    waited_takes = 0;
-    invalid_seen = 0;
-    raw_blocks = 0;
-    straddled_blocks = 0;
-    straddled_raw = 0;
-    raw_reads = 0;
-    ready_low = 0;
-    go_low = 0;
-
-    // Reset, then a session start that clears the window
-    repeat (3) @(posedge clk);
-    #1;
-    rst = 1'b0;
-    session.start = 1'b1;
-    @(posedge clk);
-    #1;
-    session.start = 1'b0;
-    session.running = 1'b1;
-    after_clear = 1'b1;
-
-    cycle = 0;
-    while (op_ptr < op_count || !restarted && restart_at != 0) begin
-      restart_now = !restarted && restart_at != 0 && op_ptr == restart_at;
-      if (restart_now) begin
-        restarted = 1'b1;
-        if (restart_by_reset) rst = 1'b1;
-        else session.start = 1'b1;
+    source = 0;
+    for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+      fields = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          v_ctl,
+          v_load,
+          v_avail,
+          v_op,
+          v_go,
+          v_mode,
+          v_blocks_left,
+          v_room,
+          v_word_room,
+          v_count,
+          v_take,
+          v_taken,
+          v_invalid,
+          v_complete,
+          v_fail_cluster,
+          v_log2,
+          v_blocks_taken,
+          v_consume,
+          v_starved,
+          v_index,
+          v_fail_block,
+          v_raw_block,
+          v_raw,
+          v_check
+      );
+      if (fields != 24) begin
+        $fatal(1, "vector %0d has %0d fields", cycle, fields);
       end
-      drive();
-      @(negedge clk);
-      check();
+      drive(int'(v_ctl[CTL_BANK]));
+      #1;
+      check(cycle);
+      if (errors >= ERROR_LIMIT) begin
+        $display("TEST FAILED");
+        $finish;
+      end
+      moved = (words.avail < words.room) ? int'(words.avail) : int'(words.room);
       @(posedge clk);
       #1;
-      rst = 1'b0;
-      session.start = 1'b0;
-      restart_now = 1'b0;
-      cycle++;
-      if (cycle > 64 * op_count + 10000) $fatal(1, "TEST FAILED: decoder stuck at op %0d", op_ptr);
+      source = v_ctl[CTL_LOAD] ? int'(v_load) : source + moved;
     end
-
-    $display("COVER takes=%0d waited_takes=%0d invalid=%0d raw_blocks=%0d straddled_blocks=%0d",
-             takes, waited_takes, invalid_seen, raw_blocks, straddled_blocks);
-    $display("COVER raw_reads=%0d straddled_raw=%0d ready_low=%0d go_low=%0d cycles=%0d",
-             raw_reads, straddled_raw, ready_low, go_low, cycle);
-    $display("COVER first_intake=%0d", first_intake);
-    if (errors == 0) $display("TEST PASSED");
+    $display("CHECKED %0d", cycles);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
     $finish;
   end
 

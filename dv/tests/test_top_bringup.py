@@ -8,9 +8,10 @@ import pytest
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
 
+from dv import sim  # noqa: E402
 from dv.top import lnl_tb_cases, lnl_tb_run  # noqa: E402
 
-CASE = ROOT / "build" / "top" / "cases" / "bringup"
+CASE = sim.BUILD_ROOT / "top" / "cases" / "bringup"
 
 
 @pytest.fixture(scope="module")

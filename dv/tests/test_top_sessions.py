@@ -15,12 +15,19 @@ import pytest
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
 
+from dv import sim  # noqa: E402
 from dv.top import lnl_tb_run  # noqa: E402
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_sessions.json").read_text())
-CASE_DIR = ROOT / "build" / "top" / "cases"
+CASE_DIR = sim.BUILD_ROOT / "top" / "cases"
 FULL = os.environ.get("LNL_TOP_FULL") == "1"
 DESCRIPTORS = [0x001C801E, 0x001C801F, 0x0043622A, 0x001C9C37]
+VALUE_FLAGS = ("lbist", "setup", "hold", "fail_every", "dense_fail", "error", "probe", "watchdog",
+               "abort_cycle")
+SWITCHES = ("swap", "compare", "fail_last", "end_groups", "split_swap")
+
+# The testbench needs about 200 cycles from S to shift in a timed register request
+EARLIEST_TIMED_ACCESS = 240
 
 
 def x_chains(chain_count):
@@ -32,17 +39,15 @@ def x_chains(chain_count):
     return sorted(chains)
 
 
-def generate(name):
+def write_case(spec, out):
     """Write one case with the reference model's case tool; return its directory."""
-    spec = CASES[name]
-    out = CASE_DIR / name
     args = [sys.executable, "-m", "lnl_model.cases", "top", "--seed", str(spec["seed"]),
             "--chains", str(spec["chains"]), "--length", str(spec["length"]),
             "--patterns", str(spec["patterns"]), "--capture", "cloud", "--out", str(out)]
-    for flag in ("lbist", "setup", "hold"):
-        if flag in spec:
-            args += [f"--{flag}", str(spec[flag])]
-    for flag in ("swap", "compare", "fail_last"):
+    for flag in VALUE_FLAGS:
+        if spec.get(flag) is not None:
+            args += ["--" + flag.replace("_", "-"), str(spec[flag])]
+    for flag in SWITCHES:
         if spec.get(flag):
             args.append("--" + flag.replace("_", "-"))
     if spec.get("x_chains") == "auto":
@@ -52,6 +57,15 @@ def generate(name):
     res = subprocess.run(args, cwd=ROOT / "dv" / "model", capture_output=True, text=True)
     assert res.returncode == 0, res.stdout + res.stderr
     return out
+
+
+def generate(name):
+    return write_case(CASES[name], CASE_DIR / name)
+
+
+def variant(name, suffix, **changes):
+    """A named case with changed options, such as a watchdog limit or an abort cycle."""
+    return write_case({**CASES[name], **changes}, CASE_DIR / f"{name}_{suffix}")
 
 
 def selected():
@@ -81,6 +95,11 @@ def event_cycles(case_dir, kind):
     for name, spec in CASES.items()
 ])
 def test_top_session(design, cases, name):
+    status = json.loads((cases[name] / "status.json").read_text())
+    for shape in CASES[name].get("shapes", []):
+        assert status["shapes"][shape] > 0, f"{name} holds no {shape}: {status['shapes']}"
+    if CASES[name].get("error"):
+        assert status["error_code"], f"{name} ends without an error"
     lnl_tb_run.run_case(design, cases[name], timeout=3600)
 
 
@@ -88,10 +107,15 @@ def test_top_session(design, cases, name):
 RESET_CASE = "top_c193_l24_compare_lbist"
 
 
+# The core reset falls in the middle of the cycle after the offset, so here in
+# the second pulse of a capture burst. The scenario then checks every output in
+# every cycle until the next session, a request in the first tck cycle after the
+# release, the reset values and a clean session.
 def test_top_core_reset_during_capture(design, cases):
     captures = event_cycles(cases[RESET_CASE], "capture")
-    burst = captures[len(captures) // 2]
-    lnl_tb_run.run_case(design, cases[RESET_CASE], scenario="core_reset", event_offset=burst)
+    bursts = [c for c in captures if c - 1 not in captures and c + 1 in captures and c + 2 in captures]
+    lnl_tb_run.run_case(design, cases[RESET_CASE], scenario="core_reset",
+                        event_offset=bursts[len(bursts) // 2])
 
 
 def test_top_core_reset_during_shift(design, cases):
@@ -147,14 +171,31 @@ def test_top_tap_reset_while_request_in_flight(design, cases):
                         event_offset=shifts[2])
 
 
-@pytest.mark.parametrize("which", [0, 1])
-def test_top_watchdog_stop(design, cases, tmp_path, which):
-    from dv.top import lnl_tb_cases
-    source = cases["top_c200_l40_profile_swap"]
-    shifts = event_cycles(source, "shift")
-    runs = [s for s, t in zip(shifts, shifts[1:]) if t == s + 4]
-    limit = runs[len(runs) // 3] + 1 if which == 0 else runs[2 * len(runs) // 3] + 1
-    case = lnl_tb_cases.watchdog_case(source, tmp_path / "watchdog", limit)
+def stop_cycles(case_dir):
+    """Error cycles that meet the schedule at its corners: in a shift run, in the
+    phase-0 cycle that decides a shift, and in the second pulse of a capture burst."""
+    shifts = event_cycles(case_dir, "shift")
+    runs = [s for s, t in zip(shifts, shifts[1:]) if t == s + 4 and s > EARLIEST_TIMED_ACCESS]
+    captures = event_cycles(case_dir, "capture")
+    bursts = [c for c in captures if c + 1 in captures and c + 2 in captures and c - 1 not in captures
+              and c > EARLIEST_TIMED_ACCESS]
+    return {
+        "shift_run": runs[len(runs) // 3] + 1,
+        "shift_decision": runs[2 * len(runs) // 3] - 2,
+        "capture_burst": bursts[len(bursts) // 2] + 1,
+    }
+
+
+WATCHDOG_CASE = "top_c200_l40_profile_swap"
+
+
+@pytest.mark.parametrize("where,probe", [("shift_run", 2), ("shift_decision", 1),
+                                         ("capture_burst", 2)])
+def test_top_watchdog_stop(design, cases, where, probe):
+    limit = stop_cycles(cases[WATCHDOG_CASE])[where]
+    case = variant(WATCHDOG_CASE, f"watchdog_{where}", watchdog=limit, probe=probe)
+    status = json.loads((case / "status.json").read_text())
+    assert status["error_code"] == 5 and status["error_cycle"] == limit
     lnl_tb_run.run_case(design, case)
 
 
@@ -163,10 +204,22 @@ def test_top_core_reset_while_request_in_flight(design, cases):
                         scenario="core_reset_in_request")
 
 
-def test_top_abort_then_clean_session(design, cases):
-    shifts = event_cycles(cases[RESET_CASE], "shift")
-    lnl_tb_run.run_case(design, cases[RESET_CASE], scenario="abort_and_restart",
-                        event_offset=shifts[len(shifts) // 2])
+@pytest.mark.parametrize("where", ["shift_run", "shift_decision", "capture_burst"])
+def test_top_abort_then_clean_session(design, cases, where):
+    cycle = stop_cycles(cases[RESET_CASE])[where]
+    case = variant(RESET_CASE, f"abort_{where}", abort_cycle=cycle)
+    status = json.loads((case / "status.json").read_text())
+    assert status["error_code"] == 6 and status["error_cycle"] == cycle
+    lnl_tb_run.run_case(design, case, scenario="abort_and_restart", next_case=cases[RESET_CASE])
+
+
+# The tck edge that leaves Update-DR moved within the clk cycle before edge u
+@pytest.mark.parametrize("lead", ["0.5", "2.5"])
+def test_top_abort_crossing(design, cases, lead):
+    cycle = stop_cycles(cases[RESET_CASE])["shift_run"]
+    case = variant(RESET_CASE, "abort_shift_run", abort_cycle=cycle)
+    lnl_tb_run.run_case(design, case, scenario="abort_and_restart", next_case=cases[RESET_CASE],
+                        plusargs=[f"+update_lead={lead}"])
 
 
 # X chains hidden only by the compare enables must never reach the MISR, whatever

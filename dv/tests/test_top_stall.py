@@ -18,9 +18,10 @@ import pytest
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
 
+from dv import sim  # noqa: E402
 from dv.top import lnl_tb_run  # noqa: E402
 
-CASE_DIR = ROOT / "build" / "top" / "stall"
+CASE_DIR = sim.BUILD_ROOT / "top" / "stall"
 PATTERNS = int(os.environ.get("LNL_STALL_PATTERNS", "16"))
 TARGET = 0.20
 
@@ -45,6 +46,9 @@ def test_stall_overhead(design, cube_set):
 
     status = json.loads((out / "status.json").read_text())
     stalls, shifts = status["stall_ticks"], status["shift_ticks"]
+    decoder, stream = status["decoder_bound_ticks"], status["stream_bound_ticks"]
+    assert decoder + stream == stalls
     print(f"\n{cube_set}: 256 x 1024, {PATTERNS} patterns, {stalls} stall ticks / {shifts} shift "
           f"ticks = {100 * stalls / shifts:.1f}% stall overhead (target 20%), read from the "
-          f"STALLS and SHIFTS registers")
+          f"STALLS and SHIFTS registers; {decoder} decoder-bound and {stream} stream-bound "
+          f"stall ticks by the model")

@@ -7,6 +7,9 @@ package lnl_tb_jtag_pkg;
   localparam logic [3:0] IR_REG_ACCESS = 4'b1000;
   localparam int unsigned POLL_LIMIT = 200;
 
+  // tck cycles from Run-Test/Idle to the rising edge that leaves Update-DR
+  localparam int unsigned UPDATE_STEPS = REG_DR_W + 5;
+
   typedef struct {
     bit          refused;
     bit          error;
@@ -125,6 +128,56 @@ package lnl_tb_jtag_pkg;
       logic [63:0] out;
       select_reg_access();
       dr_scan(REG_DR_W, 64'({data, addr, write, 1'b1}), out);
+      poll_request(write, addr, result);
+    endtask
+
+    // Hand one request to the core so that the core performs it in clk cycle
+    // target, as the tester counts cycles, and poll it to completion. The low
+    // phase of tck in Update-DR is stretched to place the edge that leaves it.
+    task timed_request(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                       input int target, output access_t result);
+      logic [REG_DR_W-1:0] request;
+      realtime update_time;
+      bit seen;
+      request = {data, addr, write, 1'b1};
+      select_reg_access();
+      step(1'b0, 1'b0, seen);
+      update_time = edge_time(target - CROSSING_CYCLES) - update_lead;
+      if (update_time < $realtime + UPDATE_STEPS * TCK_PERIOD) begin
+        fail($sformatf(
+             "request to 0x%03h for cycle %0d comes too late (now cycle %0d)",
+             addr,
+             target,
+             pins.cycle
+             ));
+      end
+      while (update_time >= $realtime + (UPDATE_STEPS + 1) * TCK_PERIOD) step(1'b0, 1'b0, seen);
+
+      // Select-DR, Capture-DR, Shift-DR, the request, Exit1-DR and Update-DR
+      step(1'b1, 1'b0, seen);
+      step(1'b0, 1'b0, seen);
+      step(1'b0, 1'b0, seen);
+      for (int unsigned n = 0; n < REG_DR_W; n++) step(n == REG_DR_W - 1, request[n], seen);
+      step(1'b1, 1'b0, seen);
+
+      // Leave Update-DR for Run-Test/Idle at update_time
+      @(negedge pins.tck);
+      pins.tms = 1'b0;
+      tck_low_until = update_time;
+      @(posedge pins.tck);
+      check_count++;
+      if ($realtime > update_time + 1ps || $realtime < update_time - 1ps) begin
+        fail($sformatf("Update-DR left at %0t, planned %0t", $realtime, update_time));
+      end
+      $display("request 0x%03h: Update-DR left at %0t, %0.1f ns before edge %0d, for cycle %0d",
+               addr, $realtime, (edge_time(target - CROSSING_CYCLES) - $realtime) / 1ns,
+               target - CROSSING_CYCLES, target);
+      poll_request(write, addr, result);
+    endtask
+
+    // Busy polling after Update-DR
+    task poll_request(input bit write, input logic [11:0] addr, output access_t result);
+      logic [63:0] out;
       accesses++;
       result = '{refused: 1'b0, error: 1'b0, data: '0, polls: 0};
       forever begin
@@ -212,6 +265,22 @@ package lnl_tb_jtag_pkg;
         end
         default: ;
       endcase
+    endtask
+
+    // One operation that the core must perform in clk cycle target
+    task run_timed_op(reg_op_t op, int target);
+      access_t result;
+      timed_request(op.kind == OP_WRITE, op.addr, op.data, target, result);
+      check_count++;
+      if (result.refused || result.error) begin
+        fail($sformatf(
+             "timed access to 0x%03h: refused %0d, error %0d", op.addr, result.refused, result.error
+             ));
+      end
+      if (op.kind == OP_READ) begin
+        expect_equal($sformatf("register 0x%03h read in cycle %0d", op.addr, target),
+                     64'(result.data & op.mask), 64'(op.data & op.mask));
+      end
     endtask
 
     task run_ops(reg_op_t ops[$]);

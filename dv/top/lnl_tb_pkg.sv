@@ -6,8 +6,17 @@ package lnl_tb_pkg;
   localparam int unsigned DOMAINS = 4;
   localparam int unsigned CHANNELS = 16;
   localparam int unsigned REG_DR_W = 46;
-  localparam int unsigned MAX_PRINTED_ERRORS = 30;
   localparam logic [15:0] SYNC_WORD = 16'hB38F;
+  localparam realtime CLK_PERIOD = 3ns;
+  localparam realtime TCK_PERIOD = 10ns;
+
+  // Register-request crossing: a request is handed over at the rising tck
+  // edge that leaves Update-DR, and the core performs it in cycle u + 2, edge u
+  // being the first rising clk edge after that tck edge. We place the tck edge
+  // update_lead before edge u, away from both clk edges, so the synchronizer
+  // resolves the same way in every run (+update_lead=NS moves it).
+  localparam int unsigned CROSSING_CYCLES = 2;
+  realtime update_lead = 1ns;
 
   typedef enum int {
     OP_WRITE,
@@ -36,12 +45,19 @@ package lnl_tb_pkg;
     int chain_length;
   } load_check_t;
 
+  // Register access that the core must perform in one given cycle
+  typedef struct {
+    int      cycle;
+    reg_op_t op;
+  } timed_op_t;
+
   int error_count = 0;
   int check_count = 0;
+  int printed_errors = 30;
 
   function automatic void fail(string message);
     error_count++;
-    if (error_count <= MAX_PRINTED_ERRORS) begin
+    if (error_count <= printed_errors) begin
       $display("ERROR: %s", message);
     end
   endfunction
@@ -69,6 +85,8 @@ package lnl_tb_pkg;
     logic [CHAINS-1:0] load_slices[int][$];
     int first_count = CHAINS;
     int first_length = 1;
+    timed_op_t timed_ops[$];
+    int error_cycle = -1;
     int end_cycle = 0;
     int free_cycle = 0;
 
@@ -194,6 +212,24 @@ package lnl_tb_pkg;
             load_checks[cycle] = load;
             read_load(load.pattern, load.chain_length);
           end
+          "access": begin
+            timed_op_t timed;
+            string kind;
+            timed.op.mask = '1;
+            void'($sscanf(
+                line,
+                "%s %d %s %h %h %h",
+                word,
+                timed.cycle,
+                kind,
+                timed.op.addr,
+                timed.op.data,
+                timed.op.mask
+            ));
+            timed.op.kind = kind == "write" ? OP_WRITE : OP_READ;
+            timed_ops.push_back(timed);
+          end
+          "error": error_cycle = cycle;
           "geometry": void'($sscanf(line, "%s %d %d", word, first_count, first_length));
           "end": end_cycle = cycle;
           "free": free_cycle = cycle;
@@ -216,6 +252,10 @@ package lnl_tb_pkg;
 
   // Session anchor and counters shared by the test program, tester and monitors
   lnl_tb_case active_case;
+  realtime last_edge_time = 0;
+  int last_edge_cycle = -1;
+  realtime tck_low_until = 0;
+  bit reset_quiet = 0;
   int sync_tick = -1;
   int start_cycle = -1;
   bit session_checks = 0;
@@ -237,6 +277,11 @@ package lnl_tb_pkg;
   bit fault_at[int];
   logic [15:0] fault_enable = '0;
   bit fault_active = 0;
+
+  // Time of clk edge n, counted like the tester's cycle
+  function automatic realtime edge_time(int n);
+    return last_edge_time + (n - last_edge_cycle) * CLK_PERIOD;
+  endfunction
 
   // Outputs fed by chain 16q + r: r, r + d1(q) and r + d2(q), mod 16
   function automatic logic [15:0] compact_column(int chain);

@@ -9,15 +9,18 @@ package lnl_tb_test_pkg;
   localparam int unsigned END_MARGIN_CYCLES = 8;
   localparam logic [31:0] IDCODE = 32'h1A4E_1C01;
   localparam logic [31:0] BLOCK_ID = 32'h4C4E_4C31;
+  localparam logic [11:0] CLEARED_COUNTERS[5] = '{12'h004, 12'h005, 12'h006, 12'h007, 12'h00B};
 
   class lnl_tb_test;
     virtual lnl_tb_if pins;
     lnl_tb_jtag jtag;
     lnl_tb_case the_case;
+    lnl_tb_case next_case;
 
-    function new(virtual lnl_tb_if pins, lnl_tb_case the_case);
+    function new(virtual lnl_tb_if pins, lnl_tb_case the_case, lnl_tb_case next_case);
       this.pins = pins;
       this.the_case = the_case;
+      this.next_case = next_case == null ? the_case : next_case;
       jtag = new(pins);
     endfunction
 
@@ -55,43 +58,47 @@ package lnl_tb_test_pkg;
       expect_equal($sformatf("bypass register under IR %b", code), out & 64'h1FF, 64'h14A);
     endtask
 
-    // Core reset, long enough for both clock domains, checking the outputs held in reset
+    // Core reset from the falling clk edge of the present cycle. Reset entry
+    // timing is left open, so the reset values are checked from the third
+    // rising edge with rst_n low, and from then on in every cycle until the next
+    // session starts. A register request is shifted in meanwhile, and its
+    // Update-DR meets the first tck cycle after the release, where it must be
+    // refused.
     task core_reset();
+      logic [63:0] out;
+      bit seen;
+      @(negedge pins.clk);
       session_checks = 1'b0;
       free_running_checks = 1'b0;
-      @(negedge pins.clk);
       pins.rst_n = 1'b0;
-      repeat (4) @(posedge pins.clk);
-      for (int n = 4; n < RESET_CYCLES; n++) begin
-        #0.5ns;
-        check_count++;
-        if (pins.scan_enable !== 1'b0 || pins.scan_in !== '0 || pins.chan_out !== '0 ||
-            pins.domain_clk !== '1) begin
-          fail($sformatf(
-               "in reset: scan_enable %b, scan_in %0s, chan_out %h, domain_clk %b",
-               pins.scan_enable,
-               pins.scan_in === '0 ? "zero" : "not zero",
-               pins.chan_out,
-               pins.domain_clk
-               ));
-        end
-        @(posedge pins.clk);
-      end
-      @(negedge pins.clk);
-      pins.rst_n = 1'b1;
-    endtask
-
-    // Sync words in the first ticks after a reset must start nothing
-    task sync_after_reset();
+      if (start_cycle >= 0)
+        $display("core reset from the middle of cycle S+%0d", pins.cycle - start_cycle);
+      start_cycle = -1;
       active_case = null;
+      sync_tick   = -1;
+      repeat (3) @(posedge pins.clk);
+      reset_quiet = 1'b1;
+      jtag.shift_request_to_pause({32'h0, 12'h002, 1'b0, 1'b1});
+      repeat (RESET_CYCLES) @(posedge pins.clk);
+
+      // sync word in the first tick after the release must start nothing
       sync_tick = 0;
+      jtag.step(1'b1, 1'b0, seen);
+      @(negedge pins.tck);
+      pins.rst_n = 1'b1;
+      jtag.drive(1'b1, 1'b0);
+      @(posedge pins.tck);
+      jtag.step(1'b0, 1'b0, seen);
+      jtag.dr_scan(REG_DR_W, '0, out);
+      check_count++;
+      if (!out[2]) fail("request in the first tck cycle after the core reset was not refused");
       free_running_checks = 1'b1;
       wait_cycle(12);
       sync_tick = -1;
     endtask
 
     // Configure and arm, then run the case to its final register checks
-    task run_session(int reset_offset, string reset_kind);
+    task run_session(lnl_tb_case the_case, int reset_offset, string reset_kind);
       int tick;
       active_case = the_case;
       sync_tick = -1;
@@ -107,15 +114,16 @@ package lnl_tb_test_pkg;
       sync_tick = tick;
       $display("sync word on tick %0d, start cycle S = %0d", tick, start_cycle);
 
+      // Accesses the case places in given cycles, such as an abort or a status probe
+      foreach (the_case.timed_ops[n]) begin
+        jtag.run_timed_op(the_case.timed_ops[n].op, start_cycle + the_case.timed_ops[n].cycle);
+      end
+
       if (reset_offset >= 0) begin
         wait_cycle(start_cycle + reset_offset);
         $display("%s reset in cycle S+%0d", reset_kind, pins.cycle - start_cycle);
         case (reset_kind)
           "core": return;
-          "abort": begin
-            abort_session();
-            return;
-          end
           "access": access_during_session();
           "request": reset_during_request();
           default: begin
@@ -162,22 +170,13 @@ package lnl_tb_test_pkg;
       jtag.run_op('{kind: OP_READ, addr: 12'h0A7, data: value, mask: 32'hFFFF_FFFF});
     endtask
 
-    // CTRL.abort stops the session with error 6. Its cycle depends on the TAP
-    // crossing, so we stop the cycle checks at the request and only require the
-    // pins to return to idle within the longest hold.
-    task abort_session();
-      session_checks = 1'b0;
-      free_running_checks = 1'b0;
-      jtag.run_op('{kind: OP_WRITE, addr: 12'h001, data: 32'h2, mask: 32'h0});
-      wait_cycle(pins.cycle + 80);
-      start_cycle = -1;
-      free_running_checks = 1'b1;
-      jtag.run_op('{kind: OP_POLL, addr: 12'h002, data: 32'h4, mask: 32'h4});
-      jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h604, mask: 32'hF1F});
+    // Clear status after a stopped session: done, the error code and the counters
+    task clear_status();
       jtag.run_op('{kind: OP_WRITE, addr: 12'h001, data: 32'h4, mask: 32'h0});
       jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h0, mask: 32'hF1C});
-      jtag.run_op('{kind: OP_READ, addr: 12'h004, data: 32'h0, mask: 32'hFFFF_FFFF});
-      jtag.run_op('{kind: OP_READ, addr: 12'h00B, data: 32'h0, mask: 32'hFFFF_FFFF});
+      foreach (CLEARED_COUNTERS[n]) begin
+        jtag.run_op('{kind: OP_READ, addr: CLEARED_COUNTERS[n], data: 32'h0, mask: '1});
+      end
     endtask
 
     // A core reset right after Update-DR drops the request, so busy must clear
@@ -242,58 +241,51 @@ package lnl_tb_test_pkg;
       end
     endtask
 
-    // Request whose Update-DR meets the first tck cycle after the core reset ends
-    task request_at_reset_release();
-      logic [63:0] out;
-      bit seen;
-      session_checks = 1'b0;
-      free_running_checks = 1'b0;
-      @(negedge pins.clk);
-      pins.rst_n = 1'b0;
-      jtag.shift_request_to_pause({32'h0, 12'h002, 1'b0, 1'b1});
-      repeat (RESET_CYCLES) @(posedge pins.clk);
-      jtag.step(1'b1, 1'b0, seen);
-      @(negedge pins.tck);
-      pins.rst_n = 1'b1;
-      jtag.drive(1'b1, 1'b0);
-      @(posedge pins.tck);
-      jtag.step(1'b0, 1'b0, seen);
-      jtag.dr_scan(REG_DR_W, '0, out);
-      check_count++;
-      if (!out[2]) fail("request in the first tck cycle after the core reset was not refused");
-      jtag.idle(4);
+    // Sync words in the first ticks after a reset must start nothing
+    task sync_after_reset();
+      active_case = null;
+      sync_tick = 0;
+      free_running_checks = 1'b1;
+      wait_cycle(12);
+      sync_tick = -1;
+    endtask
+
+    // Reset values of the status and the profile bank after a core reset
+    task check_reset_values();
+      jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h0, mask: 32'hFFFF_FFFF});
+      jtag.run_op('{kind: OP_READ, addr: 12'h041, data: 32'h0, mask: 32'h3});
     endtask
 
     task run(string scenario, int event_offset);
       power_up();
       case (scenario)
-        "normal": run_session(-1, "");
+        "normal": run_session(the_case, -1, "");
         "core_reset": begin
-          run_session(event_offset, "core");
+          run_session(the_case, event_offset, "core");
           core_reset();
-          sync_after_reset();
-          jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h0, mask: 32'hFFFF_FFFF});
-          jtag.run_op('{kind: OP_READ, addr: 12'h041, data: 32'h0, mask: 32'h3});
-          run_session(-1, "");
+          check_reset_values();
+          run_session(next_case, -1, "");
         end
-        "tap_reset_trst": run_session(event_offset, "trst");
-        "tap_reset_tms": run_session(event_offset, "tms");
-        "access_in_session": run_session(event_offset, "access");
+        "tap_reset_trst": run_session(the_case, event_offset, "trst");
+        "tap_reset_tms": run_session(the_case, event_offset, "tms");
+        "access_in_session": run_session(the_case, event_offset, "access");
         "abort_and_restart": begin
-          run_session(event_offset, "abort");
-          run_session(-1, "");
+          if (the_case.timed_ops.size() == 0)
+            $fatal(1, "TEST FAILED: the abort case places no abort");
+          run_session(the_case, -1, "");
+          clear_status();
+          run_session(next_case, -1, "");
         end
         "core_reset_in_request": begin
           core_reset_during_request();
           sync_after_reset();
-          run_session(-1, "");
+          run_session(next_case, -1, "");
         end
-        "tap_reset_in_request": run_session(event_offset, "request");
+        "tap_reset_in_request": run_session(the_case, event_offset, "request");
         "reset_access": begin
-          request_at_reset_release();
-          sync_after_reset();
+          core_reset();
           jtag.run_op('{kind: OP_READ, addr: 12'h000, data: BLOCK_ID, mask: 32'hFFFF_FFFF});
-          run_session(-1, "");
+          run_session(the_case, -1, "");
         end
         default: $fatal(1, "TEST FAILED: unknown scenario %s", scenario);
       endcase

@@ -51,6 +51,8 @@ module lnl_tb_tester #(
 
   // Edge n is the n-th rising edge with rst_n sampled high; cycle n follows it
   always @(posedge clk) begin
+    last_edge_time  = $realtime;
+    last_edge_cycle = rst_n ? cycle + 1 : -1;
     if (!rst_n) begin
       cycle   <= -1;
       chan_in <= junk(1'b1);

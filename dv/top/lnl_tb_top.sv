@@ -20,7 +20,15 @@ module lnl_tb_top;
   end
 
   always #(CLK_HALF_PERIOD) pins.clk = ~pins.clk;
-  always #(TCK_HALF_PERIOD) pins.tck = ~pins.tck;
+
+  // tck can be held low longer, so that a timed request meets its clk cycle
+  always begin
+    #(TCK_HALF_PERIOD);
+    if (tck_low_until > $realtime) #(tck_low_until - $realtime);
+    pins.tck = 1'b1;
+    #(TCK_HALF_PERIOD);
+    pins.tck = 1'b0;
+  end
 
   lnl_top_tester u_dut (
       .clk(pins.clk),
@@ -72,6 +80,26 @@ module lnl_tb_top;
       .cycle(pins.cycle)
   );
 
+  // Reset values of every output, from a core reset until the next session starts
+  always @(posedge pins.clk) begin
+    #(0.5ns);
+    if (reset_quiet && start_cycle >= 0 && pins.cycle > start_cycle) reset_quiet = 1'b0;
+    if (reset_quiet) begin
+      check_count++;
+      if (pins.scan_enable !== 1'b0 || pins.scan_in !== '0 || pins.chan_out !== '0 ||
+          pins.domain_clk !== '1) begin
+        fail($sformatf(
+             "cycle %0d after a core reset: scan_enable %b, scan_in %0s, chan_out %h, domain_clk %b",
+             pins.cycle,
+             pins.scan_enable,
+             pins.scan_in === '0 ? "zero" : "not zero",
+             pins.chan_out,
+             pins.domain_clk
+             ));
+      end
+    end
+  end
+
   // Cycle watchdog
   initial begin
     int max_cycles;
@@ -88,13 +116,18 @@ module lnl_tb_top;
 
   initial begin
     string case_dir;
+    string next_dir;
     string scenario;
     int event_offset;
+    real lead;
     lnl_tb_case the_case;
+    lnl_tb_case next_case;
     lnl_tb_test test;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "TEST FAILED: no +case=DIR given");
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "normal";
     if (!$value$plusargs("event_offset=%d", event_offset)) event_offset = -1;
+    void'($value$plusargs("printed_errors=%d", printed_errors));
+    if ($value$plusargs("update_lead=%f", lead)) update_lead = lead * 1ns;
     if ($value$plusargs("fault_pattern=%d", fault_pattern)) begin
       void'($value$plusargs("fault_chain=%d", fault_chain));
       void'($value$plusargs("fault_shift=%d", fault_shift));
@@ -102,7 +135,12 @@ module lnl_tb_top;
     end
     the_case = new(case_dir);
     the_case.read();
-    test = new(pins, the_case);
+    next_case = null;
+    if ($value$plusargs("next_case=%s", next_dir)) begin
+      next_case = new(next_dir);
+      next_case.read();
+    end
+    test = new(pins, the_case, next_case);
     test.run(scenario, event_offset);
 
     $display("%0d checks, %0d errors, %0d register accesses", check_count, error_count,

@@ -8,7 +8,7 @@ import sys
 
 import numpy as np
 
-from . import cubes, profile
+from . import cubes, decoder, profile
 from .bits import to_words
 from .capture import standin_capture
 from .profile import Descriptor, clusters_per_slice, last_width
@@ -60,7 +60,8 @@ def make_session(args):
     config = SessionConfig(stream_seed=stream_seed, lbist_seed=lbist_seed, lbist_patterns=args.lbist,
                            lbist_cell=(int(rng.integers(0, 64)), int(rng.integers(0, 2))),
                            lbist_capture=int(rng.integers(0, len(DESCRIPTORS))),
-                           setup=args.setup, hold=args.hold, descriptors=descriptors, static_mask=static_mask)
+                           setup=args.setup, hold=args.hold, descriptors=descriptors, static_mask=static_mask,
+                           watchdog=args.watchdog)
 
     if getattr(args, "cubes", None):
         patterns = cubes.cube_set(args.cubes, args.patterns, args.chains, args.length)
@@ -78,14 +79,16 @@ def make_session(args):
             cube.mask_mode = 0
         cube.swap = args.swap and i == args.patterns // 2 and i > 0
         if args.fail_last:
-            # dense last clusters in every fourth slice, sent as failed clusters
+            # dense last clusters in every fail_every-th slice, sent as failed clusters
+            every = args.fail_every
             forced = np.zeros((args.length, per_slice), dtype=bool)
-            forced[::4, -1] = True
+            forced[::every, -1] = True
             cube.forced_failures = forced
             width = last_width(args.chains)
             lo = args.chains - width
-            cube.care[::4, lo:] = 1
-            cube.value[::4, lo:] = rng.integers(0, 2, (len(cube.care[::4]), width))
+            cube.care[::every, lo:] = 1
+            cube.value[::every, lo:] = rng.integers(0, 2, (len(cube.care[::every]), width))
+    shape_stream(args, patterns)
     capture = load_capture(args.capture)
     encoding = build_stream(patterns, config, capture=capture)
     if args.error:
@@ -94,6 +97,87 @@ def make_session(args):
         flip_expect(encoding)
     args.resolved_x_chains = x_chains
     return patterns, config, encoding, capture
+
+
+def force_failures(cube, forced):
+    if cube.forced_failures is None:
+        cube.forced_failures = np.zeros_like(forced)
+    cube.forced_failures = cube.forced_failures | forced
+
+
+def shape_stream(args, patterns):
+    """Cube changes that give the stream a wanted shape. They draw from their
+    own generator, so cases without them keep their streams."""
+    rng = np.random.default_rng(args.seed + 7919)
+    per_slice = clusters_per_slice(args.chains)
+    if args.dense_fail:
+        # a share of clusters sent as failed clusters, half of them with
+        # 70% care bits so that raw blocks and dictionary blocks mix
+        for cube in patterns:
+            forced = rng.random((args.length, per_slice)) < args.dense_fail / 100
+            force_failures(cube, forced)
+            for row, cluster in np.argwhere(forced & (rng.random(forced.shape) < 0.5)):
+                chains = np.arange(64 * cluster, min(64 * cluster + 64, args.chains))
+                care = rng.random(len(chains)) < 0.7
+                cube.care[row, chains] = care
+                cube.value[row, chains] = care & (rng.random(len(chains)) < 0.5)
+    if args.end_groups:
+        # every run stops at a pattern end, so the last group of a pattern ends there
+        for cube in patterns[1:]:
+            forced = np.zeros((args.length, per_slice), dtype=bool)
+            forced[0, 0] = True
+            force_failures(cube, forced)
+    if args.split_swap:
+        # care-free slices on both sides of the swap, so a group runs across it
+        boundary = args.patterns // 2
+        for cube, rows in ((patterns[boundary - 1], slice(-2, None)), (patterns[boundary], slice(0, 2))):
+            cube.care[rows] = 0
+            cube.value[rows] = 0
+            if cube.forced_failures is not None:
+                cube.forced_failures[rows] = False
+
+
+def stream_shapes(result):
+    """Counts of the decode shapes that the top-level cases are named after."""
+    actions = result.decoded.actions
+    kinds = [getattr(a, "kind", None) for a in actions]
+    headers = [n for n, kind in enumerate(kinds) if kind == decoder.HEADER]
+    shapes = dict(failed_clusters=result.decoded.counts.get("failed_cluster", 0),
+                  raw_blocks=result.decoded.counts.get("raw_block", 0), groups_ending_pattern=0,
+                  continuations=0, continuations_after_swap=0, short_failed_after_group=0)
+
+    # short failed last cluster of a slice right after a group
+    records = result.decoded.records
+    pattern = -1
+    position = 0
+    for n, kind in enumerate(kinds):
+        if kind == decoder.HEADER:
+            pattern += 1
+            position = 0
+        elif kind in (decoder.CONTINUATION, decoder.LENGTH):
+            position += actions[n].command
+        elif kind == decoder.LAST_BLOCK:
+            position += 1
+        elif kind == decoder.FAIL_CELL and n > 0 and kinds[n - 1] == decoder.LENGTH \
+                and pattern < len(records):
+            per_slice = clusters_per_slice(records[pattern].chain_count)
+            if position % per_slice == per_slice - 1 and last_width(records[pattern].chain_count) < 64:
+                shapes["short_failed_after_group"] += 1
+    for number, n in enumerate(headers[1:], start=1):
+        before = n - 1
+        while before >= 0 and kinds[before] == decoder.EXPECT_WORD:
+            before -= 1
+        after = n + 1
+        while after < len(kinds) and kinds[after] == decoder.MASK_WORD:
+            after += 1
+        continued = after < len(kinds) and kinds[after] == decoder.CONTINUATION
+        if before >= 0 and kinds[before] == decoder.LENGTH and not continued:
+            shapes["groups_ending_pattern"] += 1
+        if continued:
+            shapes["continuations"] += 1
+            if number < len(result.decoded.records) and result.decoded.records[number].swap:
+                shapes["continuations_after_swap"] += 1
+    return shapes
 
 
 def flip_expect(encoding):
@@ -127,6 +211,8 @@ def register_writes(config, profiles, result):
         writes.append((profile.REG_PROFILE_CTRL, profile.PROFILE_COMMIT))
     tap, inverted = config.lbist_cell
     writes.append((profile.REG_LBIST, config.lbist_patterns | tap << 16 | inverted << 22 | config.lbist_capture << 24))
+    if getattr(config, "watchdog", 0):
+        writes.append((profile.REG_WATCHDOG, config.watchdog))
     writes.append((profile.REG_SE_TIMING, config.setup | config.hold << 8))
     for address, value in ((profile.REG_LBIST_SEED, config.lbist_seed), (profile.REG_STREAM_SEED, config.stream_seed),
                            (profile.REG_GOLDEN_LBIST, result.misr_lbist), (profile.REG_GOLDEN_FINAL, result.misr_final)):
@@ -163,11 +249,14 @@ def summary(args, patterns, encoding, result):
         "shift_ticks": timing.shift_ticks,
         "misr": f"{result.misr_final:016x}",
         "lbist_misr": f"{result.misr_lbist:016x}",
-        "pass": result.passed and not result.decoded.error,
+        "pass": result.passed and not timing.error_code,
         "x_violations": len(result.x_violations),
-        "error_code": result.decoded.error[0] if result.decoded.error else 0,
+        "error_code": timing.error_code,
         "error_cycle": timing.error_cycle,
         "done_cycle": timing.done_cycle,
+        "stream_bound_ticks": timing.stream_bound_ticks,
+        "decoder_bound_ticks": timing.decoder_bound_ticks,
+        "registers": timing.registers,
     }
 
 
@@ -202,10 +291,13 @@ def top_operations(config, profiles, result):
 
     timing = result.timing
     final = [f"poll {0x002:03x} 00000004 00000004"]
-    if result.decoded.error:
-        code = result.decoded.error[0]
-        return setup, final + [f"read {0x002:03x} {0x4 | code << 8:08x} 00000f1c",
-                               f"read {0x004:03x} {timing.error_cycle:08x} ffffffff"]
+    registers = timing.registers
+    counters = [(0x004, registers["CYCLES"]), (0x005, 0), (0x006, registers["PATTERNS"]),
+                (0x007, registers["STALLS"]), (0x00B, registers["SHIFTS"])]
+    if timing.error_code:
+        # done with the code, neither armed, running, pass nor fail
+        final.append(f"read {0x002:03x} {0x4 | timing.error_code << 8:08x} 00000f1f")
+        return setup, final + [f"read {address:03x} {data:08x} ffffffff" for address, data in counters]
     status = 0x4 | (0x8 if result.passed else 0x10) | 1 << 13
     status_mask = 0x3F1F
     if config.lbist_patterns:
@@ -213,9 +305,7 @@ def top_operations(config, profiles, result):
     else:
         status_mask &= ~(1 << 12)
     final.append(f"read {0x002:03x} {status:08x} {status_mask:08x}")
-    reads = [(0x004, timing.final_cycle), (0x005, 0), (0x006, len(result.patterns)),
-             (0x007, timing.stall_ticks), (0x00B, timing.shift_ticks),
-             (0x014, result.misr_final & 0xFFFFFFFF), (0x015, result.misr_final >> 32)]
+    reads = counters + [(0x014, result.misr_final & 0xFFFFFFFF), (0x015, result.misr_final >> 32)]
     if config.lbist_patterns:
         reads += [(0x016, result.misr_lbist & 0xFFFFFFFF), (0x017, result.misr_lbist >> 32)]
     log = result.expect_mismatches[:16]
@@ -226,6 +316,25 @@ def top_operations(config, profiles, result):
         reads += [(0x030, mismatch | shift << 16 | 1 << 31), (0x031, pattern)]
     final += [f"read {address:03x} {data:08x} ffffffff" for address, data in reads]
     return setup, final
+
+
+def timed_accesses(args, timing):
+    """Register accesses that the core must perform in given cycles: the
+    CTRL.abort write, which stops the session in the next cycle, and a STATUS
+    probe one or two cycles after an error."""
+    accesses = []
+    if args.abort_cycle is not None:
+        write = args.abort_cycle - 1
+        accesses.append((write, f"access {write} write 001 00000002 00000000"))
+    if args.probe and timing.error_code:
+        cycle = timing.error_cycle + args.probe
+        if cycle < timing.done_cycle:
+            # not done yet and no error code
+            data, mask = 0, 0xF04
+        else:
+            data, mask = 0x4 | timing.error_code << 8, 0xF1C
+        accesses.append((cycle, f"access {cycle} read 002 {data:08x} {mask:08x}"))
+    return accesses
 
 
 def top_events(result):
@@ -253,7 +362,8 @@ def write_top(args):
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     patterns, config, encoding, capture = make_session(args)
-    result = run_session(config, encoding.bits, encoding.profiles, capture=capture, report_errors=True)
+    result = run_session(config, encoding.bits, encoding.profiles, capture=capture, report_errors=True,
+                         abort_cycle=args.abort_cycle)
     timing = result.timing
     words = to_words(encoding.bits)
 
@@ -262,15 +372,20 @@ def write_top(args):
     write_lines(out / "final.txt", final)
     write_lines(out / "stream.txt", [f"{tick} {word:04x}" for (tick, _), word in zip(timing.taken_ticks, words)])
     first = result.patterns[0]
-    events = [f"geometry {result.loaded_chain_counts[0]} {first.length}"] + top_events(result)
+    events = [f"geometry {result.loaded_chain_counts[0]} {first.length}"]
+    events += [text for _, text in timed_accesses(args, timing)]
+    if timing.error_code:
+        events.append(f"error {timing.error_cycle} {timing.error_code}")
+    events += top_events(result)
     end = max(timing.final_cycle, timing.gates_open, timing.done_cycle) + 4
     events += [f"end {end}", f"free {timing.gates_open}"]
     write_lines(out / "events.txt", events)
     for index, rows in enumerate(result.loaded):
         write_lines(out / f"load_{index}.txt", [slice_hex(row) for row in rows])
     status = summary(args, patterns, encoding, result)
-    status.update({"fail": not result.passed, "patterns_done": len(result.patterns),
-                   "gates_open": timing.gates_open, "x_chains": args.resolved_x_chains})
+    status.update({"fail": not result.passed and not timing.error_code,
+                   "patterns_done": timing.registers["PATTERNS"], "gates_open": timing.gates_open,
+                   "x_chains": args.resolved_x_chains, "shapes": stream_shapes(result)})
     (out / "status.json").write_text(json.dumps(status, indent=1) + "\n")
     return result
 
@@ -305,11 +420,18 @@ def main(argv=None):
         sub.add_argument("--error", choices=("header", "swap"), help="corrupt the last header")
         sub.add_argument("--flip-expect", action="store_true", help="plant one expected-response mismatch")
         sub.add_argument("--cubes", choices=("uniform", "cone"), help="take the cubes of a seeded 2% set")
+        sub.add_argument("--fail-every", type=int, default=4, help="slice spacing of --fail-last")
+        sub.add_argument("--dense-fail", type=int, default=0, help="percent of clusters sent failed")
+        sub.add_argument("--end-groups", action="store_true", help="end every pattern with a whole group")
+        sub.add_argument("--split-swap", action="store_true", help="run a group across the swap header")
+        sub.add_argument("--watchdog", type=int, default=0, help="WATCHDOG limit in cycles")
+        sub.add_argument("--abort-cycle", type=int, help="cycle from S in which the core sees CTRL.abort")
+        sub.add_argument("--probe", type=int, default=0, help="read STATUS this many cycles after an error")
         sub.add_argument("--out", required=True)
     args = parser.parse_args(argv)
     result = (write_chain if args.command == "chain" else write_top)(args)
     timing = result.timing
-    ending = f"error {result.decoded.error[0]} in cycle {timing.error_cycle}" if result.decoded.error \
+    ending = f"error {timing.error_code} in cycle {timing.error_cycle}" if timing.error_code \
         else f"{timing.final_cycle} cycles"
     print(f"{args.out}: {ending}, {len(result.chan_out)} unload shifts, {timing.stall_ticks} stall ticks")
 

@@ -118,7 +118,8 @@ that domain_clk rises at edge n and falls in the middle of cycle n.
 Reset
 -----
 
-While the core is in reset the channels are not sampled, scan_enable is low,
+rst_n asserts the core reset asynchronously and releases it through the
+synchronizer. While the core is in reset the channels are not sampled, scan_enable is low,
 scan_in is zero, chan_out is zero and domain_clk follows clk. A core reset
 stops any session without status, clears every queue, the failure log, the
 status register and both profile banks (the shadow is then empty and the
@@ -575,7 +576,8 @@ up to cycle e (a shift decided in cycle e whose pulse would fall after e + 1
 is not counted). No pulse occurs after cycle e + 1,
 scan_enable is low from cycle m = max(e + 2, k + H) for the last pulse cycle
 k, done and the error code are seen from cycle e + 2, and domain_clk follows
-clk from cycle m + 1. After an error neither pass nor fail is set. CTRL.abort acts as an error with code 6. The watchdog, when
+clk from cycle m + 1. After an error neither pass nor fail is set. A CTRL.abort write performed in
+cycle w acts as an error with code 6 in cycle w + 1. The watchdog, when
 not zero, raises a timeout error in the cycle in which the session cycle
 count (cycles since S) equals it.
 
@@ -833,6 +835,12 @@ by this capture), bits 13:3 zero and bits 45:14 the read data of the last
 completed request. After a core reset the error bit and the read data are
 zero. TRST_N and Test-Logic-Reset keep the result of the last completed
 request.
+
+A request is handed to the core at the rising edge of tck that leaves
+Update-DR. Let edge u be the first rising edge of clk after it. The core
+performs the request in cycle u + 2. A read returns the register value seen in
+that cycle, and a write takes effect at its end. A tck edge within the
+synchronizer's aperture of edge u can move this by one cycle.
 
 In-field build
 --------------

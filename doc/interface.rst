@@ -1031,8 +1031,10 @@ APB4
 ~~~~
 
 Every transfer has one wait state. A transfer whose access phase begins in
-cycle a (psel and penable high) has pready high in cycle a + 1, and completes
-there. pslverr is high in that cycle for an unmapped address, a write to a
+cycle a - 1 (psel and penable high) has pready high in cycle a, and completes
+there. The core performs it in cycle a - 1: a read returns the register value
+seen in that cycle, and a write takes effect at its end. So a CTRL.abort write
+with pready in cycle a is an abort error in cycle a (see Errors). pslverr is high in that cycle for an unmapped address, a write to a
 read-only register, a refused write, or a write whose pstrb is not 0xF, and
 the transfer then has no effect. prdata holds the read data in that cycle and
 zero on an error. pprot is not checked. While the core is in reset pready is

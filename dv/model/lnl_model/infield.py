@@ -1,0 +1,262 @@
+"""In-field build: AXI stream ingress and session prediction."""
+
+import argparse
+from dataclasses import dataclass, field
+
+from .ingress import Ingress
+from .predictor import ERROR_BUS, ERROR_UNDERRUN
+from .session import run_session
+
+WORD_BITS = 64
+WORD_BYTES = 8
+PREFETCH_WORDS = 32
+BURST_BOUNDARY = 4096
+# a delivery point is needed while the window has room for a whole word
+DELIVERY_ROOM = 64
+
+# Register addresses and fields of the in-field build
+REG_STATUS = 0x002
+REG_CYCLES_LO = 0x004
+REG_CYCLES_HI = 0x005
+REG_PATTERNS = 0x006
+REG_STALLS = 0x007
+REG_SHIFTS = 0x00B
+REG_MISR_LO = 0x014
+REG_LBIST_MISR_LO = 0x016
+REG_FAIL_LOG0 = 0x030
+REG_FAIL_LOG1 = 0x031
+REG_FAIL_LOG_STATUS = 0x032
+REG_STREAM_BASE_LO = 0x050
+REG_STREAM_BASE_HI = 0x051
+REG_STREAM_WORDS = 0x052
+REG_STREAM_BURST = 0x053
+REG_STREAM_TIMING = 0x054
+REG_STREAM_DRAIN = 0x055
+REG_STREAM_STATUS = 0x056
+REG_BUS_ERROR_LO = 0x057
+REG_BUS_ERROR_HI = 0x058
+REG_IRQ_ENABLE = 0x05C
+REG_IRQ_STATUS = 0x05D
+
+LBIST_ONLY = 1 << 31
+STATUS_DONE = 1 << 2
+STATUS_PASS = 1 << 3
+STATUS_FAIL = 1 << 4
+STATUS_LBIST_MATCH = 1 << 12
+STATUS_FINAL_MATCH = 1 << 13
+IRQ_DONE = 1 << 0
+IRQ_FAIL = 1 << 1
+IRQ_ERROR = 1 << 2
+IRQ_LOG = 1 << 3
+IRQ_OVERFLOW = 1 << 4
+FAIL_LOG_ENTRIES = 16
+
+# Memory faults on one stream word. A bad word reaches the FIFO with its bad
+# flag; a lost word and every word after it never arrive.
+SLVERR = "slverr"
+DECERR = "decerr"
+EXOKAY = "exokay"
+EARLY_RLAST = "early_rlast"
+MISSING_RLAST = "missing_rlast"
+LOST = "lost"
+BAD_FAULTS = frozenset((SLVERR, DECERR, EARLY_RLAST, MISSING_RLAST))
+FAULTS = BAD_FAULTS | {EXOKAY, LOST}
+
+
+@dataclass
+class StreamSetup:
+    """STREAM_* register settings."""
+
+    base: int = 0
+    words: int = 0
+    burst: int = 16
+    outstanding: int = 4
+    period: int = 16
+    delay: int = 64
+    drain: int = 1024
+
+    def registers(self):
+        return [
+            (REG_STREAM_BASE_LO, self.base & 0xFFFFFFFF),
+            (REG_STREAM_BASE_HI, self.base >> 32 & 0xFF),
+            (REG_STREAM_WORDS, self.words),
+            (REG_STREAM_BURST, self.burst | self.outstanding << 8),
+            (REG_STREAM_TIMING, self.period | self.delay << 16),
+            (REG_STREAM_DRAIN, self.drain),
+        ]
+
+    def address(self, word):
+        return self.base + WORD_BYTES * word
+
+
+def bursts(setup):
+    """(first word, beats) of every burst the reader requests, in order."""
+    out = []
+    word = 0
+    while word < setup.words:
+        to_boundary = (BURST_BOUNDARY - setup.address(word) % BURST_BOUNDARY) // WORD_BYTES
+        beats = min(setup.burst, setup.words - word, to_boundary)
+        out.append((word, beats))
+        word += beats
+    return out
+
+
+def burst_position(setup, word):
+    """Beat index of a word in its burst, and the burst's beat count."""
+    for first, beats in bursts(setup):
+        if first <= word < first + beats:
+            return word - first, beats
+    raise ValueError(f"word {word} is past the stream")
+
+
+class InfieldIngress(Ingress):
+    """Prefetch FIFO to window at the delivery points S + D + kP.
+
+    Memory is taken to keep the FIFO ahead of every needed delivery point, so
+    only the test's own faults decide what a needed point finds: a lost word
+    leaves the FIFO empty (underrun), a bad word raises a bus error.
+    """
+
+    word_bits = WORD_BITS
+
+    def __init__(self, setup, faults=None, reading=True):
+        super().__init__()
+        self.setup = setup
+        # an LBIST-only session requests nothing, so no point is ever needed
+        self.words = setup.words if reading else 0
+        self.faults = dict(faults or {})
+        for word, kind in self.faults.items():
+            if kind not in FAULTS:
+                raise ValueError(f"unknown memory fault {kind} on word {word}")
+        self.delivered = 0
+        self.log = {"word_cycles": [], "needed_points": 0, "bus_error_address": None,
+                    "stream_error": None}
+
+    def exhausted(self):
+        return self.delivered >= self.words
+
+    def cycle(self, cycle, phase, window_count):
+        setup = self.setup
+        if cycle < setup.delay or (cycle - setup.delay) % setup.period:
+            return 0, None
+        if window_count > DELIVERY_ROOM or self.delivered >= self.words:
+            return 0, None
+        self.log["needed_points"] += 1
+        fault = self.faults.get(self.delivered)
+        if fault == LOST:
+            self.log["stream_error"] = (ERROR_UNDERRUN, cycle)
+            return 0, ERROR_UNDERRUN
+        if fault in BAD_FAULTS:
+            self.log["stream_error"] = (ERROR_BUS, cycle)
+            self.log["bus_error_address"] = setup.address(self.delivered)
+            return 0, ERROR_BUS
+        self.delivered += 1
+        self.log["word_cycles"].append(cycle)
+        return 1, None
+
+
+@dataclass
+class InfieldResult:
+    session: object
+    setup: StreamSetup
+    ingress_log: dict
+    error_code: int
+    error_cycle: int
+    done_cycle: int
+    cycles: int
+    passed: bool
+    failed: bool
+    status: int
+    status_mask: int
+    delivered: int
+    bus_error: int
+    irq_status: int
+    registers: dict = field(default_factory=dict)
+
+    @property
+    def timing(self):
+        return self.session.timing
+
+
+def run_infield(config, bits, profiles, setup, faults=None, goldens=None, keep=True, **options):
+    """Predict one in-field session.
+
+    goldens is (GOLDEN_LBIST, GOLDEN_FINAL), by default the model's own
+    signatures. options go to run_session (capture, abort_cycle).
+    """
+    ingress = InfieldIngress(setup, faults, reading=not config.lbist_only)
+    result = run_session(config, bits, profiles, report_errors=True, keep=keep, ingress=ingress, **options)
+    timing = result.timing
+    golden_lbist, golden_final = goldens if goldens else (result.misr_lbist, result.misr_final)
+
+    error = timing.error_code
+    shifted = {unload for _, _, unload in timing.shifts if unload is not None} if keep else None
+    mismatches = [m for m in result.expect_mismatches if shifted is None or (m[0], m[1]) in shifted]
+    lbist_match = result.misr_lbist == golden_lbist
+    final_match = result.misr_final == golden_final
+    status = STATUS_DONE | error << 8
+    status_mask = STATUS_DONE | STATUS_PASS | STATUS_FAIL | 0xF << 8
+    passed = failed = False
+    if not error:
+        passed = not mismatches and final_match and (lbist_match or not config.lbist_patterns)
+        failed = not passed
+        status |= STATUS_PASS if passed else STATUS_FAIL
+        status |= STATUS_FINAL_MATCH if final_match else 0
+        status_mask |= STATUS_FINAL_MATCH
+        if config.lbist_patterns:
+            status |= STATUS_LBIST_MATCH if lbist_match else 0
+            status_mask |= STATUS_LBIST_MATCH
+
+    irq = IRQ_DONE
+    irq |= IRQ_FAIL if failed else 0
+    irq |= IRQ_ERROR if error else 0
+    irq |= IRQ_LOG if mismatches else 0
+    irq |= IRQ_OVERFLOW if len(mismatches) > FAIL_LOG_ENTRIES else 0
+
+    registers = dict(timing.registers)
+    registers["FAIL_LOG_STATUS"] = (min(len(mismatches), FAIL_LOG_ENTRIES)
+                                    | (1 << 8 if len(mismatches) > FAIL_LOG_ENTRIES else 0)
+                                    | max(0, len(mismatches) - FAIL_LOG_ENTRIES) << 16)
+    if mismatches:
+        pattern, shift, mismatch = mismatches[0]
+        registers["FAIL_LOG0"] = mismatch | shift << 16 | 1 << 31
+        registers["FAIL_LOG1"] = pattern
+
+    return InfieldResult(session=result, setup=setup, ingress_log=ingress.log, error_code=error,
+                         error_cycle=timing.error_cycle, done_cycle=timing.done_cycle,
+                         cycles=timing.registers["CYCLES"], passed=passed, failed=failed, status=status,
+                         status_mask=status_mask, delivered=ingress.delivered,
+                         bus_error=ingress.log["bus_error_address"] if error == ERROR_BUS else None,
+                         irq_status=irq, registers=registers)
+
+
+def session_time(lbist_patterns, topup, name="uniform", chain_count=256, chain_length=1024, period=16,
+                 delay=64):
+    """Cycle count of an LBIST session with top-up, read from memory."""
+    from . import cubes
+    from .bits import to_words
+    from .session import SessionConfig, build_stream
+
+    stream_seed, lbist_seed = cubes.seeds()
+    config = SessionConfig(stream_seed=stream_seed, lbist_seed=lbist_seed, lbist_patterns=lbist_patterns)
+    encoding = build_stream(cubes.cube_set(name, topup, chain_count, chain_length), config)
+    setup = StreamSetup(words=len(to_words(encoding.bits, WORD_BITS)), period=period, delay=delay)
+    return run_infield(config, encoding.bits, encoding.profiles, setup, keep=False)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="lnl_model.infield")
+    parser.add_argument("--lbist", type=int, default=4096)
+    parser.add_argument("--topup", type=int, default=8)
+    parser.add_argument("--set", choices=("uniform", "cone"), default="uniform")
+    parser.add_argument("--chains", type=int, default=256)
+    parser.add_argument("--length", type=int, default=1024)
+    args = parser.parse_args(argv)
+    result = session_time(args.lbist, args.topup, args.set, args.chains, args.length)
+    print(f"in-field, {args.lbist} LBIST + {args.topup} {args.set} top-up patterns at "
+          f"{args.chains} x {args.length}: {result.cycles} cycles, error {result.error_code}, "
+          f"{result.delivered} words delivered")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,205 @@
+"""In-field build through its ports against reference-model cases, at zero deviation."""
+
+import concurrent.futures
+import json
+import pathlib
+import sys
+from types import SimpleNamespace
+
+import pytest
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT))
+
+from dv import sim  # noqa: E402
+from dv.top_infield import lnl_tb_infield_cases, lnl_tb_infield_run  # noqa: E402
+from lnl_model import infield  # noqa: E402
+
+CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield.json").read_text())
+CASE_DIR = sim.BUILD_ROOT / "top_infield" / "cases"
+
+FAST_MEMORY = ["+arready_percent=95", "+latency_min=1", "+latency_max=3", "+gap_percent=0"]
+SLOW_MEMORY = ["+arready_percent=30", "+latency_min=40", "+latency_max=70", "+gap_percent=40"]
+
+
+def generate(name):
+    """Write one case; return the outcome the tests assert on."""
+    result = lnl_tb_infield_cases.write_case(CASES[name], CASE_DIR / name)
+    return name, SimpleNamespace(error_code=result.error_code, passed=result.passed, failed=result.failed,
+                                 cycles=result.cycles)
+
+
+# The model's cloud capture keeps one simulator per process, so cases are written in processes
+@pytest.fixture(scope="module")
+def cases():
+    lnl_tb_infield_run.cloud_table()
+    with concurrent.futures.ProcessPoolExecutor(max_workers=4) as pool:
+        return dict(pool.map(generate, CASES))
+
+
+@pytest.fixture(scope="module")
+def design():
+    return lnl_tb_infield_run.build_design()
+
+
+def run(design, name, **options):
+    return lnl_tb_infield_run.run_case(design, CASE_DIR / name, **options)
+
+
+def event_cycles(name, kind):
+    lines = (CASE_DIR / name / "events.txt").read_text().splitlines()
+    return [int(line.split()[1]) for line in lines if line.startswith(kind + " ")]
+
+
+def test_infield_ingress_rules():
+    """Delivery points S + D + kP, needed only with W <= 64 and words left."""
+    setup = infield.StreamSetup(base=0x10_0000_1000, words=4, period=4, delay=2)
+    ingress = infield.InfieldIngress(setup, {2: infield.SLVERR, 3: infield.LOST})
+    steps = [(1, 0, (0, None)), (2, 0, (1, None)), (3, 0, (0, None)), (6, 65, (0, None)),
+             (10, 64, (1, None)), (14, 0, (0, infield.ERROR_BUS))]
+    for cycle, window, expected in steps:
+        assert ingress.cycle(cycle, (cycle - 1) % 4, window) == expected, cycle
+    assert ingress.log["bus_error_address"] == 0x10_0000_1010
+    assert not ingress.exhausted()
+
+    lost = infield.InfieldIngress(setup, {0: infield.LOST})
+    assert lost.cycle(2, 1, 0) == (0, infield.ERROR_UNDERRUN)
+    done = infield.InfieldIngress(infield.StreamSetup(words=1, period=1, delay=1))
+    assert done.cycle(1, 0, 0) == (1, None) and done.exhausted() and done.cycle(2, 1, 0) == (0, None)
+
+
+def test_infield_bursts_stop_at_4k():
+    setup = infield.StreamSetup(base=0xFC0, words=30, burst=16)
+    assert infield.bursts(setup) == [(0, 8), (8, 16), (24, 6)]
+
+
+@pytest.mark.parametrize("name", [
+    "infield_c130_l24_stream",
+    "infield_c256_l32_bursts",
+    "infield_c200_l20_apb_start",
+    "infield_c193_l24_lbist_only",
+    "infield_random_c97_l37_seed201",
+    "infield_random_c250_l30_seed202",
+])
+def test_infield_session(design, cases, name):
+    run(design, name)
+
+
+# Reduced form of the session-time target: every pulse checked, then only the
+# counts that the full-size run (session_time.py) checks
+@pytest.mark.parametrize("name", ["infield_c256_l16_lbist_topup", "infield_c256_l16_lbist_topup_counted"])
+def test_infield_session_time_reduced(design, cases, name):
+    assert cases[name].cycles == cases["infield_c256_l16_lbist_topup"].cycles
+    run(design, name)
+
+
+def test_infield_lbist_to_stream_handover(design, cases):
+    assert cases["infield_c200_l24_handover"].passed
+    run(design, "infield_c200_l24_handover")
+
+
+def test_infield_expect_mismatch_fails_and_logs(design, cases):
+    result = cases["infield_c65_l20_expect_fail"]
+    assert result.failed and not result.error_code
+    run(design, "infield_c65_l20_expect_fail")
+
+
+def test_infield_lbist_refused_until_activate(design, cases):
+    run(design, "infield_c64_l16_lbist_late_activate")
+
+
+@pytest.mark.parametrize("name,code", [
+    ("infield_c130_l24_slverr", 3),
+    ("infield_c130_l24_decerr", 3),
+    ("infield_c130_l24_early_rlast", 3),
+    ("infield_c130_l24_missing_rlast", 3),
+    ("infield_c130_l24_underrun_point", 4),
+    ("infield_c130_l24_underrun_end", 4),
+    ("infield_c130_l24_framing", 1),
+    ("infield_c130_l24_watchdog", 5),
+    ("infield_c130_l24_abort", 6),
+])
+def test_infield_error(design, cases, name, code):
+    assert cases[name].error_code == code
+    run(design, name)
+
+
+def test_infield_exokay_is_taken_as_okay(design, cases):
+    assert not cases["infield_c130_l24_exokay"].error_code
+    run(design, "infield_c130_l24_exokay")
+
+
+# The bus error is raised where the word is needed, so memory timing must not move it
+@pytest.mark.parametrize("memory", [FAST_MEMORY, SLOW_MEMORY], ids=["fast", "slow"])
+def test_infield_bus_error_timing_independent_of_latency(design, cases, memory):
+    run(design, "infield_c130_l24_slverr_slow_memory", plusargs=memory)
+
+
+@pytest.mark.parametrize("phase", [0, 1, 2, 3])
+def test_infield_start_phase(design, cases, phase):
+    run(design, "infield_c193_l24_reset", plusargs=[f"+start_phase={phase}"])
+
+
+def test_infield_lost_beat_never_holds_done(design, cases):
+    result = cases["infield_c130_l24_lost_beat_not_needed"]
+    assert result.passed and not result.error_code
+    run(design, "infield_c130_l24_lost_beat_not_needed")
+
+
+def test_infield_bad_word_never_needed(design, cases):
+    result = cases["infield_c130_l24_bad_word_not_needed"]
+    assert result.passed and not result.error_code
+    run(design, "infield_c130_l24_bad_word_not_needed")
+
+
+def test_infield_start_refused_while_draining_then_stale_beats_dropped(design, cases):
+    assert cases["infield_c130_l24_drain_first"].error_code == 4
+    run(design, "infield_c130_l24_drain_first", scenario="drain_refusal",
+        second=CASE_DIR / "infield_c130_l24_drain_second")
+
+
+def test_infield_second_session_by_apb_after_sm(design, cases):
+    run(design, "infield_c130_l24_stream", scenario="two_sessions",
+        second=CASE_DIR / "infield_c200_l20_apb_start")
+
+
+# Resets in mid-traffic, each followed by an access and an sm_start in the
+# first cycle out of reset and a clean session
+RESET_CASE = "infield_c193_l24_reset"
+
+
+def test_infield_reset_mid_burst(design, cases):
+    run(design, RESET_CASE, scenario="reset_burst", event_offset=40)
+
+
+def test_infield_reset_mid_capture(design, cases):
+    # the longest capture burst, with rst_n falling in its first pulse cycle
+    captures = event_cycles(RESET_CASE, "capture")
+    bursts = [[captures[0]]]
+    for cycle in captures[1:]:
+        if cycle - bursts[-1][-1] <= 4:
+            bursts[-1].append(cycle)
+        else:
+            bursts.append([cycle])
+    longest = max(bursts, key=lambda burst: burst[-1] - burst[0])
+    assert longest[-1] - longest[0] >= 3
+    run(design, RESET_CASE, scenario="reset_capture", event_offset=longest[0])
+
+
+def test_infield_reset_mid_apb_access(design, cases):
+    shifts = event_cycles(RESET_CASE, "shift")
+    run(design, RESET_CASE, scenario="reset_apb", event_offset=shifts[len(shifts) // 3])
+
+
+def test_infield_access_in_first_cycle_after_reset(design, cases):
+    run(design, RESET_CASE, scenario="first_cycle")
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+def test_infield_random_initial_state(design, cases, seed):
+    run(design, "infield_c130_l24_stream", seed=seed)
+
+
+def test_infield_register_rules(design, cases):
+    shifts = event_cycles("infield_c130_l24_stream", "shift")
+    run(design, "infield_c130_l24_stream", scenario="register_rules", event_offset=shifts[10])

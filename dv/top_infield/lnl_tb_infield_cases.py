@@ -1,0 +1,205 @@
+"""Case directories of the in-field testbench, written from the reference model."""
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from lnl_model import cases, infield, profile  # noqa: E402
+from lnl_model.bits import to_words  # noqa: E402
+
+DEFAULT_STREAM = dict(base=0x12_3456_7F40, burst=16, outstanding=4, period=16, delay=64, drain=1024,
+                      extra_words=0)
+DEFAULT_IRQ_ENABLE = 0x7
+
+# Options of the model's case tool, with its defaults
+SESSION_DEFAULTS = dict(chains=256, length=64, patterns=4, lbist=0, swap=False, fail_last=False, compare=False,
+                        setup=4, hold=4, capture="cloud", x_chains="", error=None, flip_expect=False, cubes=None,
+                        fail_every=4, dense_fail=0, end_groups=False, split_swap=False, watchdog=0,
+                        abort_cycle=None, probe=0)
+
+
+def session_args(spec):
+    """The model's case options for a spec of top_infield.json."""
+    options = {k: spec.get(k, v) for k, v in SESSION_DEFAULTS.items() if k not in ("watchdog", "abort_cycle")}
+    return argparse.Namespace(seed=spec["seed"], watchdog=0, abort_cycle=None, **options)
+
+
+def stream_setup(spec, bits):
+    settings = {**DEFAULT_STREAM, **spec.get("stream", {})}
+    words = len(to_words(bits, infield.WORD_BITS)) + settings.pop("extra_words")
+    return infield.StreamSetup(words=words, **settings)
+
+
+def resolve_word(place, clean, setup):
+    """A fault's word: a number, "after:N" (N words past what a clean session
+    delivers) or "cycle:C" (the first word a clean session delivers at or after
+    cycle C)."""
+    if isinstance(place, int):
+        return place
+    kind, _, value = place.partition(":")
+    delivered = clean.ingress_log["word_cycles"]
+    if kind == "after":
+        word = len(delivered) + int(value)
+    elif kind == "cycle":
+        word = next(w for w, c in enumerate(delivered) if c >= int(value))
+    else:
+        raise ValueError(f"bad fault place {place}")
+    if word >= setup.words:
+        raise ValueError(f"fault word {word} is past the {setup.words} stream words")
+    return word
+
+
+def resolve_faults(spec, clean, setup):
+    faults = {}
+    for place, kind in spec.get("faults", []):
+        word = resolve_word(place, clean, setup)
+        if kind in (infield.EARLY_RLAST, infield.MISSING_RLAST):
+            beat, beats = infield.burst_position(setup, word)
+            # an early rlast needs a later beat, a missing one the last
+            if kind == infield.EARLY_RLAST and beat == beats - 1:
+                word -= 1
+            if kind == infield.MISSING_RLAST:
+                word += beats - 1 - beat
+        faults[word] = kind
+    return faults
+
+
+def mid_session_cycle(clean, fraction):
+    """A cycle inside a shift run, away from every pulse, a fraction into the session."""
+    shifts = [pulse for pulse, _, _ in clean.timing.shifts]
+    runs = [s for s, t in zip(shifts, shifts[1:]) if t == s + 4]
+    return runs[int(len(runs) * fraction)] + 1
+
+
+def operations(config, profiles, golden, setup, spec):
+    """APB operations before the start (no CTRL.start)."""
+    ops = []
+    writes = [w for w in cases.register_writes(config, profiles, golden)
+              if w != (profile.REG_CTRL, profile.CTRL_START)]
+    if config.watchdog:
+        writes.append((profile.REG_WATCHDOG, config.watchdog))
+    writes += setup.registers()
+    for address, data in writes:
+        if address == profile.REG_LBIST and config.lbist_only:
+            data |= infield.LBIST_ONLY
+        if address == profile.REG_PROFILE_CTRL and data == profile.PROFILE_ACTIVATE and spec.get("activate_late"):
+            if len(profiles) > 1:
+                raise ValueError("a late activate needs a case without a second profile")
+            continue
+        ops.append(f"write {address:03x} {data:08x}")
+        if address == profile.REG_PROFILE_CTRL:
+            state = 2 if data == profile.PROFILE_COMMIT else 0
+            ops.append(f"poll {profile.REG_PROFILE_STATUS:03x} {state:08x} 00000003")
+    return ops
+
+
+def final_operations(result, config):
+    ops = [f"poll {infield.REG_STATUS:03x} {infield.STATUS_DONE:08x} {infield.STATUS_DONE:08x}",
+           f"read {infield.REG_STATUS:03x} {result.status:08x} {result.status_mask:08x}"]
+    registers = result.registers
+    reads = [(infield.REG_CYCLES_LO, result.cycles & 0xFFFFFFFF), (infield.REG_CYCLES_HI, result.cycles >> 32),
+             (infield.REG_PATTERNS, registers["PATTERNS"]), (infield.REG_STALLS, registers["STALLS"]),
+             (infield.REG_SHIFTS, registers["SHIFTS"])]
+    if not result.error_code:
+        session = result.session
+        reads += [(infield.REG_MISR_LO, session.misr_final & 0xFFFFFFFF),
+                  (infield.REG_MISR_LO + 1, session.misr_final >> 32)]
+        if config.lbist_patterns:
+            reads += [(infield.REG_LBIST_MISR_LO, session.misr_lbist & 0xFFFFFFFF),
+                      (infield.REG_LBIST_MISR_LO + 1, session.misr_lbist >> 32)]
+    reads.append((infield.REG_FAIL_LOG_STATUS, registers["FAIL_LOG_STATUS"]))
+    if "FAIL_LOG0" in registers:
+        reads += [(infield.REG_FAIL_LOG0, registers["FAIL_LOG0"]), (infield.REG_FAIL_LOG1, registers["FAIL_LOG1"])]
+    reads.append((infield.REG_STREAM_STATUS, (result.delivered & 0xFFFFFF) << 8))
+    if result.bus_error is not None:
+        reads += [(infield.REG_BUS_ERROR_LO, result.bus_error & 0xFFFFFFFF),
+                  (infield.REG_BUS_ERROR_HI, result.bus_error >> 32)]
+    reads.append((infield.REG_IRQ_STATUS, result.irq_status))
+    ops += [f"read {address:03x} {data:08x} ffffffff" for address, data in reads]
+    return ops
+
+
+def write_lines(path, lines):
+    path.write_text("".join(line + "\n" for line in lines))
+
+
+def predict_case(spec):
+    """Model runs of a spec: the clean session and the one the test plants."""
+    args = session_args(spec)
+    _, config, encoding, capture = cases.make_session(args)
+    config.lbist_only = spec.get("lbist_only", False)
+    setup = stream_setup(spec, encoding.bits)
+    light = spec.get("light", False)
+    clean = infield.run_infield(config, encoding.bits, encoding.profiles, setup, capture=capture, keep=not light)
+
+    if spec.get("watchdog") is not None:
+        watchdog = spec["watchdog"]
+        config.watchdog = mid_session_cycle(clean, watchdog) if isinstance(watchdog, float) else watchdog
+    abort = spec.get("abort")
+    if isinstance(abort, float):
+        abort = mid_session_cycle(clean, abort)
+    faults = resolve_faults(spec, clean, setup)
+    if not faults and not config.watchdog and abort is None:
+        return config, encoding, setup, faults, clean, clean, abort
+    goldens = (clean.session.misr_lbist, clean.session.misr_final)
+    result = infield.run_infield(config, encoding.bits, encoding.profiles, setup, faults=faults, goldens=goldens,
+                                 capture=capture, keep=not light, abort_cycle=abort)
+    return config, encoding, setup, faults, clean, result, abort
+
+
+def write_case(spec, directory):
+    """Write one case directory; return the model's result."""
+    out = pathlib.Path(directory)
+    out.mkdir(parents=True, exist_ok=True)
+    config, encoding, setup, faults, clean, result, abort = predict_case(spec)
+    session = result.session
+    timing = result.timing
+    light = spec.get("light", False)
+
+    write_lines(out / "config.txt", operations(config, encoding.profiles, clean.session, setup, spec))
+    write_lines(out / "final.txt", final_operations(result, config))
+    write_lines(out / "stream.txt", [])
+
+    first = session.patterns[0]
+    events = [f"geometry {session.loaded_chain_counts[0]} {first.length}"]
+    if not light:
+        events += [line for line in cases.top_events(session) if not line.startswith("out ")]
+        for index, rows in enumerate(session.loaded):
+            write_lines(out / f"load_{index}.txt", [cases.slice_hex(row) for row in rows])
+    end = max(timing.final_cycle, timing.gates_open, timing.done_cycle) + 4
+    events += [f"end {end}", f"free {timing.gates_open}"]
+    write_lines(out / "events.txt", events)
+
+    words = to_words(encoding.bits, infield.WORD_BITS)
+    rng = np.random.default_rng(spec["seed"] + 1000)
+    filler = [int(rng.integers(0, 1 << 63)) * 2 + 1 for _ in range(max(0, setup.words - len(words)))]
+    write_lines(out / "memory.txt", [f"{w} {d:016x}" for w, d in enumerate((words + filler)[:setup.words])])
+
+    end_of_session = timing.error_cycle if result.error_code else timing.final_cycle
+    lines = [f"start {spec.get('start', 'sm')}", f"base {setup.base:010x}", f"words {setup.words}",
+             f"burst {setup.burst} {setup.outstanding}", f"timing {setup.period} {setup.delay}",
+             f"drain {setup.drain}", f"lbist_only {int(config.lbist_only)}",
+             f"activate_late {int(spec.get('activate_late', False))}", f"light {int(light)}"]
+    lines += [f"fault {word} {kind}" for word, kind in sorted(faults.items())]
+    lines += [f"deliver {cycle}" for cycle in result.ingress_log["word_cycles"]]
+    lines += [f"done {result.done_cycle}", f"end_of_session {end_of_session}", f"error {result.error_code}",
+              f"pass {int(result.passed)}", f"fail {int(result.failed)}", f"cycles {result.cycles}",
+              f"pulses {timing.shift_ticks + len({cycle for _, cycle, _ in timing.captures})}",
+              f"irq {spec.get('irq_enable', DEFAULT_IRQ_ENABLE):x} {result.irq_status:x}"]
+    if abort is not None:
+        lines.append(f"abort {abort}")
+    write_lines(out / "infield.txt", lines)
+    return result
+
+
+def describe(result):
+    timing = result.timing
+    ending = (f"error {result.error_code} in cycle {timing.error_cycle}" if result.error_code
+              else f"{result.cycles} cycles, {'pass' if result.passed else 'fail'}")
+    return f"{ending}, {result.delivered} words delivered, done in S+{result.done_cycle}"

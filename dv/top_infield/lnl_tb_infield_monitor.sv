@@ -1,0 +1,156 @@
+// Checks of domain clocks, scan enable, scan_in in reset and loaded chain contents against the case.
+module lnl_tb_infield_monitor #(
+    parameter int unsigned CHAINS  = 256,
+    parameter int unsigned DOMAINS = 4
+) (
+    input logic               clk,
+    input logic               scan_enable,
+    input logic [DOMAINS-1:0] domain_clk,
+    input logic [ CHAINS-1:0] scan_in,
+    input int                 cycle
+);
+
+  import lnl_tb_pkg::*;
+  import lnl_tb_infield_pkg::*;
+
+  localparam realtime SAMPLE_DELAY = 0.5ns;
+
+  logic expected_se = 1'b0;
+
+  // Pulse edges must line up with clk edges so that no pulse is cut short
+  for (genvar domain = 0; domain < DOMAINS; domain++) begin : g_edges
+    always @(domain_clk[domain]) begin
+      if (domain_clk[domain] !== clk) begin
+        fail($sformatf(
+             "domain_clk[%0d] changed to %b at %0t while clk is %b",
+             domain,
+             domain_clk[domain],
+             $realtime,
+             clk
+             ));
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    #(SAMPLE_DELAY);
+    if (domain_clk !== '0) fail($sformatf("domain_clk is %b while clk is low", domain_clk));
+  end
+
+  // Loaded contents, read half a cycle before the first capture edge
+  always @(negedge clk) begin
+    if (session_checks && start_cycle >= 0 && active_case != null && !active_infield.light) begin
+      int offset;
+      offset = cycle + 1 - start_cycle;
+      if (active_case.load_checks.exists(offset)) check_load(active_case.load_checks[offset]);
+    end
+  end
+
+  task automatic check_load(load_check_t load);
+    int mismatches;
+    int length;
+    logic [CHAINS-1:0] slice;
+    mismatches = 0;
+    length = load.chain_length;
+    loads_checked++;
+    for (int j = 0; j < length; j++) begin
+      slice = active_case.load_slices[load.pattern][j];
+      for (int chain = 0; chain < load.chain_count; chain++) begin
+        check_count++;
+        if (lnl_tb_infield_top.u_partition.cells[chain][length-1-j] !== slice[chain]) begin
+          mismatches++;
+          if (mismatches <= 5) begin
+            fail($sformatf(
+                 "pattern %0d: chain %0d cell %0d (slice %0d) expected %b, seen %b",
+                 load.pattern,
+                 chain,
+                 length - 1 - j,
+                 j,
+                 slice[chain],
+                 lnl_tb_infield_top.u_partition.cells[chain][length-1-j]
+                 ));
+          end
+        end
+      end
+    end
+    if (mismatches > 5)
+      fail($sformatf("pattern %0d: %0d loaded cells differ", load.pattern, mismatches));
+    partition_count  = load.chain_count;
+    partition_length = length;
+  endtask
+
+  // Pulses and scan enable, cycle by cycle in the session window
+  always @(posedge clk) begin
+    #(SAMPLE_DELAY);
+    if (cycle == start_cycle) begin
+      expected_se = 1'b0;
+      shift_pulses_seen = 0;
+      capture_pulses_seen = 0;
+      loads_checked = 0;
+    end
+    if (reset_checks) begin
+      check_count++;
+      if (domain_clk !== '1 || scan_enable !== 1'b0 || scan_in !== '0) begin
+        fail($sformatf(
+             "in reset: domain_clk %b, scan_enable %b, scan_in %0s",
+             domain_clk,
+             scan_enable,
+             scan_in === '0 ? "zero" : "not zero"
+             ));
+      end
+    end else if (session_checks && start_cycle >= 0 && active_case != null &&
+                 cycle > start_cycle && cycle - start_cycle < active_case.free_cycle) begin
+      if (active_infield.light) count_pulse();
+      else check_session_cycle(cycle - start_cycle);
+    end else if (free_running_checks && cycle >= 0) begin
+      check_count++;
+      if (domain_clk !== '1) begin
+        fail($sformatf(
+             "cycle %0d outside a session: domain_clk is %b, expected to follow clk",
+             cycle,
+             domain_clk
+             ));
+      end
+      if (scan_enable !== 1'b0) begin
+        fail($sformatf("cycle %0d outside a session: scan_enable is high", cycle));
+      end
+    end
+  end
+
+  // A long session is checked by its pulse count and cycle count only
+  function automatic void count_pulse();
+    if (domain_clk == 0) return;
+    if (scan_enable) shift_pulses_seen++;
+    else capture_pulses_seen++;
+  endfunction
+
+  task automatic check_session_cycle(int offset);
+    logic [DOMAINS-1:0] expected;
+    string kind;
+    expected = '0;
+    kind = "no pulse";
+    if (active_case.shift_mask.exists(offset)) begin
+      expected |= active_case.shift_mask[offset];
+      kind = "shift";
+    end
+    if (active_case.capture_mask.exists(offset)) begin
+      expected |= active_case.capture_mask[offset];
+      kind = "capture";
+    end
+    if (active_case.se_value.exists(offset)) expected_se = active_case.se_value[offset];
+    check_count++;
+    if (domain_clk !== expected) begin
+      fail($sformatf(
+           "cycle S+%0d: domain_clk %b, expected %b (%s)", offset, domain_clk, expected, kind));
+    end
+    check_count++;
+    if (scan_enable !== expected_se) begin
+      fail($sformatf("cycle S+%0d: scan_enable %b, expected %b", offset, scan_enable, expected_se));
+    end
+    if (domain_clk != 0) begin
+      if (kind == "shift") shift_pulses_seen++;
+      else capture_pulses_seen++;
+    end
+  endtask
+
+endmodule

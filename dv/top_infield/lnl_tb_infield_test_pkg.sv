@@ -1,0 +1,363 @@
+// Test program of the in-field testbench: configuration, starts, drains and resets.
+package lnl_tb_infield_test_pkg;
+
+  import lnl_tb_pkg::*;
+  import lnl_tb_infield_pkg::*;
+  import lnl_tb_apb_pkg::*;
+
+  localparam int unsigned RESET_CYCLES = 12;
+  localparam int unsigned RESET_SETTLE = 3;
+  localparam int unsigned START_MARGIN = 6;
+  localparam int unsigned END_MARGIN_CYCLES = 8;
+  localparam int unsigned REFUSAL_WATCH = 40;
+  localparam int unsigned STALE_RELEASE_DELAY = 3;
+  localparam logic [31:0] BLOCK_ID = 32'h4C4E_4C31;
+
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_CTRL = 12'h001;
+  localparam logic [11:0] REG_STATUS = 12'h002;
+  localparam logic [11:0] REG_PROFILE_CTRL = 12'h040;
+  localparam logic [11:0] REG_PROFILE_STATUS = 12'h041;
+  localparam logic [11:0] REG_UNMAPPED = 12'h003;
+  localparam logic [11:0] REG_STREAM_BURST = 12'h053;
+  localparam logic [11:0] REG_STREAM_TIMING = 12'h054;
+  localparam logic [11:0] REG_STREAM_STATUS = 12'h056;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h05C;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h05D;
+  localparam logic [31:0] CTRL_START = 32'h1;
+  localparam logic [31:0] CTRL_ABORT = 32'h2;
+  localparam logic [31:0] CTRL_CLEAR_STATUS = 32'h4;
+  localparam logic [31:0] PROFILE_ACTIVATE = 32'h2;
+  localparam logic [31:0] STATUS_RUNNING = 32'h2;
+
+  class lnl_tb_infield_test;
+    virtual lnl_tb_infield_if pins;
+    lnl_tb_apb apb;
+    lnl_tb_infield_case first;
+    lnl_tb_infield_case second;
+    int start_phase = -1;
+    string start_override = "";
+
+    function new(virtual lnl_tb_infield_if pins, lnl_tb_infield_case first,
+                 lnl_tb_infield_case second);
+      this.pins = pins;
+      this.first = first;
+      this.second = second;
+      apb = new(pins);
+      void'($value$plusargs("start_phase=%d", start_phase));
+      void'($value$plusargs("start=%s", start_override));
+    endfunction
+
+    task wait_cycle(int target);
+      apb.to_cycle(target);
+    endtask
+
+    function void expect_result(string what, apb_result_t result, bit error, logic [31:0] data,
+                                logic [31:0] mask);
+      check_count++;
+      if (result.error != error) begin
+        fail($sformatf("%s: %s", what, result.error ? "error response" : "no error response"));
+      end else if (!error && (result.data & mask) !== (data & mask)) begin
+        fail($sformatf("%s: expected %08h under %08h, seen %08h", what, data, mask, result.data));
+      end
+    endfunction
+
+    // rst_n low long enough for the core to settle, with the outputs checked in reset
+    task core_reset();
+      session_checks = 1'b0;
+      sm_checks = 1'b0;
+      free_running_checks = 1'b0;
+      @(negedge pins.clk);
+      pins.rst_n  = 1'b0;
+      apb.abandon = 1'b1;
+      // sm_start stays high through the reset and must start nothing
+      sm_pulse_cycles.delete();
+      sm_pulse_cycles.push_back(-1);
+      repeat (RESET_SETTLE + 1) @(posedge pins.clk);
+      reset_checks = 1'b1;
+      for (int n = RESET_SETTLE + 1; n < RESET_CYCLES; n++) begin
+        #0.5ns;
+        check_count++;
+        if (pins.pready !== 1'b0 || pins.irq !== 1'b0 || pins.sm_busy !== 1'b0 ||
+            pins.sm_done !== 1'b0 || pins.sm_pass !== 1'b0 || pins.sm_fail !== 1'b0 ||
+            pins.sm_error !== 4'd0 || pins.sm_cycles !== 64'd0) begin
+          fail($sformatf(
+               "in reset: pready %b irq %b sm_busy %b sm_done %b sm_pass %b sm_fail %b sm_error %0d sm_cycles %0d",
+               pins.pready,
+               pins.irq,
+               pins.sm_busy,
+               pins.sm_done,
+               pins.sm_pass,
+               pins.sm_fail,
+               pins.sm_error,
+               pins.sm_cycles
+               ));
+        end
+        @(posedge pins.clk);
+      end
+      reset_checks = 1'b0;
+      sm_pulse_cycles.delete();
+      session_tag.delete();
+      stale_release_cycle = -1;
+      start_cycle = -1;
+      active_case = null;
+      @(negedge pins.clk);
+      apb.abandon = 1'b0;
+      apb.idle_bus();
+      pins.rst_n = 1'b1;
+      free_running_checks = 1'b1;
+    endtask
+
+    // An APB read with its access phase and an sm_start in cycle 1, the first
+    // cycle out of reset. No profile is active, so the start is refused.
+    task first_cycle_after_reset();
+      apb_result_t result;
+      sm_pulse_cycles.push_back(1);
+      apb.to_cycle(0);
+      apb.transfer(1'b0, REG_ID, '0, 4'h0, 0, result);
+      expect_result("ID read in the first cycle after reset", result, 1'b0, BLOCK_ID, '1);
+      expect_equal("pready cycle of an access phase in cycle 1", 64'(result.ready_cycle), 64'd2);
+      watch_refused_start("sm_start in cycle 1");
+      apb.read_reg(REG_STATUS, result);
+      expect_result("STATUS after reset", result, 1'b0, 32'h0, '1);
+      apb.read_reg(REG_PROFILE_STATUS, result);
+      expect_result("PROFILE_STATUS after reset", result, 1'b0, 32'h0, 32'h3);
+      apb.read_reg(REG_STREAM_STATUS, result);
+      expect_result("STREAM_STATUS after reset", result, 1'b0, 32'h0, '1);
+      apb.read_reg(REG_IRQ_STATUS, result);
+      expect_result("IRQ_STATUS after reset", result, 1'b0, 32'h0, '1);
+    endtask
+
+    task power_up();
+      // rst_n falls after time 0 so that the reset synchronizer sees an edge
+      // whatever the random power-up state
+      #1ps pins.rst_n = 1'b0;
+      pins.sm_start = 1'b0;
+      repeat (RESET_CYCLES) @(posedge pins.clk);
+      @(negedge pins.clk);
+      pins.rst_n = 1'b1;
+      apb.next_cycle();
+    endtask
+
+    // A refused start leaves the pins idle: no busy, no request, no pulse
+    task watch_refused_start(string what);
+      int last_cycle;
+      last_cycle = pins.cycle + REFUSAL_WATCH;
+      while (pins.cycle < last_cycle) begin
+        #(SAMPLE_DELAY - DRIVE_DELAY);
+        check_count++;
+        if (pins.sm_busy !== 1'b0 || pins.arvalid !== 1'b0 || pins.scan_enable !== 1'b0) begin
+          fail($sformatf(
+               "%s: not refused, cycle %0d has sm_busy %b arvalid %b scan_enable %b",
+               what,
+               pins.cycle,
+               pins.sm_busy,
+               pins.arvalid,
+               pins.scan_enable
+               ));
+          break;
+        end
+        apb.next_cycle();
+      end
+    endtask
+
+    task refused_starts(string when);
+      apb_result_t result;
+      sm_pulse_cycles.push_back(pins.cycle + 1);
+      watch_refused_start({"sm_start ", when});
+      apb.write_reg(REG_CTRL, CTRL_START, result);
+      expect_result({"CTRL.start ", when}, result, 1'b1, '0, '0);
+      watch_refused_start({"CTRL.start ", when});
+    endtask
+
+    // Configure, start in the chosen phase and check the session to its end
+    task start_session(lnl_tb_infield_case the_case);
+      apb_result_t result;
+      int pulse;
+      string kind;
+      active_case = the_case;
+      active_infield = the_case;
+      start_cycle = -1;
+      session_checks = 1'b0;
+      sm_checks = 1'b0;
+      free_running_checks = 1'b1;
+      irq_cleared_from = -1;
+      apb.run_ops(the_case.config_ops);
+      apb.write_reg(REG_IRQ_STATUS, 32'h1F, result);
+      apb.write_reg(REG_IRQ_ENABLE, 32'(the_case.irq_enable), result);
+      if (the_case.activate_late) begin
+        refused_starts("before PROFILE_CTRL.activate");
+        apb.write_reg(REG_PROFILE_CTRL, PROFILE_ACTIVATE, result);
+        expect_result("PROFILE_CTRL.activate", result, 1'b0, '0, '0);
+        apb.run_op('{kind: OP_POLL, addr: REG_PROFILE_STATUS, data: 32'h0, mask: 32'h3});
+      end
+
+      pulse = pins.cycle + START_MARGIN;
+      if (start_phase >= 0) while ((pulse - 1) % 4 != start_phase) pulse++;
+      kind = start_override != "" ? start_override : the_case.start_kind;
+      session_number++;
+      partition_count  = the_case.first_count;
+      partition_length = the_case.first_length;
+      if (kind == "apb") begin
+        apb.transfer(1'b1, REG_CTRL, CTRL_START, 4'hF, pulse - 2, result);
+        expect_result("CTRL.start", result, 1'b0, '0, '0);
+        expect_equal("CTRL.start pready cycle", 64'(result.ready_cycle), 64'(pulse));
+      end else begin
+        sm_pulse_cycles.push_back(pulse);
+      end
+      start_cycle = pulse + 1;
+      session_checks = 1'b1;
+      sm_checks = 1'b1;
+      if (stale_release_cycle == STALE_AT_NEXT_START)
+        stale_release_cycle = start_cycle + STALE_RELEASE_DELAY;
+      $display("session %0d: %s start, pulse in cycle %0d (phase %0d), S = %0d", session_number,
+               kind, pulse, (pulse - 1) % 4, start_cycle);
+
+      if (the_case.abort_cycle >= 0) begin
+        // The core performs the write in its first access-phase cycle, so the
+        // abort error falls in the pready cycle
+        apb.transfer(1'b1, REG_CTRL, CTRL_ABORT, 4'hF, start_cycle + the_case.abort_cycle - 2,
+                     result);
+        expect_result("CTRL.abort", result, 1'b0, '0, '0);
+      end
+    endtask
+
+    task finish_session(lnl_tb_infield_case the_case);
+      apb_result_t result;
+      int last_cycle;
+      wait_cycle(start_cycle + the_case.end_cycle + END_MARGIN_CYCLES);
+      wait_cycle(start_cycle + the_case.done_cycle + END_MARGIN_CYCLES);
+      last_cycle = pins.cycle + the_case.drain + END_MARGIN_CYCLES;
+      while (pins.sm_busy === 1'b1 && pins.cycle < last_cycle) apb.next_cycle();
+      apb.run_ops(the_case.final_ops);
+      if (the_case.light) begin
+        expect_equal("pulse cycles of the session", 64'(shift_pulses_seen + capture_pulses_seen),
+                     64'(the_case.pulses));
+      end
+
+      // IRQ_STATUS clears by writing ones, and irq follows a cycle later. The
+      // two failure-log sources hold while the log does, so they stay set.
+      apb.write_reg(REG_IRQ_STATUS, 32'h1F, result);
+      expect_result("IRQ_STATUS clear", result, 1'b0, '0, '0);
+      irq_cleared_from = result.ready_cycle + 2;
+      apb.read_reg(REG_IRQ_STATUS, result);
+      expect_result("IRQ_STATUS after its clear", result, 1'b0, 32'(the_case.irq_status & 5'b11000),
+                    32'h1F);
+      $display("session %0d done: %0d shift and %0d capture pulses, %0d loads checked",
+               session_number, shift_pulses_seen, capture_pulses_seen, loads_checked);
+    endtask
+
+    task run_session(lnl_tb_infield_case the_case);
+      start_session(the_case);
+      finish_session(the_case);
+    endtask
+
+    // First session ends with beats owed; starts are refused until the drain
+    // ends, and its stale beats come back during the second session
+    task drain_then_second_session();
+      apb_result_t result;
+      start_session(first);
+      wait_cycle(start_cycle + first.done_cycle + 1);
+      check_count++;
+      if (pins.sm_busy !== 1'b1) fail("no drain after the first session: the case owes no beats");
+      apb.read_reg(REG_STREAM_STATUS, result);
+      expect_result("STREAM_STATUS.draining", result, 1'b0, 32'h1, 32'h1);
+      sm_pulse_cycles.push_back(pins.cycle + 1);
+      apb.write_reg(REG_CTRL, CTRL_START, result);
+      expect_result("CTRL.start while draining", result, 1'b1, '0, '0);
+      finish_session(first);
+      stale_release_cycle = STALE_AT_NEXT_START;
+      run_session(second);
+    endtask
+
+    // Reset at an event of the session, then the first-cycle accesses and a clean session
+    task reset_in_session(string what, int offset);
+      apb_result_t result;
+      start_session(first);
+      case (what)
+        "burst": begin
+          wait_cycle(start_cycle + offset);
+          while (!(outstanding_beats > 0 && last_return_cycle == pins.cycle - 1)) apb.next_cycle();
+        end
+        "apb": begin
+          // a read whose access phase meets the reset
+          fork
+            apb.transfer(1'b0, REG_STATUS, '0, 4'h0, start_cycle + offset, result);
+          join_none
+          wait_cycle(start_cycle + offset + 1);
+        end
+        default: wait_cycle(start_cycle + offset);
+      endcase
+      $display("core reset in cycle S+%0d (%s)", pins.cycle - start_cycle, what);
+      core_reset();
+      wait fork;
+      first_cycle_after_reset();
+      run_session(first);
+    endtask
+
+    // Error responses and locks while a session runs, range checks after it
+    task register_rules(int offset);
+      apb_result_t result;
+      start_session(first);
+      wait_cycle(start_cycle + offset);
+      apb.read_reg(REG_STATUS, result);
+      expect_result("STATUS in a session", result, 1'b0, STATUS_RUNNING, 32'h1F);
+      apb.write_reg(REG_STATUS, 32'h0, result);
+      expect_result("write to read-only STATUS", result, 1'b1, '0, '0);
+      apb.read_reg(REG_UNMAPPED, result);
+      expect_result("read of an unmapped address", result, 1'b1, '0, '0);
+      apb.write_reg(REG_STREAM_TIMING, 32'h0040_0010, result);
+      expect_result("STREAM_TIMING locked in a session", result, 1'b1, '0, '0);
+      apb.write_reg(REG_CTRL, CTRL_CLEAR_STATUS, result);
+      expect_result("CTRL.clear status in a session", result, 1'b0, '0, '0);
+      apb.transfer(1'b1, REG_IRQ_ENABLE, 32'h1F, 4'h1, -1, result);
+      expect_result("IRQ_ENABLE write with pstrb 0x1", result, 1'b1, '0, '0);
+      apb.read_reg(REG_IRQ_ENABLE, result);
+      expect_result("IRQ_ENABLE after a partial-strobe write", result, 1'b0, 32'(first.irq_enable),
+                    32'h1F);
+      apb.write_reg(REG_IRQ_ENABLE, 32'(first.irq_enable), result);
+      expect_result("IRQ_ENABLE writable in a session", result, 1'b0, '0, '0);
+      finish_session(first);
+
+      apb.write_reg(REG_STREAM_BURST, 32'h0000_0400, result);
+      expect_result("STREAM_BURST with burst length 0", result, 1'b1, '0, '0);
+      apb.write_reg(REG_STREAM_BURST, 32'h0000_0921, result);
+      expect_result("STREAM_BURST with burst length 33", result, 1'b1, '0, '0);
+      apb.write_reg(REG_STREAM_BURST, 32'h0000_0910, result);
+      expect_result("STREAM_BURST with 9 outstanding", result, 1'b1, '0, '0);
+      apb.write_reg(REG_STREAM_TIMING, 32'h0040_0000, result);
+      expect_result("STREAM_TIMING with period 0", result, 1'b1, '0, '0);
+      apb.write_reg(REG_STREAM_TIMING, 32'h0000_0010, result);
+      expect_result("STREAM_TIMING with start delay 0", result, 1'b1, '0, '0);
+      apb.write_reg(REG_PROFILE_CTRL, 32'h3, result);
+      expect_result("PROFILE_CTRL with commit and activate", result, 1'b1, '0, '0);
+      apb.write_reg(REG_STREAM_BURST, 32'h0000_0820, result);
+      expect_result("STREAM_BURST 32 x 8", result, 1'b0, '0, '0);
+      apb.read_reg(REG_STREAM_BURST, result);
+      expect_result("STREAM_BURST read back", result, 1'b0, 32'h0000_0820, 32'h0000_0F3F);
+    endtask
+
+    task run(string scenario, int event_offset);
+      power_up();
+      case (scenario)
+        "session": run_session(first);
+        "two_sessions": begin
+          run_session(first);
+          run_session(second);
+        end
+        "drain_refusal": drain_then_second_session();
+        "reset_burst": reset_in_session("burst", event_offset);
+        "reset_capture": reset_in_session("capture", event_offset);
+        "reset_apb": reset_in_session("apb", event_offset);
+        "register_rules": register_rules(event_offset);
+        "first_cycle": begin
+          core_reset();
+          first_cycle_after_reset();
+          run_session(first);
+        end
+        default: $fatal(1, "TEST FAILED: unknown scenario %s", scenario);
+      endcase
+    endtask
+  endclass
+
+endpackage

@@ -3,6 +3,8 @@ SHELL := bash
 PY ?= python3
 TOP_TESTER := lnl_top_tester
 F_TESTER := rtl/lnl_tester.f
+TOP_INFIELD := lnl_top_infield
+F_INFIELD := rtl/lnl_infield.f
 SLANG_UNDRIVEN := -Wunassigned-variable -Wundriven-port -Werror
 
 .PHONY: all lint elab test ci
@@ -12,11 +14,15 @@ all: lint elab test
 lint:
 	verilator --lint-only -Wall syn/lint_waivers.vlt -f $(F_TESTER) --top-module $(TOP_TESTER)
 	slang --lint-only -f $(F_TESTER) --top $(TOP_TESTER)
+	verilator --lint-only -Wall syn/lint_waivers.vlt -f $(F_INFIELD) --top-module $(TOP_INFIELD)
+	slang --lint-only -f $(F_INFIELD) --top $(TOP_INFIELD)
 
 elab:
 	slang $(SLANG_UNDRIVEN) -f $(F_TESTER) --top $(TOP_TESTER)
+	slang $(SLANG_UNDRIVEN) -f $(F_INFIELD) --top $(TOP_INFIELD)
 	mkdir -p build/elab
 	TMPDIR=/tmp yosys -q -l build/elab/elab.log -s syn/elab.ys
+	TMPDIR=/tmp yosys -q -l build/elab/elab_infield.log -s syn/elab_infield.ys
 
 test:
 	$(PY) -m pytest -q dv/tests
@@ -39,6 +45,18 @@ synth:
 	  { tail -n 40 build/synth/sta.log; exit 1; }
 	sed -n '/^corner:/,$$p' build/synth/sta.log
 
+.PHONY: synth-decoder
+
+# Bit window and Huffman decoder alone, between registers, for the loop slack
+synth-decoder:
+	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	rm -rf build/synth_decoder
+	mkdir -p build/synth_decoder
+	TMPDIR=/tmp yosys -q -l build/synth_decoder/yosys.log -c syn/synth_decoder.tcl
+	sta -no_init -no_splash -exit syn/sta_decoder.tcl > build/synth_decoder/sta.log || \
+	  { tail -n 40 build/synth_decoder/sta.log; exit 1; }
+	sed -n '/^corner:/,$$p' build/synth_decoder/sta.log
+
 .PHONY: formal
 
 formal:
@@ -51,6 +69,13 @@ formal:
 stall:
 	cd dv/model && $(PY) -m lnl_model.stall --set uniform --set cone --patterns 16
 	LNL_STALL=1 $(PY) -m pytest -q -s dv/tests/test_top_stall.py
+
+.PHONY: session-time
+
+# In-field session of 4,096 LBIST patterns plus top-up at 256 by 1,024, checked
+# against the model's cycle count (long run, outside make test)
+session-time:
+	$(PY) dv/top_infield/session_time.py
 
 .PHONY: gate
 

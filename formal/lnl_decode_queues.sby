@@ -1,5 +1,5 @@
-# Bounded proof, depth 12, of the command FIFO with its literal and geometry
-# lanes at the full 64 entries
+# Bounded proof, depth 12, of the command FIFO with its literal lane and of the
+# record queue with its geometry lane, at the full 64 and 3 entries
 [options]
 mode bmc
 depth 12

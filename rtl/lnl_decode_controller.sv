@@ -1,10 +1,10 @@
-// Decode controller: steps the Huffman decoder through headers, masks, cell,
-// length and block codewords and expect words, at most one action a cycle, and
-// turns them into pattern, group and literal commands, pattern records and
-// expect words. Each action is chosen from registered state and queue counts at
-// the start of the cycle and happens when the decoder reports a take. We track
-// the clusters left in the pattern and the position within the slice, so a
-// failed cluster gets exactly as many Block codewords as its width needs.
+// Decode controller: asks the Huffman decoder for one header, mask word, expect
+// word or codeword row a cycle and turns what it takes into pattern, group and
+// literal commands, pattern records and expect words. The decode mode, the
+// pattern position and the block count of the next failed cluster are updated
+// in the cycle of the row, with the Length outcome picked from precomputed
+// candidates, so the next row can start at once. Cell entries, dictionary
+// bytes and the command itself are formed one cycle later in a single stage.
 module lnl_decode_controller
   import lnl_pkg::*;
 (
@@ -29,23 +29,24 @@ module lnl_decode_controller
 
   localparam int unsigned ClustersW = LNL_PATTERN_CLUSTERS_W;
   localparam int unsigned LengthsW = LNL_LOG2_LEN_MAX + 1;
+  localparam int unsigned Lengths = 1 << LNL_LOG2_W;
   localparam int unsigned ClusterLsbW = $clog2(LNL_CLUSTER_BITS);
   localparam int unsigned HeaderBodyW = LNL_HEADER_BITS - 4;
   localparam int unsigned MaskHeldW = LNL_CHAINS - LNL_WINDOW_VIEW;
+  localparam int unsigned Slots = LNL_ROW_CODES;
+  localparam int unsigned PositionW = LNL_BLOCK_IDX_W;
   localparam logic [LNL_CMD_CNT_W-1:0] CmdDepth = LNL_CMD_CNT_W'(LNL_CMD_DEPTH);
   localparam logic [LNL_REC_CNT_W-1:0] RecDepth = LNL_REC_CNT_W'(LNL_REC_DEPTH);
   localparam logic [LNL_EXPECT_CNT_W-1:0] ExpectDepth = LNL_EXPECT_CNT_W'(LNL_EXPECT_DEPTH);
-  localparam logic [LNL_BLOCK_IDX_W-1:0] FullLastBlock = LNL_BLOCK_IDX_W'(LNL_BLOCKS_PER_CLUSTER - 1);
+  localparam logic [LNL_BLOCK_CNT_W-1:0] FullBlocks = LNL_BLOCK_CNT_W'(LNL_BLOCKS_PER_CLUSTER);
 
   typedef enum logic [2:0] {
     ST_IDLE     = 3'd0,
     ST_HEADER   = 3'd1,
     ST_MASK     = 3'd2,
     ST_CONTINUE = 3'd3,
-    ST_CELL     = 3'd4,
-    ST_LENGTH   = 3'd5,
-    ST_BLOCK    = 3'd6,
-    ST_EXPECT   = 3'd7
+    ST_STEP     = 3'd4,
+    ST_EXPECT   = 3'd5
   } state_e;
 
   // Clusters of a slice, 1 to 4, and small modulo helpers
@@ -123,6 +124,9 @@ module lnl_decode_controller
   /* verilator lint_on UNUSEDSIGNAL */
 
   state_e state;
+  lnl_dec_mode_e mode;
+  logic [LNL_BLOCK_CNT_W-1:0] blocks_left;
+  logic [LNL_BLOCK_IDX_W-1:0] block_index;
   logic [7:0] seq_expected;
   logic [15:0] pattern_next;
   logic [15:0] pattern_current;
@@ -134,7 +138,6 @@ module lnl_decode_controller
   logic [LNL_INDEX_W-1:0] cell_index;
   lnl_cell_t group_cell;
   logic [LNL_GROUP_W-1:0] group_left;
-  logic [LNL_BLOCK_IDX_W-1:0] block_index;
   logic [LNL_CLUSTER_BITS-1:0] literal_bits;
   logic [LNL_CHAIN_LEN_W-1:0] expect_left;
 
@@ -150,8 +153,8 @@ module lnl_decode_controller
   logic [ClustersW-1:0] pattern_left;
   logic at_last_pos;
   logic [6:0] last_width;
-  logic [LNL_BLOCK_IDX_W-1:0] last_block;
-  logic [LNL_CLUSTER_BITS-1:0] keep_bits;
+  logic [LNL_BLOCK_CNT_W-1:0] last_blocks;
+  logic [LNL_BLOCK_CNT_W-1:0] cluster_blocks;
 
   assign geometry = prof.active.geometry;
   assign clusters_per_slice = slice_clusters(geometry.chain_count);
@@ -169,24 +172,16 @@ module lnl_decode_controller
 
   assign pattern_left = pattern_clusters - placed;
 
-  // Failed cluster width
+  // Width and block count of the next cluster
   assign at_last_pos = (slice_pos == last_pos);
   assign last_width = {
     geometry.chain_count[ClusterLsbW-1:0] == '0, geometry.chain_count[ClusterLsbW-1:0]
   };
-  assign last_block = at_last_pos ? 3'((last_width - 7'd1) >> 3) : FullLastBlock;
-
-  always_comb begin
-    for (int i = 0; i < LNL_CLUSTER_BITS; i++) begin
-      keep_bits[i] = !at_last_pos || (7'(i) < last_width);
-    end
-  end
+  assign last_blocks = LNL_BLOCK_CNT_W'((last_width + 7'd7) >> 3);
+  assign cluster_blocks = at_last_pos ? last_blocks : FullBlocks;
 
   // Outcome of a Length codeword for every group length, from registered state
-  // only. The codeword index arrives late in the cycle, so after it we only
-  // look up its length and select one of these.
-  localparam int unsigned Lengths = 1 << LNL_LOG2_W;
-
+  // only. The log2 value arrives late in the cycle and just selects one.
   logic [Lengths-1:0][ClustersW-1:0] run_clusters;
   logic [Lengths-1:0][ClustersW-1:0] run_placed;
   logic [Lengths-1:0][LNL_GROUP_W-1:0] run_left;
@@ -212,52 +207,35 @@ module lnl_decode_controller
     end
   end
 
-  // Action choice
-  logic can_act;
-  logic want_header;
-  logic want_continue;
-  logic want_length;
-  logic want_block;
-  logic want_expect;
+  // Room counts the command waiting in the stage
+  logic stage_push;
   logic cmd_room;
-  logic last_block_now;
+  logic can_act;
 
+  assign cmd_room = ({1'b0, cmd_count} + (LNL_CMD_CNT_W + 1)'(stage_push)) <
+      (LNL_CMD_CNT_W + 1)'(CmdDepth);
   assign can_act = !session.stop && !session.start;
-  assign cmd_room = (cmd_count < CmdDepth);
-  assign last_block_now = (block_index == last_block);
-  assign want_header = (rec_count < RecDepth) && cmd_room;
-  assign want_continue = cmd_room;
-  assign want_length = cmd_room;
-  assign want_block = !last_block_now || cmd_room;
-  assign want_expect = (expect_count < ExpectDepth);
 
+  // Decoder request
   always_comb begin
     dec.op = LNL_DEC_NONE;
     dec.go = 1'b0;
     case (state)
       ST_HEADER: begin
         dec.op = LNL_DEC_RAW32;
-        dec.go = can_act && want_header;
+        dec.go = can_act && (rec_count < RecDepth) && cmd_room;
       end
       ST_MASK: begin
         dec.op = LNL_DEC_RAW64;
         dec.go = can_act;
       end
-      ST_CELL: begin
-        dec.op = LNL_DEC_CODE;
+      ST_STEP: begin
+        dec.op = LNL_DEC_STEP;
         dec.go = can_act;
-      end
-      ST_LENGTH: begin
-        dec.op = LNL_DEC_CODE;
-        dec.go = can_act && want_length;
-      end
-      ST_BLOCK: begin
-        dec.op = LNL_DEC_BLOCK;
-        dec.go = can_act && want_block;
       end
       ST_EXPECT: begin
         dec.op = LNL_DEC_RAW32;
-        dec.go = can_act && want_expect;
+        dec.go = can_act && (expect_count < ExpectDepth);
       end
       default: begin
         dec.op = LNL_DEC_NONE;
@@ -266,25 +244,39 @@ module lnl_decode_controller
     endcase
   end
 
-  logic invalid_code;
+  assign dec.mode = mode;
+  assign dec.blocks_left = (mode == LNL_MODE_BLOCK) ? blocks_left : cluster_blocks;
+  assign dec.room = cmd_room;
+
+  // Actions
   logic fire;
   logic fire_header;
   logic fire_mask;
   logic fire_continue;
-  logic fire_cell;
-  logic fire_length;
-  logic fire_block;
+  logic fire_row;
   logic fire_expect;
+  logic invalid_row;
 
-  assign invalid_code = dec.go && ((dec.op == LNL_DEC_CODE) || (dec.op == LNL_DEC_BLOCK)) && dec.invalid;
-  assign fire = dec.go && dec.take && !invalid_code;
+  assign fire = dec.go && dec.take;
   assign fire_header = fire && (state == ST_HEADER);
   assign fire_mask = fire && (state == ST_MASK);
-  assign fire_continue = can_act && (state == ST_CONTINUE) && want_continue;
-  assign fire_cell = fire && (state == ST_CELL);
-  assign fire_length = fire && (state == ST_LENGTH);
-  assign fire_block = fire && (state == ST_BLOCK);
+  assign fire_continue = can_act && (state == ST_CONTINUE) && cmd_room;
+  assign fire_row = fire && (state == ST_STEP);
   assign fire_expect = fire && (state == ST_EXPECT);
+  assign invalid_row = dec.go && (state == ST_STEP) && dec.invalid;
+
+  // Row outcome
+  logic row_failed;
+  logic row_group;
+  logic row_literal;
+  logic row_cell_only;
+  logic [LNL_BLOCK_CNT_W-1:0] row_blocks_left;
+
+  assign row_failed = (mode == LNL_MODE_BLOCK) || ((mode == LNL_MODE_CELL) && dec.fail_cluster);
+  assign row_group = fire_row && dec.complete && !row_failed;
+  assign row_literal = fire_row && dec.complete && row_failed;
+  assign row_cell_only = fire_row && (mode == LNL_MODE_CELL) && !dec.complete && !dec.fail_cluster;
+  assign row_blocks_left = dec.blocks_left - LNL_BLOCK_CNT_W'(dec.blocks_taken);
 
   // Header check
   lnl_header_t header;
@@ -300,38 +292,40 @@ module lnl_decode_controller
   assign header_accept = fire_header && header_valid && !profile_fault;
   assign prof.swap_req = fire_header && header_valid && header.swap;
 
-  // Length codeword
-  logic [LNL_LOG2_W-1:0] length_log2;
-
-  assign length_log2 = prof.active.log2_len[dec.index];
-
   // Continuation of a split group
   logic continue_fits;
+  logic [LNL_GROUP_W-1:0] continue_count;
 
-  assign continue_fits = (group_left < pattern_clusters);
+  assign continue_fits  = (group_left < pattern_clusters);
+  assign continue_count = continue_fits ? group_left : LNL_GROUP_W'(pattern_clusters);
 
-  // Block codeword
-  logic [  LNL_BLOCK_BITS-1:0] block_byte;
-  logic [LNL_CLUSTER_BITS-1:0] literal_full;
+  // Completed commands and the pattern end
+  logic complete;
+  logic pattern_done;
+  logic group_overrun;
 
-  assign block_byte = dec.fail_block ? dec.raw_block : prof.active.dict[dec.index];
+  assign complete = header_accept || fire_continue || row_group || row_literal;
 
   always_comb begin
-    literal_full = literal_bits;
-    literal_full[block_index*LNL_BLOCK_BITS+:LNL_BLOCK_BITS] = block_byte;
-    literal_full = literal_full & keep_bits;
+    pattern_done  = 1'b0;
+    group_overrun = 1'b0;
+    if (fire_continue) begin
+      pattern_done  = !continue_fits;
+      group_overrun = (group_left != LNL_GROUP_W'(pattern_clusters)) && !continue_fits;
+    end
+    if (row_group) begin
+      pattern_done  = run_done[dec.length_log2];
+      group_overrun = run_overrun[dec.length_log2];
+    end
+    if (row_literal) begin
+      pattern_done = (pattern_left == ClustersW'(1));
+    end
   end
 
-  // Command, record and expect pushes
-  logic cmd_wanted;
-  logic cmd_push;
-  lnl_cmd_t cmd_data;
-  logic literal_push;
+  // Records
   logic rec_push;
   lnl_record_t rec_data;
   logic [LNL_CHAINS-1:0] header_mask;
-  logic pattern_done;
-  logic group_overrun;
 
   always_comb begin
     case (header.mask_mode)
@@ -339,41 +333,6 @@ module lnl_decode_controller
       LNL_MASK_STATIC: header_mask = cfg.static_mask;
       default: header_mask = '0;
     endcase
-  end
-
-  always_comb begin
-    cmd_wanted = 1'b0;
-    literal_push = 1'b0;
-    cmd_data = '0;
-    cmd_data.geometry = geometry;
-    pattern_done = 1'b0;
-    group_overrun = 1'b0;
-    if (header_accept) begin
-      cmd_wanted = 1'b1;
-      cmd_data.kind = LNL_CMD_PATTERN;
-    end
-    if (fire_continue) begin
-      cmd_wanted = 1'b1;
-      cmd_data.kind = LNL_CMD_GROUP;
-      cmd_data.cell_sel = group_cell;
-      cmd_data.count = continue_fits ? group_left : LNL_GROUP_W'(pattern_clusters);
-      pattern_done = !continue_fits;
-      group_overrun = (group_left != LNL_GROUP_W'(pattern_clusters)) && !continue_fits;
-    end
-    if (fire_length) begin
-      cmd_wanted = 1'b1;
-      cmd_data.kind = LNL_CMD_GROUP;
-      cmd_data.cell_sel = prof.active.cells[cell_index];
-      cmd_data.count = run_clusters[length_log2];
-      pattern_done = run_done[length_log2];
-      group_overrun = run_overrun[length_log2];
-    end
-    if (fire_block && last_block_now) begin
-      cmd_wanted = 1'b1;
-      literal_push = 1'b1;
-      cmd_data.kind = LNL_CMD_LITERAL;
-      pattern_done = (pattern_left == ClustersW'(1));
-    end
   end
 
   assign rec_push = (header_accept && (header.mask_mode != LNL_MASK_NEW)) ||
@@ -392,12 +351,7 @@ module lnl_decode_controller
   logic overrun_error;
 
   assign overrun_error = group_overrun && header_current.last;
-  assign framing_error = invalid_code || (fire_header && !header_valid) || overrun_error;
-
-  // A group that overruns the last pattern still pushes its part. Gating the
-  // push with the overrun would put the codeword index on the FIFO write
-  // enable, and the session stops in the next cycle anyway.
-  assign cmd_push = cmd_wanted;
+  assign framing_error = invalid_row || (fire_header && !header_valid) || overrun_error;
 
   always_comb begin
     error_valid = 1'b0;
@@ -424,15 +378,13 @@ module lnl_decode_controller
     end
   end
 
-  // The push that places a pattern's last cluster
-  logic pattern_end;
-
-  assign pattern_end = cmd_push && pattern_done;
-
   // Control state
   always_ff @(posedge clk) begin
     if (rst) begin
       state <= ST_IDLE;
+      mode <= LNL_MODE_CELL;
+      blocks_left <= '0;
+      block_index <= '0;
       seq_expected <= '0;
       pattern_next <= '0;
       pattern_current <= '0;
@@ -442,12 +394,11 @@ module lnl_decode_controller
       placed <= '0;
       slice_pos <= '0;
       cell_index <= '0;
-      group_cell <= '0;
       group_left <= '0;
-      block_index <= '0;
       expect_left <= '0;
     end else if (session.start) begin
       state <= ST_HEADER;
+      mode <= LNL_MODE_CELL;
       seq_expected <= '0;
       pattern_next <= session.lbist_patterns;
       new_mask <= '0;
@@ -466,7 +417,7 @@ module lnl_decode_controller
         end else if (group_left != '0) begin
           state <= ST_CONTINUE;
         end else begin
-          state <= ST_CELL;
+          state <= ST_STEP;
         end
       end
 
@@ -474,41 +425,47 @@ module lnl_decode_controller
         new_mask[mask_word*LNL_WINDOW_VIEW+:LNL_WINDOW_VIEW] <= dec.raw;
         mask_word <= mask_word + 2'd1;
         if (mask_word == 2'(LNL_MASK_READS - 1)) begin
-          state <= (group_left != '0) ? ST_CONTINUE : ST_CELL;
+          state <= (group_left != '0) ? ST_CONTINUE : ST_STEP;
         end
       end
 
       if (fire_continue) begin
-        group_left <= group_left - cmd_data.count;
-        placed <= placed + cmd_data.count;
+        group_left <= group_left - continue_count;
+        placed <= placed + ClustersW'(continue_count);
         slice_pos <= continue_fits ? mod_clusters(group_left, clusters_per_slice) : 2'd0;
-        state <= continue_fits ? ST_CELL : after_pattern;
+        state <= continue_fits ? ST_STEP : after_pattern;
       end
 
-      if (fire_cell) begin
-        cell_index <= dec.index;
-        block_index <= '0;
-        state <= dec.fail_cluster ? ST_BLOCK : ST_LENGTH;
+      // A row that leaves a step unfinished
+      if (row_cell_only) begin
+        cell_index <= dec.index[0];
+        mode <= LNL_MODE_LENGTH;
       end
 
-      if (fire_length) begin
-        group_cell <= prof.active.cells[cell_index];
-        group_left <= run_left[length_log2];
-        placed <= run_placed[length_log2];
-        slice_pos <= run_pos[length_log2];
-        state <= pattern_done ? after_pattern : ST_CELL;
+      if (fire_row && row_failed && !dec.complete) begin
+        mode <= LNL_MODE_BLOCK;
+        blocks_left <= row_blocks_left;
+        block_index <= (mode == LNL_MODE_BLOCK) ? block_index + LNL_BLOCK_IDX_W'(dec.blocks_taken) :
+            LNL_BLOCK_IDX_W'(dec.blocks_taken);
       end
 
-      if (fire_block) begin
-        block_index <= block_index + 1'b1;
-        if (last_block_now) begin
-          placed <= placed + ClustersW'(1);
-          slice_pos <= at_last_pos ? 2'd0 : slice_pos + 2'd1;
-          state <= pattern_done ? after_pattern : ST_CELL;
-        end
+      // A row that completes a step
+      if (row_group) begin
+        mode <= LNL_MODE_CELL;
+        group_left <= run_left[dec.length_log2];
+        placed <= run_placed[dec.length_log2];
+        slice_pos <= run_pos[dec.length_log2];
+        state <= pattern_done ? after_pattern : ST_STEP;
       end
 
-      if (pattern_end && header_current.compare) begin
+      if (row_literal) begin
+        mode <= LNL_MODE_CELL;
+        placed <= placed + ClustersW'(1);
+        slice_pos <= at_last_pos ? 2'd0 : slice_pos + 2'd1;
+        state <= pattern_done ? after_pattern : ST_STEP;
+      end
+
+      if (complete && pattern_done && header_current.compare) begin
         expect_left <= geometry.chain_length;
       end
 
@@ -527,21 +484,142 @@ module lnl_decode_controller
     end
   end
 
-  // Literal assembly, data only
-  always_ff @(posedge clk) begin
-    if (fire_block) begin
-      literal_bits[block_index*LNL_BLOCK_BITS+:LNL_BLOCK_BITS] <= block_byte;
+  // Command stage. A row is held here for one cycle, and the cell entry,
+  // dictionary bytes and command are formed from it in the next.
+  typedef enum logic [1:0] {
+    STAGE_PATTERN  = 2'd0,
+    STAGE_GROUP    = 2'd1,
+    STAGE_CONTINUE = 2'd2,
+    STAGE_LITERAL  = 2'd3
+  } stage_e;
+
+  logic                                         stage_blocks_valid;
+  stage_e                                       stage_kind;
+  logic   [LNL_GROUP_W-1:0]                     stage_count;
+  logic   [LNL_INDEX_W-1:0]                     stage_cell_index;
+  logic   [      Slots-1:0]                     stage_block_slot;
+  logic   [  PositionW-1:0]                     stage_block_base;
+  logic   [      Slots-1:0][   LNL_INDEX_W-1:0] stage_index;
+  logic   [      Slots-1:0]                     stage_fail_block;
+  logic   [      Slots-1:0][LNL_BLOCK_BITS-1:0] stage_raw_block;
+  logic                                         stage_short;
+
+  logic   [      Slots-1:0]                     row_block_slot;
+
+  always_comb begin
+    row_block_slot = '0;
+    if (fire_row && row_failed) begin
+      row_block_slot = dec.taken;
+      if (mode == LNL_MODE_CELL) begin
+        row_block_slot[0] = 1'b0;
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (rst || session.start) begin
+      stage_push <= 1'b0;
+      stage_blocks_valid <= 1'b0;
+      stage_kind <= STAGE_PATTERN;
+    end else begin
+      stage_push <= complete;
+      stage_blocks_valid <= (row_block_slot != '0);
+      if (header_accept) begin
+        stage_kind <= STAGE_PATTERN;
+      end else if (fire_continue) begin
+        stage_kind <= STAGE_CONTINUE;
+      end else if (row_group) begin
+        stage_kind <= STAGE_GROUP;
+      end else begin
+        stage_kind <= STAGE_LITERAL;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_count <= fire_continue ? continue_count : LNL_GROUP_W'(run_clusters[dec.length_log2]);
+    stage_cell_index <= (mode == LNL_MODE_LENGTH) ? cell_index : dec.index[0];
+    stage_block_slot <= row_block_slot;
+    // Slot k holds block base + k; in a fail-cluster row slot 1 is block 0
+    stage_block_base <= (mode == LNL_MODE_BLOCK) ? block_index : '1;
+    stage_index <= dec.index;
+    stage_fail_block <= dec.fail_block;
+    stage_raw_block <= dec.raw_block;
+    stage_short <= at_last_pos;
+  end
+
+  // Cell entry of a new group, kept for a continuation in a later pattern
+  lnl_cell_t stage_cell;
+
+  assign stage_cell = (stage_kind == STAGE_CONTINUE) ? group_cell :
+      prof.active.cells[stage_cell_index];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      group_cell <= '0;
+    end else if (stage_push && (stage_kind == STAGE_GROUP)) begin
+      group_cell <= stage_cell;
+    end
+  end
+
+  // Literal bytes of the row, placed at their block positions
+  logic [LNL_CLUSTER_BITS-1:0] literal_merged;
+  logic [LNL_CLUSTER_BITS-1:0] keep_bits;
+
+  always_comb begin
+    literal_merged = literal_bits;
+    for (int s = 0; s < Slots; s++) begin
+      logic [LNL_BLOCK_BITS-1:0] block_byte;
+      logic [PositionW-1:0] position;
+      block_byte = stage_fail_block[s] ? stage_raw_block[s] : prof.active.dict[stage_index[s]];
+      position   = stage_block_base + PositionW'(s);
+      if (stage_block_slot[s]) begin
+        literal_merged[position*LNL_BLOCK_BITS+:LNL_BLOCK_BITS] = block_byte;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LNL_CLUSTER_BITS; i++) begin
+      keep_bits[i] = !stage_short || (7'(i) < last_width);
+    end
+  end
+
+  // Literal assembly, data only
+  always_ff @(posedge clk) begin
+    if (stage_blocks_valid) begin
+      literal_bits <= literal_merged;
+    end
+  end
+
+  // Command push
+  lnl_cmd_t cmd_data;
+  logic     literal_push;
+
+  always_comb begin
+    cmd_data = '0;
+    cmd_data.geometry = geometry;
+    case (stage_kind)
+      STAGE_PATTERN: cmd_data.kind = LNL_CMD_PATTERN;
+      STAGE_LITERAL: cmd_data.kind = LNL_CMD_LITERAL;
+      default: begin
+        cmd_data.kind = LNL_CMD_GROUP;
+        cmd_data.count = stage_count;
+        cmd_data.cell_sel = stage_cell;
+      end
+    endcase
+  end
+
+  assign literal_push = stage_push && (stage_kind == STAGE_LITERAL);
 
   lnl_decode_queues u_queues (
       .clk            (clk),
       .rst            (rst),
       .clear          (session.start),
-      .cmd_push       (cmd_push),
+      .cmd_push       (stage_push),
       .cmd_data       (cmd_data),
       .literal_push   (literal_push),
-      .literal_data   (literal_full),
+      .literal_data   (literal_merged & keep_bits),
       .cmd_count      (cmd_count),
       .rec_push       (rec_push),
       .rec_data       (rec_data),

@@ -1,9 +1,9 @@
 // Command FIFO with its literal storage, record queue and expect queue of the
-// decode controller. The profile interface shows only the active bank, so a
-// header that swaps cannot see its new geometry in its own cycle. We write the
-// pattern's geometry one cycle after the header instead, into the literal slot
-// of its pattern command and into a geometry lane beside the record queue, and
-// forward it for the one cycle in which that slot may already be the head.
+// decode controller. Commands arrive from the controller's stage and carry
+// their geometry. A record is pushed in the cycle of its header, when a swap
+// has not yet reached the active bank, so we write the record's geometry one
+// cycle later into a lane beside the record queue and forward it for the one
+// cycle in which that slot may already be the head.
 module lnl_decode_queues
   import lnl_pkg::*;
 (
@@ -28,7 +28,7 @@ module lnl_decode_queues
     input  logic [ LNL_EXPECT_BITS-1:0] expect_data,
     output logic [LNL_EXPECT_CNT_W-1:0] expect_count,
 
-    // Pattern geometry, written the cycle after the header
+    // Record geometry, written the cycle after the header
     input logic          header_accept,
     input lnl_geometry_t active_geometry,
 
@@ -87,9 +87,8 @@ module lnl_decode_queues
     end
   end
 
-  // Late geometry write
+  // Record geometry, written the cycle after the header
   logic                pending;
-  logic [CmdAddrW-1:0] pending_cmd_slot;
   logic [RecAddrW-1:0] pending_rec_slot;
 
   always_ff @(posedge clk) begin
@@ -102,50 +101,27 @@ module lnl_decode_queues
 
   always_ff @(posedge clk) begin
     if (header_accept) begin
-      pending_cmd_slot <= cmd_write_ptr;
       pending_rec_slot <= rec_write_ptr;
     end
   end
 
-  // Literal lane, also carrying the geometry of pattern commands
-  logic                        lane_write;
-  logic [        CmdAddrW-1:0] lane_write_addr;
-  logic [LNL_CLUSTER_BITS-1:0] lane_write_data;
+  // Literal lane beside the command FIFO
   logic [LNL_CLUSTER_BITS-1:0] lane_head;
-
-  assign lane_write = (literal_push && !cmd_full) || pending;
-  assign lane_write_addr = pending ? pending_cmd_slot : cmd_write_ptr;
-  assign lane_write_data = pending ? LNL_CLUSTER_BITS'(active_geometry) : literal_data;
 
   lnl_storage #(
       .WIDTH(LNL_CLUSTER_BITS),
       .DEPTH(LNL_CMD_DEPTH)
   ) u_literal (
       .clk       (clk),
-      .write     (lane_write),
-      .write_addr(lane_write_addr),
-      .write_data(lane_write_data),
+      .write     (literal_push && !cmd_full),
+      .write_addr(cmd_write_ptr),
+      .write_data(literal_data),
       .read_addr (cmd_read_ptr),
       .read_data (lane_head)
   );
 
-  // Command head
-  lnl_cmd_t      cmd_head_fields;
-  lnl_geometry_t cmd_lane_geometry;
-  logic          cmd_forward;
-
-  assign cmd_head_fields = lnl_cmd_t'(cmd_head);
-  assign cmd_forward = pending && (cmd_read_ptr == pending_cmd_slot);
-  assign cmd_lane_geometry = cmd_forward ? active_geometry : lnl_geometry_t'(lane_head[GeometryW-1:0]);
-
-  always_comb begin
-    cmd.cmd = cmd_head_fields;
-    if (cmd_head_fields.kind == LNL_CMD_PATTERN) begin
-      cmd.cmd.geometry = cmd_lane_geometry;
-    end
-  end
-
   assign cmd.valid   = !cmd_empty;
+  assign cmd.cmd     = lnl_cmd_t'(cmd_head);
   assign cmd.literal = lane_head;
 
   // Record queue

@@ -1,4 +1,4 @@
-"""Decode chain (window, decoder, profile tables, controller, assembler) against the model."""
+"""Decode chain (window, decoder, profile tables, controller, queues, assembler) against the model."""
 
 import json
 import sys
@@ -41,11 +41,13 @@ SOURCES = [
     "rtl/chk/lnl_slice_assembler_chk.sv",
     "rtl/chk/lnl_decode_queues_chk.sv",
     "rtl/chk/lnl_decode_controller_chk.sv",
+    "rtl/chk/lnl_decode_queues_formal_chk.sv",
+    "rtl/chk/lnl_slice_assembler_formal_chk.sv",
     "dv/unit/decode_chain/tb_decode_chain.sv",
 ]
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "decode_chain.json").read_text())
-SCRATCH = ROOT / "build" / "decode" / "chain"
+SCRATCH = sim.BUILD_ROOT / "decode" / "chain"
 RUN_KEYS = ("word_pct", "take_pct", "rec_pop", "exp_pop", "reset_at")
 
 
@@ -82,6 +84,8 @@ def crafted_case(name, case):
         swap_at=tuple(case.get("swap_at", ())),
         swap_ready=True,
         swap_rearm=False,
+        last_pos_fail=case.get("last_pos_fail", False),
+        exact_end=case.get("exact_end", False),
     )
     directory = SCRATCH / name
     codes = tuple(case.get("codes", ("flat", "flat")))
@@ -138,6 +142,21 @@ def test_crafted_stream(binary, name):
         swaps = [k for k, t in enumerate(tokens) if t[0] == stream.HEADER and (t[1] >> 14) & 1]
         assert swaps and all(roles[k + 1] == stream.CELL and cycles[k + 1] == cycles[k] + 1
                              for k in swaps)
+    if name.startswith("exact_end") or name.startswith("short_fail_after_group"):
+        # every pattern ends on its own last codeword, never with a carried group
+        assert stream.CONTINUE not in roles
+        ends = [k - 1 for k in range(1, len(roles)) if roles[k] == stream.HEADER]
+        assert ends and all(roles[k] in (stream.LENGTH, stream.BLOCK) for k in ends)
+    if name == "short_fail_after_group_200":
+        assert any(roles[k] == stream.LENGTH and roles[k + 1] == stream.CELL
+                   and tokens[k + 1][3] & stream.FAIL and roles[k + 2] == stream.BLOCK
+                   and tokens[k + 2][5] == 1 for k in range(len(roles) - 2))
+    if name == "split_group_then_swap":
+        after_header = [r for r in roles if r != stream.MASK]
+        swaps = [t for t in tokens if t[0] == stream.HEADER]
+        headers = [k for k, r in enumerate(after_header) if r == stream.HEADER]
+        assert any((swaps[n][1] >> 14) & 1 and after_header[k + 1] == stream.CONTINUE
+                   for n, k in enumerate(headers))
     if name == "last_cell_inverted":
         assert any(t[0] == stream.CELL and t[2] == 31 for t in tokens)
     if name == "raw_blocks_straddling_words":

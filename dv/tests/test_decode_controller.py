@@ -1,7 +1,6 @@
 """Decode controller against token streams and pushes written from the stream rules."""
 
 import json
-import pathlib
 import random
 import sys
 
@@ -28,11 +27,13 @@ SOURCES = [
     "rtl/lnl_decode_controller.sv",
     "rtl/chk/lnl_decode_queues_chk.sv",
     "rtl/chk/lnl_decode_controller_chk.sv",
+    "rtl/chk/lnl_decode_queues_formal_chk.sv",
     "dv/unit/decode/tb_decode_controller.sv",
 ]
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "decode_controller.json").read_text())
-SCRATCH = ROOT / "build" / "decode"
+SCRATCH = sim.BUILD_ROOT / "decode"
+RUN_KEYS = ("avail", "cmd_pop", "rec_pop", "exp_pop", "reset_at")
 
 
 @pytest.fixture(scope="module")
@@ -46,7 +47,8 @@ def make_case(name, case):
     first_log2 = case.get("first_log2", -1)
     profiles = []
     for chains, length in zip(case["chains"], case["length"]):
-        profile = stream.random_profile(rng, chains, length)
+        profile = stream.random_profile(rng, chains, length,
+                                        short_codes=case.get("short_codes", False))
         if first_log2 >= 0:
             profile.log2_len[1] = first_log2
         if case.get("error", "").startswith("overrun"):
@@ -80,9 +82,7 @@ def test_decode_controller(binary, name):
     else:
         assert expected.error_code == 0
     args = [f"+case={directory}"]
-    for key in ("avail", "cmd_pop", "rec_pop", "exp_pop", "reset_at"):
-        if key in case:
-            args.append(f"+{key}={case[key]}")
+    args += [f"+{key}={case[key]}" for key in RUN_KEYS if key in case]
     if case.get("restart") == "mask":
         # stop and start again between two words of a new mask
         roles = [t[0] for t in expected.tokens]
@@ -108,16 +108,33 @@ def test_overrun_by_continuation():
     assert expected.tokens[expected.error_token][0] == stream.CONTINUE
 
 
+def failed_block_counts(tokens):
+    """Block codewords of every failed cluster, in stream order."""
+    counts = []
+    for n, token in enumerate(tokens):
+        if token[0] == stream.CELL and token[3] & stream.FAIL:
+            blocks = 0
+            while n + 1 + blocks < len(tokens) and tokens[n + 1 + blocks][0] == stream.BLOCK:
+                blocks += 1
+            counts.append(blocks)
+    return counts
+
+
 def test_last_position_blocks():
     """A failed last cluster at 193 and 65 chains carries one Block codeword."""
     _, expected = make_case("last_position_failed", CASES["last_position_failed"])
+    assert 1 in failed_block_counts(expected.tokens)
+
+
+def test_split_then_swap_reaches_swap():
+    """A group split at a pattern boundary continues after a swapping header."""
+    _, expected = make_case("split_group_then_swap", CASES["split_group_then_swap"])
     tokens = expected.tokens
-    short = 0
-    for n, token in enumerate(tokens):
-        if token[0] == stream.CELL and token[3] == 1:
-            blocks = 0
-            while tokens[n + 1 + blocks][0] == stream.BLOCK:
-                blocks += 1
-            if blocks == 1:
-                short += 1
-    assert short > 0
+    assert any(tokens[k][0] == stream.HEADER and (tokens[k][1] >> 14) & 1
+               and tokens[k + 1][0] == stream.CONTINUE for k in range(len(tokens) - 1))
+
+
+def test_dense_failed_clusters_span_rows():
+    """Full-width failed clusters need more Block codewords than one row holds."""
+    _, expected = make_case("literal_two_rows", CASES["literal_two_rows"])
+    assert max(failed_block_counts(expected.tokens)) == 8

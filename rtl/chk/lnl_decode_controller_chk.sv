@@ -1,55 +1,176 @@
-// Assertions on the decode controller's actions and pushes
+// Assertions and cover points of the decode controller's rows and pushes
 module lnl_decode_controller_chk
   import lnl_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst,
-    input logic                               start,
-    input logic        [                 2:0] state,
-    input logic                               dec_go,
-    input lnl_dec_op_e                        dec_op,
-    input logic                               fire_header,
-    input logic                               fire_mask,
-    input logic                               fire_continue,
-    input logic                               fire_cell,
-    input logic                               fire_length,
-    input logic                               fire_block,
-    input logic                               fire_expect,
-    input logic                               header_accept,
-    input logic                               header_new_mask,
-    input logic                               cmd_push,
-    input lnl_cmd_t                           cmd_data,
-    input logic        [   LNL_CMD_CNT_W-1:0] cmd_count,
-    input logic                               rec_push,
-    input logic        [   LNL_REC_CNT_W-1:0] rec_count,
-    input logic                               expect_push,
-    input logic        [LNL_EXPECT_CNT_W-1:0] expect_count,
-    input logic                               error_valid,
-    input lnl_error_e                         error_code
+    input logic                                 clk,
+    input logic                                 rst,
+    input logic                                 start,
+    input logic          [                 2:0] state,
+    input lnl_dec_mode_e                        mode,
+    input logic                                 dec_go,
+    input lnl_dec_op_e                          dec_op,
+    input logic                                 dec_room,
+    input logic          [ LNL_BLOCK_CNT_W-1:0] dec_blocks_left,
+    input logic                                 dec_take,
+    input logic                                 dec_complete,
+    input logic                                 dec_fail_cluster,
+    input logic          [   LNL_ROW_CODES-1:0] dec_taken,
+    input logic          [   LNL_ROW_CNT_W-1:0] dec_blocks_taken,
+    input logic                                 fire_header,
+    input logic                                 fire_mask,
+    input logic                                 fire_continue,
+    input logic                                 fire_row,
+    input logic                                 fire_expect,
+    input logic                                 row_group,
+    input logic                                 row_literal,
+    input logic                                 short_cluster,
+    input logic                                 header_accept,
+    input logic                                 header_new_mask,
+    input logic                                 header_swap,
+    input logic                                 complete,
+    input logic                                 cmd_push,
+    input lnl_cmd_t                             cmd_data,
+    input logic          [   LNL_CMD_CNT_W-1:0] cmd_count,
+    input logic                                 cmd_pop,
+    input logic          [ LNL_BLOCK_CNT_W-1:0] blocks_left,
+    input logic                                 rec_push,
+    input logic          [   LNL_REC_CNT_W-1:0] rec_count,
+    input logic                                 expect_push,
+    input logic          [LNL_EXPECT_CNT_W-1:0] expect_count,
+    input logic                                 error_valid,
+    input lnl_error_e                           error_code
 );
 
   localparam logic [2:0] StIdle = 3'd0;
   localparam logic [2:0] StHeader = 3'd1;
   localparam logic [2:0] StContinue = 3'd3;
-  localparam logic [2:0] StExpect = 3'd7;
+  localparam logic [2:0] StStep = 3'd4;
+  localparam logic [2:0] StExpect = 3'd5;
   localparam int unsigned GroupMax = 1 << LNL_LOG2_LEN_MAX;
+  localparam int unsigned CountW = LNL_CMD_CNT_W + 1;
 
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (rst);
 
+  logic step_go;
+
+  assign step_go = dec_go && (dec_op == LNL_DEC_STEP);
+
+  // Helper state: last cycle's completion, blocks of the failed cluster in
+  // progress, and whether the pattern began with a swap
+  logic       complete_q;
+  logic       literal_q;
+  logic       pattern_q;
+  logic [4:0] blocks_need;
+  logic [4:0] blocks_got;
+  logic       swapped;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      complete_q <= 1'b0;
+      literal_q  <= 1'b0;
+      pattern_q  <= 1'b0;
+    end else begin
+      complete_q <= complete;
+      literal_q  <= row_literal;
+      pattern_q  <= header_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || start) begin
+      blocks_need <= '0;
+      blocks_got  <= '0;
+      swapped     <= 1'b0;
+    end else begin
+      if (fire_row && mode == LNL_MODE_CELL && dec_fail_cluster) begin
+        blocks_need <= 5'(dec_blocks_left);
+        blocks_got  <= 5'(dec_blocks_taken);
+      end else if (fire_row && mode == LNL_MODE_BLOCK) begin
+        blocks_got <= blocks_got + 5'(dec_blocks_taken);
+      end
+      if (header_accept) begin
+        swapped <= header_swap;
+      end
+    end
+  end
+
+  // Codeword and command tallies since the start, as in the decode chain proof
+  localparam int unsigned TallyW = 8;
+
+  logic              step_fire;
+  logic              cell_taken;
+  logic              fail_taken;
+  logic              length_taken;
+  logic [TallyW-1:0] cells_taken;
+  logic [TallyW-1:0] lengths_taken;
+  logic [TallyW-1:0] fails_taken;
+  logic [TallyW-1:0] literals_done;
+  logic [TallyW-1:0] blocks_total;
+  logic [TallyW-1:0] blocks_owed;
+  logic [TallyW-1:0] completed;
+  logic [TallyW-1:0] completed_q;
+  logic [TallyW-1:0] popped;
+
+  assign step_fire = step_go && dec_take;
+  assign fail_taken = step_fire && (mode == LNL_MODE_CELL) && dec_fail_cluster;
+  assign cell_taken = step_fire && (mode == LNL_MODE_CELL) && !dec_fail_cluster;
+  assign length_taken = step_fire && ((mode == LNL_MODE_LENGTH) || (cell_taken && dec_taken[1]));
+
+  always_ff @(posedge clk) begin
+    if (rst || start) begin
+      cells_taken   <= '0;
+      lengths_taken <= '0;
+      fails_taken   <= '0;
+      literals_done <= '0;
+      blocks_total  <= '0;
+      blocks_owed   <= '0;
+      completed     <= '0;
+      completed_q   <= '0;
+      popped        <= '0;
+    end else begin
+      cells_taken   <= cells_taken + TallyW'(cell_taken);
+      lengths_taken <= lengths_taken + TallyW'(length_taken);
+      fails_taken   <= fails_taken + TallyW'(fail_taken);
+      literals_done <= literals_done + TallyW'(row_literal);
+      blocks_total  <= blocks_total + (step_fire ? TallyW'(dec_blocks_taken) : '0);
+      blocks_owed   <= blocks_owed + (fail_taken ? TallyW'(dec_blocks_left) : '0);
+      completed     <= completed + TallyW'(complete);
+      completed_q   <= completed;
+      popped        <= popped + TallyW'(cmd_pop);
+    end
+  end
+
+  a_cell_length :
+  assert property (disable iff (rst || start)
+                   cells_taken - lengths_taken == TallyW'(mode == LNL_MODE_LENGTH));
+
+  a_fail_literal :
+  assert property (disable iff (rst || start)
+                   fails_taken - literals_done == TallyW'(mode == LNL_MODE_BLOCK));
+
+  a_blocks_owed :
+  assert property (disable iff (rst || start)
+                   blocks_total == blocks_owed -
+                   ((mode == LNL_MODE_BLOCK) ? TallyW'(blocks_left) : '0));
+
+  a_commands_conserved :
+  assert property (disable iff (rst || start) TallyW'(cmd_count) + popped == completed_q);
+
   // State and actions
   a_state_known :
-  assert property (!$isunknown(state));
+  assert property (!$isunknown(state) && !$isunknown(mode));
 
   a_one_action :
-  assert property ($onehot0(
-      {fire_header, fire_mask, fire_continue, fire_cell, fire_length, fire_block, fire_expect}
-  ));
+  assert property ($onehot0({fire_header, fire_mask, fire_continue, fire_row, fire_expect}));
+
+  a_one_command :
+  assert property ($onehot0({header_accept, fire_continue, row_group, row_literal}));
 
   a_idle_quiet :
-  assert property (state == StIdle |-> !dec_go && !cmd_push && !rec_push && !expect_push);
+  assert property (state == StIdle |-> !dec_go && !complete && !rec_push && !expect_push);
 
   a_go_only_with_op :
   assert property (dec_go |-> dec_op != LNL_DEC_NONE);
@@ -57,15 +178,51 @@ module lnl_decode_controller_chk
   a_continue_no_decoder :
   assert property (state == StContinue |-> !dec_go);
 
+  a_step_only_in_step :
+  assert property (dec_op == LNL_DEC_STEP |-> state == StStep);
+
   a_header_conditions :
   assert property (dec_go && state == StHeader |->
                    rec_count < LNL_REC_CNT_W'(LNL_REC_DEPTH) &&
-                   cmd_count < LNL_CMD_CNT_W'(LNL_CMD_DEPTH));
+                   CountW'(cmd_count) + CountW'(complete_q) < CountW'(LNL_CMD_DEPTH));
+
+  // One command a cycle, pushed one cycle after it completes
+  a_push_after_complete :
+  assert property (cmd_push == complete_q);
+
+  a_room_counts_stage :
+  assert property (dec_room == (CountW'(cmd_count) + CountW'(cmd_push) < CountW'(LNL_CMD_DEPTH)));
+
+  a_complete_with_room :
+  assert property (complete |-> CountW'(cmd_count) + CountW'(cmd_push) < CountW'(LNL_CMD_DEPTH));
+
+  a_room_never_exceeded :
+  assert property (CountW'(cmd_count) + CountW'(cmd_push) <= CountW'(LNL_CMD_DEPTH));
+
+  a_row_complete_room :
+  assert property (step_go && dec_take && dec_complete |-> dec_room);
+
+  // Rows and failed clusters
+  a_row_blocks :
+  assert property (fire_row |-> dec_blocks_taken <= LNL_ROW_CNT_W'(LNL_ROW_BLOCKS));
+
+  a_block_mode_left :
+  assert property (step_go && mode == LNL_MODE_BLOCK |->
+                   dec_blocks_left != '0 &&
+                   dec_blocks_left <= LNL_BLOCK_CNT_W'(LNL_BLOCKS_PER_CLUSTER));
+
+  a_literal_after_last_block :
+  assert property (row_literal && mode == LNL_MODE_BLOCK |->
+                   blocks_got + 5'(dec_blocks_taken) == blocks_need);
+
+  a_literal_one_row :
+  assert property (row_literal && mode == LNL_MODE_CELL |->
+                   5'(dec_blocks_taken) == 5'(dec_blocks_left));
+
+  a_literal_push :
+  assert property (cmd_push && cmd_data.kind == LNL_CMD_LITERAL |-> literal_q);
 
   // Queue room
-  a_cmd_room :
-  assert property (cmd_push |-> cmd_count < LNL_CMD_CNT_W'(LNL_CMD_DEPTH));
-
   a_rec_room :
   assert property (rec_push |-> rec_count < LNL_REC_CNT_W'(LNL_REC_DEPTH));
 
@@ -108,7 +265,7 @@ module lnl_decode_controller_chk
   assert property (expect_push |-> state == StExpect);
 
   a_header_pushes_pattern :
-  assert property (header_accept |-> cmd_push);
+  assert property (cmd_push && cmd_data.kind == LNL_CMD_PATTERN |-> pattern_q);
 
   // Errors
   a_error_code :
@@ -122,7 +279,7 @@ module lnl_decode_controller_chk
   cover property (fire_continue);
 
   c_cmd_full_wait :
-  cover property (state != StIdle && !dec_go && cmd_count == LNL_CMD_CNT_W'(LNL_CMD_DEPTH));
+  cover property (state != StIdle && cmd_count == LNL_CMD_CNT_W'(LNL_CMD_DEPTH));
 
   c_record_full_wait :
   cover property (state == StHeader && rec_count == LNL_REC_CNT_W'(LNL_REC_DEPTH));
@@ -136,31 +293,80 @@ module lnl_decode_controller_chk
   c_profile_error :
   cover property (error_valid && error_code == LNL_ERR_PROFILE);
 
+  c_row_cell_length :
+  cover property (row_group && mode == LNL_MODE_CELL);
+
+  c_row_length :
+  cover property (row_group && mode == LNL_MODE_LENGTH);
+
+  c_row_fail_cluster :
+  cover property (row_literal && mode == LNL_MODE_CELL);
+
+  c_row_blocks :
+  cover property (row_literal && mode == LNL_MODE_BLOCK);
+
+  c_push_pattern :
+  cover property (cmd_push && cmd_data.kind == LNL_CMD_PATTERN);
+
+  c_push_group :
+  cover property (cmd_push && cmd_data.kind == LNL_CMD_GROUP);
+
+  c_push_literal :
+  cover property (cmd_push && cmd_data.kind == LNL_CMD_LITERAL);
+
+  c_swap_header :
+  cover property (header_accept && header_swap);
+
+  c_split_then_swap :
+  cover property (fire_continue && swapped);
+
+  c_literal_two_rows :
+  cover property (row_literal && mode == LNL_MODE_BLOCK && blocks_need > 5'd4);
+
+  c_short_last_cluster :
+  cover property (row_literal && short_cluster);
+
+  c_room_stops_row :
+  cover property (step_go && !dec_room && mode == LNL_MODE_LENGTH);
+
 endmodule
 
 bind lnl_decode_controller lnl_decode_controller_chk u_decode_controller_chk (
-    .clk            (clk),
-    .rst            (rst),
-    .start          (session.start),
-    .state          (state),
-    .dec_go         (dec.go),
-    .dec_op         (dec.op),
-    .fire_header    (fire_header),
-    .fire_mask      (fire_mask),
-    .fire_continue  (fire_continue),
-    .fire_cell      (fire_cell),
-    .fire_length    (fire_length),
-    .fire_block     (fire_block),
-    .fire_expect    (fire_expect),
-    .header_accept  (header_accept),
-    .header_new_mask(header.mask_mode == lnl_pkg::LNL_MASK_NEW),
-    .cmd_push       (cmd_push),
-    .cmd_data       (cmd_data),
-    .cmd_count      (cmd_count),
-    .rec_push       (rec_push),
-    .rec_count      (rec_count),
-    .expect_push    (fire_expect),
-    .expect_count   (expect_count),
-    .error_valid    (error_valid),
-    .error_code     (error_code)
+    .clk             (clk),
+    .rst             (rst),
+    .start           (session.start),
+    .state           (state),
+    .mode            (mode),
+    .dec_go          (dec.go),
+    .dec_op          (dec.op),
+    .dec_room        (dec.room),
+    .dec_blocks_left (dec.blocks_left),
+    .dec_take        (dec.take),
+    .dec_complete    (dec.complete),
+    .dec_fail_cluster(dec.fail_cluster),
+    .dec_taken       (dec.taken),
+    .dec_blocks_taken(dec.blocks_taken),
+    .fire_header     (fire_header),
+    .fire_mask       (fire_mask),
+    .fire_continue   (fire_continue),
+    .fire_row        (fire_row),
+    .fire_expect     (fire_expect),
+    .row_group       (row_group),
+    .row_literal     (row_literal),
+    .short_cluster   (at_last_pos && (last_width != 7'd64)),
+    .header_accept   (header_accept),
+    .header_new_mask (header.mask_mode == lnl_pkg::LNL_MASK_NEW),
+    .header_swap     (header.swap),
+    .complete        (complete),
+    .cmd_push        (stage_push),
+    .cmd_data        (cmd_data),
+    .cmd_count       (cmd_count),
+    .cmd_pop         (cmd.pop),
+    .blocks_left     (blocks_left),
+    .rec_push        (rec_push),
+    .rec_count       (rec_count),
+    .expect_push     (fire_expect),
+    .expect_count    (expect_count),
+    .error_valid     (error_valid),
+    .error_code      (error_code)
 );

@@ -1,28 +1,28 @@
-// Assertions on the decode controller's queues and geometry lanes
+// Assertions on the decode controller's queues and lanes
 module lnl_decode_queues_chk
   import lnl_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst,
-    input logic                        clear,
-    input logic                        cmd_push,
-    input logic                        cmd_pop,
-    input logic                        cmd_valid,
-    input logic [   LNL_CMD_CNT_W-1:0] cmd_count,
-    input logic [                 5:0] cmd_write_ptr,
-    input logic [                 5:0] cmd_read_ptr,
-    input logic                        literal_push,
-    input logic                        rec_push,
-    input logic                        rec_pop,
-    input logic                        rec_valid,
-    input logic [   LNL_REC_CNT_W-1:0] rec_count,
-    input logic [                 1:0] rec_write_ptr,
-    input logic [                 1:0] rec_read_ptr,
-    input logic                        expect_push,
-    input logic                        expect_pop,
-    input logic                        expect_valid,
-    input logic [LNL_EXPECT_CNT_W-1:0] expect_count,
-    input logic                        pending
+    input logic                                 clk,
+    input logic                                 rst,
+    input logic                                 clear,
+    input logic                                 cmd_push,
+    input logic                                 cmd_pop,
+    input logic                                 cmd_valid,
+    input logic          [   LNL_CMD_CNT_W-1:0] cmd_count,
+    input logic          [                 5:0] cmd_write_ptr,
+    input logic          [                 5:0] cmd_read_ptr,
+    input logic                                 literal_push,
+    input lnl_cmd_kind_e                        cmd_kind,
+    input logic                                 rec_push,
+    input logic                                 rec_pop,
+    input logic                                 rec_valid,
+    input logic          [   LNL_REC_CNT_W-1:0] rec_count,
+    input logic          [                 1:0] rec_write_ptr,
+    input logic          [                 1:0] rec_read_ptr,
+    input logic                                 expect_push,
+    input logic                                 expect_pop,
+    input logic                                 expect_valid,
+    input logic          [LNL_EXPECT_CNT_W-1:0] expect_count
 );
 
   default clocking cb @(posedge clk);
@@ -49,13 +49,9 @@ module lnl_decode_queues_chk
   a_expect_pop_valid :
   assert property (expect_pop |-> expect_valid);
 
-  // Literal data only comes with a command
+  // Literal data comes with exactly the literal commands
   a_literal_with_cmd :
-  assert property (literal_push |-> cmd_push);
-
-  // The late geometry write never meets a literal write
-  a_lane_port_free :
-  assert property (pending |-> !literal_push);
+  assert property (literal_push == (cmd_push && cmd_kind == LNL_CMD_LITERAL));
 
   // Read pointer copies agree with the FIFO counts
   a_cmd_pointers :
@@ -80,6 +76,7 @@ bind lnl_decode_queues lnl_decode_queues_chk u_decode_queues_chk (
     .cmd_write_ptr(cmd_write_ptr),
     .cmd_read_ptr (cmd_read_ptr),
     .literal_push (literal_push),
+    .cmd_kind     (cmd_data.kind),
     .rec_push     (rec_push),
     .rec_pop      (rec.pop),
     .rec_valid    (rec.valid),
@@ -89,6 +86,5 @@ bind lnl_decode_queues lnl_decode_queues_chk u_decode_queues_chk (
     .expect_push  (expect_push),
     .expect_pop   (expect_q.pop),
     .expect_valid (expect_q.valid),
-    .expect_count (expect_count),
-    .pending      (pending)
+    .expect_count (expect_count)
 );

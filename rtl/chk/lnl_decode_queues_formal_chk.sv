@@ -1,4 +1,4 @@
-// Command token through the decode queues and their lanes
+// Watched command and record through the decode queues and their lanes
 module lnl_decode_queues_formal_chk
   import lnl_pkg::*;
 (
@@ -8,35 +8,31 @@ module lnl_decode_queues_formal_chk
     input logic                                 cmd_push,
     input lnl_cmd_t                             cmd_data,
     input logic          [LNL_CLUSTER_BITS-1:0] literal_data,
-    input logic                                 header_accept,
-    input lnl_geometry_t                        active_geometry,
     input logic          [   LNL_CMD_CNT_W-1:0] cmd_count,
     input logic                                 cmd_pop,
     input logic                                 cmd_valid,
     input lnl_cmd_t                             cmd_head,
-    input logic          [LNL_CLUSTER_BITS-1:0] cmd_literal
+    input logic          [LNL_CLUSTER_BITS-1:0] cmd_literal,
+    input logic                                 header_accept,
+    input lnl_geometry_t                        active_geometry,
+    input logic                                 rec_push,
+    input lnl_record_t                          rec_data,
+    input logic                                 rec_pop,
+    input logic                                 rec_valid,
+    input lnl_record_t                          rec_head
 );
 
   localparam int unsigned CountW = LNL_CMD_CNT_W;
+  localparam int unsigned RecCountW = LNL_REC_CNT_W;
 
-  logic          [                 7:0] watch_lfsr;
-  logic                                 watch;
-  logic                                 model_push;
-  logic                                 model_pop;
-  logic          [          CountW-1:0] model_count;
-  logic                                 tracking;
-  logic          [          CountW-1:0] ahead;
-  lnl_cmd_t                             token;
-  logic          [LNL_CLUSTER_BITS-1:0] token_literal;
-  logic                                 geometry_wait;
-  lnl_geometry_t                        token_geometry;
-  lnl_geometry_t                        head_geometry;
+  logic [7:0] watch_lfsr;
+  logic       watch;
+  logic       watch_record;
 
-  assign watch      = watch_lfsr[0];
-  assign model_push = cmd_push && (model_count != CountW'(LNL_CMD_DEPTH));
-  assign model_pop  = cmd_pop && (model_count != '0);
+  assign watch        = watch_lfsr[0];
+  assign watch_record = watch_lfsr[3];
 
-  // Watched push, picked by a small LFSR
+  // Watched pushes, picked by a small LFSR
   always_ff @(posedge clk) begin
     if (rst) begin
       watch_lfsr <= 8'h01;
@@ -47,23 +43,31 @@ module lnl_decode_queues_formal_chk
     end
   end
 
-  // Occupancy model and one watched command
+  // Command occupancy and one watched command
+  logic                            model_push;
+  logic                            model_pop;
+  logic     [          CountW-1:0] model_count;
+  logic                            tracking;
+  logic     [          CountW-1:0] ahead;
+  lnl_cmd_t                        token;
+  logic     [LNL_CLUSTER_BITS-1:0] token_literal;
+
+  assign model_push = cmd_push && (model_count != CountW'(LNL_CMD_DEPTH));
+  assign model_pop  = cmd_pop && (model_count != '0);
+
   always_ff @(posedge clk) begin
     if (rst || clear) begin
-      model_count   <= '0;
-      tracking      <= 1'b0;
-      ahead         <= '0;
-      geometry_wait <= 1'b0;
+      model_count <= '0;
+      tracking    <= 1'b0;
+      ahead       <= '0;
     end else begin
-      model_count   <= model_count + CountW'(model_push) - CountW'(model_pop);
-      geometry_wait <= 1'b0;
+      model_count <= model_count + CountW'(model_push) - CountW'(model_pop);
       if (tracking && model_pop) begin
         tracking <= (ahead != '0);
         ahead    <= ahead - 1'b1;
       end else if (!tracking && watch && model_push) begin
-        tracking      <= 1'b1;
-        ahead         <= model_count - CountW'(model_pop);
-        geometry_wait <= header_accept;
+        tracking <= 1'b1;
+        ahead    <= model_count - CountW'(model_pop);
       end
     end
   end
@@ -73,20 +77,62 @@ module lnl_decode_queues_formal_chk
       token         <= cmd_data;
       token_literal <= literal_data;
     end
-    if (geometry_wait) begin
-      token_geometry <= active_geometry;
+  end
+
+  // Record occupancy and one watched record, whose geometry is the one seen
+  // the cycle after its header
+  logic          [RecCountW-1:0] rec_model;
+  logic                          rec_pushed;
+  logic                          rec_popped;
+  logic                          rec_start;
+  logic                          rec_tracking;
+  logic          [RecCountW-1:0] rec_ahead;
+  logic                          rec_geometry_wait;
+  logic                          owed_wait;
+  lnl_record_t                   rec_token;
+  lnl_geometry_t                 rec_token_geometry;
+  lnl_geometry_t                 owed_geometry;
+  lnl_geometry_t                 head_record_geometry;
+
+  assign rec_pushed = rec_push && (rec_model != RecCountW'(LNL_REC_DEPTH));
+  assign rec_popped = rec_pop && (rec_model != '0);
+  assign rec_start  = !rec_tracking && watch_record && rec_pushed;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      rec_model         <= '0;
+      rec_tracking      <= 1'b0;
+      rec_ahead         <= '0;
+      rec_geometry_wait <= 1'b0;
+      owed_wait         <= 1'b0;
+    end else begin
+      rec_model         <= rec_model + RecCountW'(rec_pushed) - RecCountW'(rec_popped);
+      rec_geometry_wait <= rec_start && header_accept;
+      owed_wait         <= header_accept && !rec_push;
+      if (rec_tracking && rec_popped) begin
+        rec_tracking <= (rec_ahead != '0);
+        rec_ahead    <= rec_ahead - 1'b1;
+      end else if (rec_start) begin
+        rec_tracking <= 1'b1;
+        rec_ahead    <= rec_model - RecCountW'(rec_popped);
+      end
     end
   end
 
-  always_comb begin
-    if (token.kind != LNL_CMD_PATTERN) begin
-      head_geometry = token.geometry;
-    end else if (geometry_wait) begin
-      head_geometry = active_geometry;
-    end else begin
-      head_geometry = token_geometry;
+  always_ff @(posedge clk) begin
+    if (owed_wait) begin
+      owed_geometry <= active_geometry;
+    end
+    if (rec_start) begin
+      rec_token          <= rec_data;
+      rec_token_geometry <= owed_geometry;
+    end
+    if (rec_geometry_wait) begin
+      rec_token_geometry <= active_geometry;
     end
   end
+
+  assign head_record_geometry = rec_geometry_wait ? active_geometry : rec_token_geometry;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -98,13 +144,17 @@ module lnl_decode_queues_formal_chk
   a_token_inside :
   assert property (tracking |-> ahead < model_count);
   a_head_fields :
-  assert property ((tracking && ahead == '0) |-> ((cmd_head.kind == token.kind)
-      && (cmd_head.count == token.count) && (cmd_head.cell_sel == token.cell_sel)));
+  assert property ((tracking && ahead == '0) |-> cmd_head == token);
   a_head_literal :
   assert property ((tracking && ahead == '0 && token.kind == LNL_CMD_LITERAL)
       |-> cmd_literal == token_literal);
-  a_head_geometry :
-  assert property ((tracking && ahead == '0) |-> cmd_head.geometry == head_geometry);
+  a_rec_valid :
+  assert property (rec_valid == (rec_model != '0));
+  a_rec_head_fields :
+  assert property ((rec_tracking && rec_ahead == '0) |->
+                   rec_head.seq == rec_token.seq && rec_head.pattern == rec_token.pattern);
+  a_rec_head_geometry :
+  assert property ((rec_tracking && rec_ahead == '0) |-> rec_head.geometry == head_record_geometry);
 
 endmodule
 
@@ -115,11 +165,16 @@ bind lnl_decode_queues lnl_decode_queues_formal_chk u_formal_chk (
     .cmd_push       (cmd_push),
     .cmd_data       (cmd_data),
     .literal_data   (literal_data),
-    .header_accept  (header_accept),
-    .active_geometry(active_geometry),
     .cmd_count      (cmd_count),
     .cmd_pop        (cmd.pop),
     .cmd_valid      (cmd.valid),
     .cmd_head       (cmd.cmd),
-    .cmd_literal    (cmd.literal)
+    .cmd_literal    (cmd.literal),
+    .header_accept  (header_accept),
+    .active_geometry(active_geometry),
+    .rec_push       (rec_push),
+    .rec_data       (rec_data),
+    .rec_pop        (rec.pop),
+    .rec_valid      (rec.valid),
+    .rec_head       (rec.record)
 );

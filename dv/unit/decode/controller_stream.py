@@ -1,9 +1,11 @@
-"""Decoder-level token streams and expected pushes for the decode controller.
+"""Token streams and expected pushes for the decode controller testbench.
 
-A token is one decoder answer (header, mask word, codeword, block, expect
-word) or a group continuation, which takes a cycle without the decoder. The
-expected commands, records and expect words follow the stream rules of the
-interface specification.
+A token is one decoder item (header, mask word, codeword, expect word) or a
+group continuation, which takes a cycle without the decoder. Each codeword
+token carries its length in stream bits, so the testbench can group tokens
+into rows by the row rule of the interface specification. The expected
+commands, records and expect words follow the stream rules of the same
+specification.
 """
 
 import pathlib
@@ -13,9 +15,16 @@ from dataclasses import dataclass, field
 # Token roles, as numbered in the testbench
 HEADER, MASK, CONTINUE, CELL, LENGTH, BLOCK, EXPECT, INVALID = range(1, 9)
 
+# Token flags
+FAIL = 1          # fail-cluster Cell codeword, or fail-block Block codeword
+COMMAND = 2       # completes a command
+RECORD = 4        # pushes a record
+EXPECT_WORD = 8   # pushes an expect word
+
 KIND_GROUP, KIND_LITERAL, KIND_PATTERN = 0, 1, 2
 FRAMING, PROFILE = 1, 2
 CHAINS = 256
+BLOCK_BITS = 8
 
 
 def header_check(body):
@@ -40,6 +49,7 @@ class Profile:
     dictionary: list
     fail_cluster: int
     fail_block: int
+    code_bits: list = field(default_factory=lambda: [5] * 32)
 
     @property
     def clusters(self):
@@ -49,6 +59,9 @@ class Profile:
         if pos == self.clusters - 1:
             return self.chain_count - 64 * (self.clusters - 1)
         return 64
+
+    def blocks(self, pos):
+        return -(-self.width(pos) // BLOCK_BITS)
 
     def packed(self):
         """lnl_profile_t as one integer, most significant field first."""
@@ -64,7 +77,8 @@ class Profile:
         return value
 
 
-def random_profile(rng, chain_count, chain_length, max_log2=12, long_groups=False):
+def random_profile(rng, chain_count, chain_length, max_log2=12, long_groups=False,
+                   short_codes=False):
     cells = [(rng.randrange(64), rng.randrange(2)) for _ in range(32)]
     if long_groups:
         log2_len = [rng.randrange(max_log2 + 1) for _ in range(32)]
@@ -72,8 +86,10 @@ def random_profile(rng, chain_count, chain_length, max_log2=12, long_groups=Fals
         log2_len = [min(max_log2, int(rng.expovariate(0.6))) for _ in range(32)]
     log2_len[0] = 0
     dictionary = [rng.randrange(256) for _ in range(32)]
+    low, high = (1, 4) if short_codes else (2, 10)
+    code_bits = [rng.randint(low, high) for _ in range(32)]
     return Profile(chain_count, chain_length, cells, log2_len, dictionary,
-                   rng.randrange(32), rng.randrange(32))
+                   rng.randrange(32), rng.randrange(32), code_bits)
 
 
 @dataclass
@@ -90,10 +106,13 @@ class Options:
     first_log2: int = -1
     last_pos_fail: bool = False
     swap_at: tuple = ()
+    # Groups never run past their pattern
+    exact_end: bool = False
 
 
 @dataclass
 class Expected:
+    # (role, a, b, flags, bits, aux)
     tokens: list = field(default_factory=list)
     cmds: list = field(default_factory=list)
     records: list = field(default_factory=list)
@@ -111,6 +130,9 @@ def generate(seed, profiles, opts, static_mask):
     group_left = 0
     group_cell = (0, 0)
     first_group = True
+
+    def token(role, a=0, b=0, flags=0, bits=0, aux=0):
+        out.tokens.append([role, a, b, flags, bits, aux])
 
     def fail(code):
         out.error_code = code
@@ -140,7 +162,7 @@ def generate(seed, profiles, opts, static_mask):
                              last=last, reserved=reserved)
         if opts.error == "bad_check" and last:
             header ^= 1 << (28 + rng.randrange(4))
-        out.tokens.append((HEADER, header, 0, 0))
+        token(HEADER, header, bits=32)
         if opts.error in ("bad_seq", "reserved", "bad_check") and last:
             fail(FRAMING)
             return out
@@ -150,6 +172,7 @@ def generate(seed, profiles, opts, static_mask):
                 return out
             active ^= 1
             shadow_ready = opts.swap_rearm
+        out.tokens[-1][3] |= COMMAND | (RECORD if mode != 1 else 0)
         prof = profiles[active]
         geometry = (prof.chain_count, prof.chain_length)
         out.cmds.append((KIND_PATTERN, 0, 0, *geometry, 0))
@@ -157,7 +180,8 @@ def generate(seed, profiles, opts, static_mask):
         if mode == 1:
             new = rng.getrandbits(CHAINS)
             for w in range(4):
-                out.tokens.append((MASK, (new >> (64 * w)) & (2**64 - 1), 0, 0))
+                token(MASK, (new >> (64 * w)) & (2**64 - 1), flags=RECORD if w == 3 else 0,
+                      bits=64, aux=w)
             last_mask = new
             mask = new
         elif mode == 2:
@@ -174,7 +198,7 @@ def generate(seed, profiles, opts, static_mask):
         total = prof.chain_length * k
         placed = 0
         if group_left:
-            out.tokens.append((CONTINUE, 0, 0, 0))
+            token(CONTINUE, flags=COMMAND)
             count = min(group_left, total)
             push_group(count, group_cell, geometry)
             if group_left > total and last:
@@ -187,37 +211,43 @@ def generate(seed, profiles, opts, static_mask):
         invalid_step = rng.randrange(1, 3)
         while placed < total:
             pos = placed % k
+            blocks = prof.blocks(pos)
             failed = rng.random() < opts.fail_rate
             if opts.last_pos_fail and pos == k - 1:
                 failed = True
             steps += 1
             if invalid_at == i and steps == invalid_step:
                 role = rng.choice((CELL, LENGTH, BLOCK))
-                last_block = 0
+                flags, aux = 0, blocks
                 if role == LENGTH:
                     index = (prof.fail_cluster + 1 + rng.randrange(31)) % 32
-                    out.tokens.append((CELL, 0, index, 0))
+                    token(CELL, b=index, bits=prof.code_bits[index], aux=blocks)
+                    flags = COMMAND
                 elif role == BLOCK:
-                    out.tokens.append((CELL, 0, prof.fail_cluster, 1))
-                    last_block = int(prof.width(pos) <= 8)
-                out.tokens.append((INVALID, 0, role, last_block))
+                    token(CELL, b=prof.fail_cluster, flags=FAIL,
+                          bits=prof.code_bits[prof.fail_cluster], aux=blocks)
+                    flags = COMMAND if blocks == 1 else 0
+                token(INVALID, b=role, flags=flags, bits=rng.randint(1, 16), aux=aux)
                 fail(FRAMING)
                 return out
             if failed:
-                out.tokens.append((CELL, 0, prof.fail_cluster, 1))
+                token(CELL, b=prof.fail_cluster, flags=FAIL,
+                      bits=prof.code_bits[prof.fail_cluster], aux=blocks)
                 width = prof.width(pos)
                 literal = 0
-                blocks = -(-width // 8)
                 for j in range(blocks):
                     index = rng.randrange(32)
                     if rng.random() < 0.3:
                         index = prof.fail_block
+                    done = COMMAND if j == blocks - 1 else 0
                     if index == prof.fail_block:
                         byte = rng.randrange(256)
-                        out.tokens.append((BLOCK, byte, index, 1 | (j == blocks - 1) << 1))
+                        token(BLOCK, byte, index, FAIL | done,
+                              prof.code_bits[index] + BLOCK_BITS, blocks - j)
                     else:
                         byte = prof.dictionary[index]
-                        out.tokens.append((BLOCK, 0, index, (j == blocks - 1) << 1))
+                        token(BLOCK, rng.randrange(256), index, done, prof.code_bits[index],
+                              blocks - j)
                     literal |= byte << (8 * j)
                 literal &= (1 << width) - 1
                 out.cmds.append((KIND_LITERAL, 0, 0, *geometry, literal))
@@ -226,14 +256,14 @@ def generate(seed, profiles, opts, static_mask):
             index = rng.randrange(32)
             while index == prof.fail_cluster:
                 index = rng.randrange(32)
-            out.tokens.append((CELL, 0, index, 0))
+            token(CELL, b=index, bits=prof.code_bits[index], aux=blocks)
             length_index = rng.randrange(32)
             if first_group and opts.first_log2 >= 0:
                 choices = [n for n in range(32) if prof.log2_len[n] == opts.first_log2]
                 length_index = choices[0]
             first_group = False
             spare = max(0, opts.patterns - 2 - i) * min_total + total - placed
-            if opts.error in ("overrun", "overrun_continue"):
+            if opts.error in ("overrun", "overrun_continue") or opts.exact_end:
                 spare = total - placed
             if not (opts.error == "overrun" and last):
                 choices = [n for n in range(32) if 1 << prof.log2_len[n] <= spare]
@@ -244,7 +274,8 @@ def generate(seed, profiles, opts, static_mask):
             if (opts.error == "overrun" and last) or carry:
                 length_index = max(range(32), key=lambda n: prof.log2_len[n])
                 size = 1 << prof.log2_len[length_index]
-            out.tokens.append((LENGTH, 0, length_index, 0))
+            token(LENGTH, b=length_index, flags=COMMAND, bits=prof.code_bits[length_index],
+                  aux=prof.log2_len[length_index])
             count = min(size, total - placed)
             group_cell = prof.cells[index]
             group_left = size - count
@@ -259,7 +290,7 @@ def generate(seed, profiles, opts, static_mask):
         if compare:
             for _ in range(prof.chain_length):
                 word = rng.getrandbits(32)
-                out.tokens.append((EXPECT, word, 0, 0))
+                token(EXPECT, word, flags=EXPECT_WORD, bits=32)
                 out.expects.append(word)
     return out
 
@@ -271,7 +302,8 @@ def write_case(directory, seed, profiles, opts, static_mask=None):
     if static_mask is None:
         static_mask = random.Random(seed + 1).getrandbits(CHAINS)
     exp = generate(seed, profiles, opts, static_mask)
-    lines = [f"{role} {a:016x} {b:x} {c:x}" for role, a, b, c in exp.tokens]
+    lines = [f"{role} {a:016x} {b:x} {flags:x} {bits:x} {aux:x}"
+             for role, a, b, flags, bits, aux in exp.tokens]
     (directory / "tokens.txt").write_text("\n".join(lines) + "\n")
     lines = [f"{kind} {count:x} {cell:x} {cc:x} {cl:x} {lit:016x}"
              for kind, count, cell, cc, cl, lit in exp.cmds]

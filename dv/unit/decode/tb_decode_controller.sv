@@ -1,11 +1,13 @@
-// Decode controller unit testbench with a token-level decoder model
+// Decode controller unit testbench: a row-rule decoder model on the decoder
+// side, queue takers on the other, and port-level checks of every request,
+// room flag, push cycle and queue head
 module tb_decode_controller;
   import lnl_pkg::*;
 
   localparam int MaxTokens = 1 << 18;
   localparam int MaxItems = 1 << 16;
 
-  // Token roles, numbered as in controller_stream.py
+  // Token roles and flags, numbered as in controller_stream.py
   localparam int RoleNone = 0;
   localparam int RoleHeader = 1;
   localparam int RoleMask = 2;
@@ -15,6 +17,11 @@ module tb_decode_controller;
   localparam int RoleBlock = 6;
   localparam int RoleExpect = 7;
   localparam int RoleInvalid = 8;
+
+  localparam int FlagFail = 1;
+  localparam int FlagCommand = 2;
+  localparam int FlagRecord = 4;
+  localparam int FlagExpect = 8;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -50,7 +57,9 @@ module tb_decode_controller;
   int tok_role[MaxTokens];
   logic [63:0] tok_a[MaxTokens];
   int tok_b[MaxTokens];
-  int tok_c[MaxTokens];
+  int tok_flags[MaxTokens];
+  int tok_bits[MaxTokens];
+  int tok_aux[MaxTokens];
   int exp_kind[MaxItems];
   int exp_count[MaxItems];
   int exp_cell[MaxItems];
@@ -89,18 +98,15 @@ module tb_decode_controller;
 
   string case_dir;
 
-  task automatic fail(string reason);
+  function automatic void fail(string reason);
     $display("TEST FAILED: %s", reason);
     $fatal(1, reason);
-  endtask
+  endfunction
 
   task automatic load_case();
     int fd;
     int n;
-    int role;
     logic [63:0] a;
-    int b;
-    int c;
     logic [733:0] packed_profile;
     logic [255:0] mask;
 
@@ -121,15 +127,14 @@ module tb_decode_controller;
     n = $fscanf(fd, "%h", packed_profile);
     profile_init[1] = packed_profile;
     $fclose(fd);
+    if (n_tokens > MaxTokens || n_cmds > MaxItems || n_expects > MaxItems) fail("case too large");
 
     fd = $fopen({case_dir, "/tokens.txt"}, "r");
     for (int i = 0; i < n_tokens; i++) begin
-      n = $fscanf(fd, "%d %h %h %h", role, a, b, c);
-      if (n != 4) fail("short tokens.txt");
-      tok_role[i] = role;
+      n = $fscanf(fd, "%d %h %h %h %h %h", tok_role[i], a, tok_b[i], tok_flags[i], tok_bits[i],
+                  tok_aux[i]);
+      if (n != 6) fail("short tokens.txt");
       tok_a[i] = a;
-      tok_b[i] = b;
-      tok_c[i] = c;
     end
     $fclose(fd);
 
@@ -179,8 +184,10 @@ module tb_decode_controller;
     session.start = start;
     session.running = !rst;
     session.stop = stop;
+    session.ended = 1'b0;
     session.lbist_active = 1'b0;
     session.lbist_patterns = 16'(lbist_patterns);
+    session.lbist_only = 1'b0;
     session.lbist_geometry = '0;
     cfg = '0;
     cfg.static_mask = static_mask;
@@ -195,39 +202,129 @@ module tb_decode_controller;
   assign prof.table_active = '0;
   assign prof.swap_ok = shadow_ready;
 
-  // Decoder model
+  // Stream position and the bits the window holds this cycle
   int   tp;
-  int   role;
-  logic avail;
-  logic op_match;
-  logic junk;
+  int   view_bits;
+  logic halted;
 
-  function automatic lnl_dec_op_e role_op(int r, int replaced);
-    case (r)
-      RoleHeader, RoleExpect: return LNL_DEC_RAW32;
-      RoleMask: return LNL_DEC_RAW64;
-      RoleCell, RoleLength: return LNL_DEC_CODE;
-      RoleBlock: return LNL_DEC_BLOCK;
-      RoleInvalid: return role_op(replaced, 0);
-      default: return LNL_DEC_NONE;
-    endcase
+  // Row-rule decoder model. It groups the tokens from tp into one row for the
+  // controller's request and reports what the row takes.
+  int   row_tokens;
+  logic row_invalid;
+  logic row_command;
+  logic row_record;
+  logic row_expect;
+  logic row_error;
+
+  function automatic logic is_code(int role);
+    return role == RoleCell || role == RoleLength || role == RoleBlock;
+  endfunction
+
+  function automatic int slot_role(int t);
+    return (tok_role[t] == RoleInvalid) ? tok_b[t] : tok_role[t];
   endfunction
 
   always_comb begin
-    role = (tp < n_tokens) ? tok_role[tp] : RoleNone;
-    op_match = (role != RoleNone) && (role_op(role, tok_b[tp]) == dec.op);
-    dec.raw = tok_a[tp];
-    dec.raw_block = tok_a[tp][7:0];
-    dec.index = tok_b[tp][LNL_INDEX_W-1:0];
-    dec.fail_cluster = 1'b0;
-    dec.fail_block = 1'b0;
+    int t;
+    int offset;
+    int blocks;
+    lnl_dec_mode_e slot_mode;
+    dec.take = 1'b0;
+    dec.taken = '0;
     dec.invalid = 1'b0;
-    if (role == RoleCell) dec.fail_cluster = tok_c[tp][0];
-    if (role == RoleLength) dec.fail_cluster = junk;
-    if (role == RoleBlock) dec.fail_block = tok_c[tp][0];
-    if (role == RoleInvalid && op_match) dec.invalid = 1'b1;
-    dec.take = dec.go && avail && op_match && (role != RoleInvalid) && (role != RoleContinue);
+    dec.complete = 1'b0;
+    dec.fail_cluster = 1'b0;
+    dec.length_log2 = '0;
+    dec.blocks_taken = '0;
+    dec.index = '0;
+    dec.fail_block = '0;
+    dec.raw_block = '0;
+    dec.raw = '0;
+    row_tokens = 0;
+    row_invalid = 1'b0;
+    row_command = 1'b0;
+    row_record = 1'b0;
+    row_expect = 1'b0;
+    t = tp;
+    offset = 0;
+    blocks = 0;
+    slot_mode = dec.mode;
+    if (dec.go && !halted && tp < n_tokens) begin
+      case (dec.op)
+        LNL_DEC_RAW32, LNL_DEC_RAW64: begin
+          dec.raw  = tok_a[tp];
+          dec.take = (view_bits >= ((dec.op == LNL_DEC_RAW64) ? 64 : 32));
+        end
+        LNL_DEC_STEP: begin
+          for (int k = 0; k < LNL_ROW_CODES; k++) begin
+            if (t < n_tokens && (is_code(
+                    tok_role[t]
+                ) || tok_role[t] == RoleInvalid) && !dec.complete && !dec.invalid &&
+                    (k == 0 || dec.taken[k-1])) begin
+              logic completes;
+              logic fits;
+              completes = (tok_flags[t] & FlagCommand) != 0;
+              fits = (slot_role(t) != RoleBlock || blocks < LNL_ROW_BLOCKS) &&
+                  (!completes || dec.room);
+              if (tok_role[t] == RoleInvalid) begin
+                dec.invalid = fits && (offset + tok_bits[t] <= view_bits);
+              end else if (fits && offset + tok_bits[t] <= view_bits) begin
+                dec.taken[k] = 1'b1;
+                dec.index[k] = LNL_INDEX_W'(tok_b[t]);
+                dec.raw_block[k] = tok_a[t][7:0];
+                if (tok_role[t] == RoleBlock) begin
+                  dec.fail_block[k] = (tok_flags[t] & FlagFail) != 0;
+                  blocks++;
+                end
+                if (tok_role[t] == RoleCell && k == 0) begin
+                  dec.fail_cluster = (tok_flags[t] & FlagFail) != 0;
+                end
+                if (tok_role[t] == RoleLength) begin
+                  dec.length_log2 = LNL_LOG2_W'(tok_aux[t]);
+                end
+                dec.complete = completes;
+                offset += tok_bits[t];
+                t++;
+              end
+            end
+          end
+          dec.take = dec.taken[0];
+          dec.blocks_taken = LNL_ROW_CNT_W'(blocks);
+        end
+        default: ;
+      endcase
+    end
+    if (dec.take) begin
+      row_tokens = (dec.op == LNL_DEC_STEP) ? t - tp : 1;
+    end
+    row_invalid = dec.invalid;
+    for (int n = 0; n < row_tokens; n++) begin
+      row_command |= (tok_flags[tp+n] & FlagCommand) != 0;
+      row_record |= (tok_flags[tp+n] & FlagRecord) != 0;
+      row_expect |= (tok_flags[tp+n] & FlagExpect) != 0;
+    end
+    row_error = (exp_error_token >= tp && exp_error_token < tp + row_tokens) ||
+        (dec.invalid && exp_error_token == tp + row_tokens);
   end
+
+  // Queue models: what has been pushed by the end of the last cycle, and the
+  // command completed in the last cycle that is pushed at the end of this one
+  int   cmd_pushed;
+  int   rec_pushed;
+  int   exp_pushed;
+  logic in_flight;
+  int   ci;
+  int   ri;
+  int   ei;
+  int   cmd_model;
+  int   rec_model;
+  int   exp_model;
+  logic room_model;
+
+  assign cmd_model  = cmd_pushed - ci;
+  assign rec_model  = rec_pushed - ri;
+  assign exp_model  = exp_pushed - ei;
+  assign room_model = (cmd_model + int'(in_flight)) < LNL_CMD_DEPTH;
 
   // Queue takers
   logic cmd_want;
@@ -238,43 +335,51 @@ module tb_decode_controller;
   assign rec.pop = rec_want && rec.valid && !start;
   assign expect_q.pop = exp_want && expect_q.valid && !start;
 
-  // Conditions of the expected action
-  function automatic logic role_ready(int r, int b, int c);
+  // The request the controller must make for the token at tp
+  int   role;
+  logic want_go;
+  logic continue_now;
+
+  always_comb begin
+    role = (tp < n_tokens && !halted) ? tok_role[tp] : RoleNone;
+    want_go = 1'b0;
+    continue_now = 1'b0;
+    case (role)
+      RoleHeader: want_go = (rec_model < LNL_REC_DEPTH) && room_model;
+      RoleMask: want_go = 1'b1;
+      RoleExpect: want_go = (exp_model < LNL_EXPECT_DEPTH);
+      RoleContinue: continue_now = room_model;
+      RoleCell, RoleLength, RoleBlock, RoleInvalid: want_go = 1'b1;
+      default: ;
+    endcase
+  end
+
+  function automatic lnl_dec_op_e role_op(int r);
     case (r)
-      RoleHeader: return (dut.rec_count < 3) && (dut.cmd_count < 64);
-      RoleContinue, RoleLength: return dut.cmd_count < 64;
-      RoleBlock: return c[1] ? (dut.cmd_count < 64) : 1'b1;
-      RoleExpect: return dut.expect_count < 4;
-      RoleInvalid: return role_ready(b, 0, c[0] ? 2 : 0);
-      default: return 1'b1;
+      RoleHeader, RoleExpect: return LNL_DEC_RAW32;
+      RoleMask: return LNL_DEC_RAW64;
+      default: return LNL_DEC_STEP;
     endcase
   endfunction
 
-  function automatic logic [6:0] role_fire(int r);
+  function automatic lnl_dec_mode_e role_mode(int r);
     case (r)
-      RoleHeader: return 7'b0000001;
-      RoleMask: return 7'b0000010;
-      RoleContinue: return 7'b0000100;
-      RoleCell: return 7'b0001000;
-      RoleLength: return 7'b0010000;
-      RoleBlock: return 7'b0100000;
-      RoleExpect: return 7'b1000000;
-      default: return 7'b0000000;
+      RoleLength: return LNL_MODE_LENGTH;
+      RoleBlock: return LNL_MODE_BLOCK;
+      default: return LNL_MODE_CELL;
     endcase
   endfunction
 
-  int   ci;
-  int   ri;
-  int   ei;
   int   cycle;
   int   quiet;
+  int   takes;
+  int   rows;
   logic error_seen;
   logic did_reset;
   logic did_restart;
   logic restarting;
   logic from_reset;
   int   reset_hold;
-  int   takes;
   logic debug = 1'b0;
 
   initial begin
@@ -291,15 +396,16 @@ module tb_decode_controller;
     if (n_tokens == 0) fail("empty case");
   end
 
-  // Stimulus, monitor and scoreboard
-  logic [6:0] fired;
+  // Stimulus, checks and scoreboard
   lnl_cmd_t got_cmd;
   lnl_record_t got_rec;
+  logic expect_error;
+  logic acted;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    avail <= ($urandom_range(99) < avail_pct);
-    junk <= 1'($urandom_range(1));
+    // Most cycles see a full view, the rest a random part of it
+    view_bits <= ($urandom_range(99) < avail_pct) ? 64 : $urandom_range(63);
     cmd_want <= ($urandom_range(99) < cmd_pop_pct);
     rec_want <= ($urandom_range(99) < rec_pop_pct);
     exp_want <= ($urandom_range(99) < exp_pop_pct);
@@ -312,12 +418,14 @@ module tb_decode_controller;
       did_reset <= 1'b0;
       did_restart <= 1'b0;
       restarting <= 1'b0;
+      halted <= 1'b1;
     end else if (reset_hold > 0 || restarting) begin
       // Out of reset, or one cycle after a stop, the session starts again
       reset_hold <= reset_hold - 1;
       if (reset_hold == 1 || restarting) begin
-        rst   <= 1'b0;
+        rst <= 1'b0;
         start <= 1'b1;
+        halted <= 1'b0;
       end
       from_reset <= !restarting;
       restarting <= 1'b0;
@@ -325,98 +433,131 @@ module tb_decode_controller;
       ci <= 0;
       ri <= 0;
       ei <= 0;
+      cmd_pushed <= 0;
+      rec_pushed <= 0;
+      exp_pushed <= 0;
+      in_flight <= 1'b0;
       quiet <= 0;
       takes <= 0;
+      rows <= 0;
       error_seen <= 1'b0;
       active_profile <= profile_init[0];
       shadow_profile <= profile_init[1];
       shadow_ready <= 1'(swap_ready_init);
     end else if (start) begin
-      // First cycle after reset: nothing may be visible yet
+      // The start cycle clears every queue and asks the decoder for nothing
       if (from_reset && (cmd.valid || rec.valid || expect_q.valid))
         fail("queue visible after reset");
       if (dec.go) fail("decoder request in the start cycle");
+      if (error_valid) fail("error in the start cycle");
     end else begin
       if (cycle > max_cycles) fail("timeout");
 
-      if (!did_restart && restart_at >= 0 && takes == restart_at) begin
-        stop <= 1'b1;
-        restarting <= 1'b1;
-        did_restart <= 1'b1;
+      if (debug) begin
+        $display(
+            "cycle %0d tp %0d role %0d go %0b op %0d mode %0d bl %0d room %0b take %0b taken %b row %0d cmd %0d+%0b",
+            cycle, tp, role, dec.go, dec.op, dec.mode, dec.blocks_left, dec.room, dec.take,
+            dec.taken, row_tokens, cmd_model, in_flight);
       end
 
-      if (!did_reset && reset_at >= 0 && takes == reset_at) begin
-        rst <= 1'b1;
-        reset_hold <= 3;
-        did_reset <= 1'b1;
+      // Queue heads seen at the ports against the models
+      if (cmd.valid != (cmd_model > 0)) begin
+        fail($sformatf(
+             "cmd valid %0b with %0d commands pushed, %0d popped", cmd.valid, cmd_pushed, ci));
+      end
+      if (rec.valid != (rec_model > 0))
+        fail($sformatf("record valid %0b, model %0d", rec.valid, rec_model));
+      if (expect_q.valid != (exp_model > 0)) fail("expect valid against the model");
+      if (dec.room != room_model) begin
+        fail($sformatf(
+             "room %0b with %0d commands queued and %0b in flight", dec.room, cmd_model, in_flight
+             ));
       end
 
-      // Profile swap
+      // Request for the next token
+      if (dec.go != want_go) begin
+        fail($sformatf("go %0b at token %0d (role %0d), expected %0b", dec.go, tp, role, want_go));
+      end
+      if (want_go && dec.op != role_op(role)) begin
+        fail($sformatf("op %0d at token %0d (role %0d)", dec.op, tp, role));
+      end
+      if (want_go && dec.op == LNL_DEC_STEP) begin
+        if (dec.mode != role_mode(slot_role(tp))) begin
+          fail($sformatf("mode %0d at token %0d (role %0d)", dec.mode, tp, slot_role(tp)));
+        end
+        if (dec.mode != LNL_MODE_LENGTH && int'(dec.blocks_left) != tok_aux[tp]) begin
+          fail($sformatf(
+               "blocks_left %0d at token %0d, expected %0d", dec.blocks_left, tp, tok_aux[tp]));
+        end
+      end
+
+      // Swap request at every good header that asks for one
+      if (prof.swap_req != (dec.take && role == RoleHeader && tok_a[tp][14] &&
+                            !(tp == exp_error_token && exp_error == 1))) begin
+        fail($sformatf("swap request %0b at token %0d", prof.swap_req, tp));
+      end
       if (prof.swap_req && shadow_ready) begin
         active_profile <= shadow_profile;
         shadow_profile <= active_profile;
         shadow_ready   <= 1'(swap_rearm);
       end
 
-      // Actions
-      fired = {
-        dut.fire_expect,
-        dut.fire_block,
-        dut.fire_length,
-        dut.fire_cell,
-        dut.fire_continue,
-        dut.fire_mask,
-        dut.fire_header
-      };
-      if (debug) begin
-        $display(
-            "cycle %0d tp %0d role %0d state %0d go %0b op %0d take %0b fired %b cmd %0d left %0d placed %0d",
-            cycle, tp, role, dut.state, dec.go, dec.op, dec.take, fired, dut.cmd_count,
-            dut.group_left, dut.placed);
-      end
-      if (error_valid) begin
-        if (error_seen) fail("second error");
-        if (exp_error == 0) fail($sformatf("unexpected error %0d at token %0d", error_code, tp));
-        if (int'(error_code) != exp_error || tp != exp_error_token) begin
-          fail($sformatf(
-               "error %0d at token %0d, expected %0d at %0d",
-               error_code,
-               tp,
-               exp_error,
-               exp_error_token
-               ));
-        end
-        error_seen <= 1'b1;
-        stop <= 1'b1;
-      end else if (!error_seen && role == RoleInvalid && role_ready(
-              tok_b[tp], 0, tok_c[tp][0] ? 2 : 0
-          )) begin
+      // Errors in the cycle of the row or action that meets them
+      acted = dec.take || continue_now;
+      expect_error = !halted && ((acted && row_error) || (continue_now && tp == exp_error_token));
+      if (error_valid != expect_error) begin
         fail($sformatf(
-             "invalid codeword at token %0d not flagged (go %0b op %0d)", tp, dec.go, dec.op));
+             "error %0b (code %0d) at token %0d, expected %0b at token %0d",
+             error_valid,
+             error_code,
+             tp,
+             expect_error,
+             exp_error_token
+             ));
       end
-      if (fired != '0) begin
-        if (error_seen) fail("action after error");
-        if (fired != role_fire(role)) begin
-          fail($sformatf("action %b at token %0d, expected role %0d", fired, tp, role));
-        end
-        if (!role_ready(role, tok_b[tp], tok_c[tp])) begin
-          fail($sformatf("action at token %0d without its conditions", tp));
-        end
+      if (error_valid && int'(error_code) != exp_error) begin
+        fail($sformatf("error code %0d, expected %0d", error_code, exp_error));
+      end
+
+      // Advance the stream and the push models
+      in_flight <= 1'b0;
+      if (in_flight) cmd_pushed <= cmd_pushed + 1;
+      if (dec.take) begin
+        tp <= tp + row_tokens;
+        takes <= takes + row_tokens;
+        rows <= rows + 1;
+        in_flight <= row_command;
+        if (row_record) rec_pushed <= rec_pushed + 1;
+        if (row_expect) exp_pushed <= exp_pushed + 1;
+      end else if (continue_now) begin
         tp <= tp + 1;
         takes <= takes + 1;
-      end else if (!error_valid && !error_seen && role != RoleNone && role != RoleInvalid &&
-                   role_ready(
-              role, tok_b[tp], tok_c[tp]
-          ) && (avail || role == RoleContinue)) begin
-        fail($sformatf("action for token %0d (role %0d) not taken", tp, role));
+        in_flight <= 1'b1;
       end
-      if ((error_seen || tp >= n_tokens) && dec.go) fail("decoder request after the stream");
+      if (error_valid) begin
+        halted <= 1'b1;
+        error_seen <= 1'b1;
+        stop <= 1'b1;
+      end
+
+      if (!did_restart && restart_at >= 0 && takes >= restart_at && !halted) begin
+        stop <= 1'b1;
+        restarting <= 1'b1;
+        did_restart <= 1'b1;
+      end
+
+      if (!did_reset && reset_at >= 0 && takes >= reset_at && !halted) begin
+        rst <= 1'b1;
+        reset_hold <= 3;
+        did_reset <= 1'b1;
+      end
 
       // Command FIFO head
       if (cmd.pop) begin
         got_cmd = cmd.cmd;
         if (ci >= n_cmds) fail("extra command");
-        if (int'(got_cmd.kind) != exp_kind[ci]) fail($sformatf("command %0d kind", ci));
+        if (int'(got_cmd.kind) != exp_kind[ci])
+          fail($sformatf("command %0d kind %0d", ci, got_cmd.kind));
         case (got_cmd.kind)
           LNL_CMD_PATTERN: begin
             if (int'(got_cmd.geometry.chain_count) != exp_cc[ci] ||
@@ -475,7 +616,8 @@ module tb_decode_controller;
       end
 
       // End of case
-      if ((tp >= n_tokens || error_seen) && !cmd.valid && !rec.valid && !expect_q.valid) begin
+      if ((tp >= n_tokens || halted) && !in_flight && !cmd.valid && !rec.valid &&
+          !expect_q.valid) begin
         quiet <= quiet + 1;
         if (quiet == 16) begin
           if (ci != n_cmds || ri != n_records || ei != n_expects) begin
@@ -487,8 +629,8 @@ module tb_decode_controller;
           if ((exp_error != 0) != error_seen) fail("expected error not seen");
           if (reset_at >= 0 && !did_reset) fail("reset point never reached");
           if (restart_at >= 0 && !did_restart) fail("restart point never reached");
-          $display("tokens %0d commands %0d records %0d expects %0d cycles %0d", n_tokens, ci, ri,
-                   ei, cycle);
+          $display("tokens %0d rows %0d commands %0d records %0d expects %0d cycles %0d", n_tokens,
+                   rows, ci, ri, ei, cycle);
           $display("TEST PASSED");
           $finish;
         end

@@ -51,8 +51,12 @@ def write_meta(out, meta):
 
 
 def write_timing(out, result, lbist):
-    """Decoder action cycles and the sequencer's pops, counted from the start cycle."""
+    """Stream bits consumed per cycle and the sequencer's pops, counted from the start cycle."""
     timing = result.timing
+    consumed = {}
+    for cycle, action in zip(timing.action_cycles, result.decoded.actions):
+        consumed[cycle] = consumed.get(cycle, 0) + action.bits
+    write_lines(out / "consume.txt", [f"{c:x} {b:x}" for c, b in sorted(consumed.items()) if b])
     write_lines(out / "actions.txt", [f"{c:x}" for c in timing.action_cycles])
     compare = [r.compare for r in result.decoded.records]
     pops = []
@@ -63,7 +67,7 @@ def write_timing(out, result, lbist):
         if slice_pop or record_pop or expect_pop:
             pops.append(f"{pulse - 2:x} {int(slice_pop)} {int(record_pop)} {int(expect_pop)}")
     write_lines(out / "pops.txt", pops)
-    return len(timing.action_cycles), len(pops)
+    return sum(1 for b in consumed.values() if b), len(pops)
 
 
 def run_model(out, argv):
@@ -149,7 +153,7 @@ def serialize(tokens, codes, error_code):
     """Stream bits of a token list; codes[bank] is the code of each bank."""
     out = Serialized()
     bank = 0
-    for n, (role, a, b, c) in enumerate(tokens):
+    for n, (role, a, b, flags, _, _) in enumerate(tokens):
         code = CanonicalCode(CODES[codes[bank]])
         if role in (stream.HEADER, stream.EXPECT):
             out.raw(a, 32)
@@ -161,7 +165,7 @@ def serialize(tokens, codes, error_code):
             out.raw(a, 64)
         elif role in (stream.CELL, stream.LENGTH, stream.BLOCK):
             out.codeword(*code.codeword(b))
-            if role == stream.BLOCK and c & 1:
+            if role == stream.BLOCK and flags & stream.FAIL:
                 out.raw_block_positions.append(len(out.bits))
                 out.raw(a, 8)
         elif role == stream.INVALID:
@@ -230,8 +234,10 @@ def crafted_case(out, seed, chains, lengths, opts, codes=("flat", "flat"), last_
 
     roles = [t[0] for t in expected.tokens]
     codewords = sum(r in (stream.CELL, stream.LENGTH, stream.BLOCK) for r in roles)
-    raw_blocks = sum(t[0] == stream.BLOCK and t[3] & 1 for t in expected.tokens)
-    takes = sum(r != stream.CONTINUE for r in roles[:max(expected.error_token, 0)])
+    raw_blocks = sum(t[0] == stream.BLOCK and t[3] & stream.FAIL for t in expected.tokens)
+    # Items taken up to the error, the erring header or Length codeword included
+    takes = sum(r not in (stream.CONTINUE, stream.INVALID)
+                for r in roles[:max(expected.error_token + 1, 0)])
     write_meta(out, {
         "slices": len(slices),
         "records": len(records),

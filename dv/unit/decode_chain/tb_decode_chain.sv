@@ -1,4 +1,5 @@
-// Decode chain testbench: window, decoder, profile tables, controller and assembler
+// Decode chain testbench: window, decoder, profile tables, controller, queues and
+// assembler, checked at their interfaces
 module tb_decode_chain;
   import lnl_pkg::*;
 
@@ -22,7 +23,10 @@ module tb_decode_chain;
   always #5 clk = ~clk;
 
   lnl_session_if session ();
-  lnl_word_if #(.WIDTH(16)) words ();
+  lnl_word_if #(
+      .WIDTH(16),
+      .LANES(4)
+  ) words ();
   lnl_window_if window ();
   lnl_dec_if dec ();
   lnl_profile_if prof ();
@@ -37,7 +41,8 @@ module tb_decode_chain;
   lnl_error_e error_code;
 
   lnl_bit_window #(
-      .WORD_W(16)
+      .WORD_W    (16),
+      .WORD_LANES(4)
   ) u_window (
       .clk    (clk),
       .rst    (rst),
@@ -107,9 +112,10 @@ module tb_decode_chain;
   int exp_error_takes;
   int n_regs;
   int n_words;
-  int n_actions;
+  int n_consumes;
   int n_pops;
-  int act_cycle[MaxWords];
+  int consume_cycle[MaxWords];
+  int consume_bits[MaxWords];
   int pop_cycle[MaxSlices];
   logic [2:0] pop_kind[MaxSlices];
   logic timed;
@@ -149,7 +155,7 @@ module tb_decode_chain;
     n  = $fscanf(fd, "%h", exp_error_takes);
     n  = $fscanf(fd, "%h", n_regs);
     n  = $fscanf(fd, "%h", n_words);
-    n  = $fscanf(fd, "%h", n_actions);
+    n  = $fscanf(fd, "%h", n_consumes);
     n  = $fscanf(fd, "%h", n_pops);
     if (n != 1) fail("short meta.txt");
     $fclose(fd);
@@ -206,11 +212,11 @@ module tb_decode_chain;
 
     // Predicted schedule
     if (timed) begin
-      if (n_actions == 0) fail("no predicted schedule for a timed run");
-      fd = open_case("actions.txt");
-      for (int i = 0; i < n_actions; i++) begin
-        n = $fscanf(fd, "%h", act_cycle[i]);
-        if (n != 1) fail("short actions.txt");
+      if (n_consumes == 0) fail("no predicted schedule for a timed run");
+      fd = open_case("consume.txt");
+      for (int i = 0; i < n_consumes; i++) begin
+        n = $fscanf(fd, "%h %h", consume_cycle[i], consume_bits[i]);
+        if (n != 2) fail("short consume.txt");
       end
       $fclose(fd);
       fd = open_case("pops.txt");
@@ -236,6 +242,15 @@ module tb_decode_chain;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     timed = $test$plusargs("timed");
     load_case();
+  end
+
+  // The decoder's unclocked checks would see the profile tables before their
+  // first reset edge, so assertions start once that edge has passed
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
   end
 
   // Session and configuration
@@ -272,6 +287,7 @@ module tb_decode_chain;
 
   // Stream words. A timed run fills a 128-word stream FIFO in the phase-2 cycle
   // of every tick, as the tester ingress does, with zero words past the stream.
+  // The window takes up to four of the oldest words a cycle.
   int   wp;
   int   fifo_tail;
   int   rel;
@@ -279,18 +295,26 @@ module tb_decode_chain;
   int   cycle;
   logic word_ok;
   logic running_phase;
+  int   offered;
+  int   moved;
 
   assign running_phase = (tb_state == TB_RUN || tb_state == TB_DRAIN);
   assign rel = cycle - s_cycle;
 
   always_comb begin
-    if (timed) begin
-      words.valid = running_phase && (fifo_tail > wp);
-      words.data  = (wp < n_words) ? stream_words[wp] : '0;
+    if (!running_phase) begin
+      offered = 0;
+    end else if (timed) begin
+      offered = fifo_tail - wp;
     end else begin
-      words.valid = running_phase && (wp < n_words) && word_ok;
-      words.data  = stream_words[wp];
+      offered = word_ok ? n_words - wp : 0;
     end
+    if (offered > 4) offered = 4;
+    words.avail = LNL_LANE_CNT_W'(offered);
+    for (int n = 0; n < 4; n++) begin
+      words.data[n] = (wp + n < n_words) ? stream_words[wp+n] : '0;
+    end
+    moved = (int'(words.avail) < int'(words.room)) ? int'(words.avail) : int'(words.room);
   end
 
   // Takers
@@ -301,6 +325,7 @@ module tb_decode_chain;
   int pp;
   int ap;
   int consumed;
+  int bits_consumed;
   logic [2:0] due;
 
   assign due = (timed && running_phase && pp < n_pops && rel == pop_cycle[pp]) ? pop_kind[pp] : '0;
@@ -314,6 +339,7 @@ module tb_decode_chain;
   int pi;
   int quiet;
   int takes;
+  int row_takes;
   int codewords;
   int raw_blocks;
   logic error_seen;
@@ -398,6 +424,7 @@ module tb_decode_chain;
           fifo_tail <= 0;
           pp <= 0;
           ap <= 0;
+          bits_consumed <= 0;
         end
 
         TB_REGS: begin
@@ -427,20 +454,25 @@ module tb_decode_chain;
 
         default: begin
           // Words, decoder takes and errors
-          if (words.valid && words.ready) wp <= wp + 1;
+          wp <= wp + moved;
           if (timed && ((rel - 1) % 4 == 2) && (fifo_tail - wp < 128)) fifo_tail <= fifo_tail + 1;
+          bits_consumed <= bits_consumed + int'(window.consume);
 
-          // Predicted schedule
+          // Consumed bits on the predicted schedule
           if (timed) begin
-            if ((dec.go && dec.take) || u_controller.fire_continue) begin
-              if (ap >= n_actions) fail("decoder action past the prediction");
-              else if (rel != act_cycle[ap]) begin
+            if (ap < n_consumes && rel == consume_cycle[ap]) begin
+              if (int'(window.consume) != consume_bits[ap]) begin
                 fail($sformatf(
-                     "decoder action %0d in cycle %0d, predicted %0d", ap, rel, act_cycle[ap]));
+                     "%0d bits consumed in cycle %0d, predicted %0d",
+                     window.consume,
+                     rel,
+                     consume_bits[ap]
+                     ));
               end
               ap <= ap + 1;
-            end else if (ap < n_actions && rel == act_cycle[ap]) begin
-              fail($sformatf("decoder action %0d predicted in cycle %0d did not happen", ap, rel));
+            end else if (window.consume != '0) begin
+              fail($sformatf("%0d bits consumed in cycle %0d, none predicted", window.consume, rel
+                   ));
             end
             if (due != '0) begin
               if (due[0] && !slice.valid) fail($sformatf("no slice in predicted cycle %0d", rel));
@@ -449,20 +481,27 @@ module tb_decode_chain;
               pp <= pp + 1;
             end
           end
+          row_takes = 0;
           if (dec.go && dec.take) begin
             if (error_seen) fail("decoder take after the error");
-            takes <= takes + 1;
-            if (dec.op == LNL_DEC_CODE || dec.op == LNL_DEC_BLOCK) codewords <= codewords + 1;
-            if (dec.fail_block) raw_blocks <= raw_blocks + 1;
+            if (dec.op == LNL_DEC_STEP) begin
+              row_takes = $countones(dec.taken);
+              codewords  <= codewords + $countones(dec.taken);
+              raw_blocks <= raw_blocks + $countones(dec.taken & dec.fail_block);
+            end else begin
+              row_takes = 1;
+            end
+            takes <= takes + row_takes;
           end
           if (error_valid) begin
             if (exp_error == 0)
-              fail($sformatf("unexpected error %0d after %0d takes", error_code, takes));
-            if (int'(error_code) != exp_error || takes != exp_error_takes) begin
+              fail($sformatf("unexpected error %0d after %0d takes", error_code, takes + row_takes
+                   ));
+            if (int'(error_code) != exp_error || takes + row_takes != exp_error_takes) begin
               fail($sformatf(
                    "error %0d after %0d takes, expected %0d after %0d",
                    error_code,
-                   takes,
+                   takes + row_takes,
                    exp_error,
                    exp_error_takes
                    ));
@@ -472,7 +511,7 @@ module tb_decode_chain;
             running <= 1'b0;
           end
 
-          if (!did_reset && reset_at >= 0 && takes == reset_at) begin
+          if (!did_reset && reset_at >= 0 && takes >= reset_at) begin
             did_reset <= 1'b1;
             rst <= 1'b1;
             reset_hold <= 3;
@@ -526,6 +565,9 @@ module tb_decode_chain;
               if (slice.valid || rec.valid || expect_q.valid || cmd.valid) fail("queues not empty");
               // Every stream bit consumed, and no bit past the last word
               consumed = 16 * wp - int'(window.count);
+              if (consumed != bits_consumed) begin
+                fail($sformatf("window lost bits: %0d in, %0d consumed", consumed, bits_consumed));
+              end
               if (consumed <= 16 * (n_words - 1) || consumed > 16 * n_words) begin
                 fail($sformatf("%0d stream bits consumed of %0d words", consumed, n_words));
               end
@@ -539,8 +581,9 @@ module tb_decode_chain;
                      ));
               end
               if (reset_at >= 0 && !did_reset) fail("reset point never reached");
-              if (timed && (ap != n_actions || pp != n_pops)) begin
-                fail($sformatf("%0d of %0d actions and %0d of %0d pops", ap, n_actions, pp, n_pops
+              if (timed && (ap != n_consumes || pp != n_pops)) begin
+                fail($sformatf(
+                     "%0d of %0d consuming cycles and %0d of %0d pops", ap, n_consumes, pp, n_pops
                      ));
               end
               $display("slices %0d records %0d expects %0d codewords %0d raw blocks %0d cycles %0d",

@@ -1,0 +1,43 @@
+# Bounded proof, depth 10, of codeword and command conservation from the
+# decoder to the slice assembler. Codewords are 1 to 4 bits long and patterns
+# at most two slices long, and the datapath keeps its full widths, since the
+# units have no size parameters. The cover task shows that groups, failed
+# clusters over one and two rows, a second pattern and command pops all fall
+# inside the depth.
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 10
+cover: mode cover
+cover: depth 10
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang lnl_pkg.sv lnl_session_if.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_cmd_if.sv lnl_record_if.sv lnl_expect_if.sv lnl_slice_if.sv lnl_storage.sv lnl_fifo.sv lnl_huffman_decoder.sv lnl_decode_queues.sv lnl_decode_controller.sv lnl_prpg.sv lnl_slice_assembler.sv lnl_decode_chain_formal.sv --top lnl_decode_chain_formal
+prep -top lnl_decode_chain_formal
+flatten
+setundef -anyseq
+
+[files]
+rtl/lnl_pkg.sv
+rtl/lnl_session_if.sv
+rtl/lnl_window_if.sv
+rtl/lnl_dec_if.sv
+rtl/lnl_profile_if.sv
+rtl/lnl_cmd_if.sv
+rtl/lnl_record_if.sv
+rtl/lnl_expect_if.sv
+rtl/lnl_slice_if.sv
+rtl/lnl_storage.sv
+rtl/lnl_fifo.sv
+rtl/lnl_huffman_decoder.sv
+rtl/lnl_decode_queues.sv
+rtl/lnl_decode_controller.sv
+rtl/lnl_prpg.sv
+rtl/lnl_slice_assembler.sv
+formal/lnl_decode_chain_formal.sv

@@ -1,0 +1,329 @@
+// Codeword conservation from the Huffman decoder through the decode
+// controller and its queues into the slice assembler, for any window and any
+// accepted profile with codewords of at most MAX_LENGTH bits
+module lnl_decode_chain_formal
+  import lnl_pkg::*;
+#(
+    parameter int unsigned MAX_LENGTH = 4
+) (
+    input logic                                                      clk,
+    input logic                                                      rst,
+    input logic          [ LNL_WINDOW_VIEW-1:0]                      window_bits,
+    input logic          [LNL_WINDOW_CNT_W-1:0]                      window_count,
+    input logic          [LNL_MAX_CODE_LEN-1:0][LNL_LEN_COUNT_W-1:0] len_count_in,
+    input logic          [     LNL_INDEX_W-1:0]                      fail_cluster_in,
+    input logic          [     LNL_INDEX_W-1:0]                      fail_block_in,
+    input logic          [       LNL_CODES-1:0][     LNL_LOG2_W-1:0] log2_len_in,
+    input lnl_cell_t     [       LNL_CODES-1:0]                      cells_in,
+    input logic          [       LNL_CODES-1:0][ LNL_BLOCK_BITS-1:0] dict_in,
+    input lnl_geometry_t                                             geometry_in,
+    input lnl_cfg_t                                                  cfg,
+    input logic                                                      slice_take,
+    input logic                                                      rec_pop,
+    input logic                                                      expect_pop
+);
+
+  localparam int unsigned Lengths = LNL_MAX_CODE_LEN;
+  localparam int unsigned CodeW = 18;
+  localparam int unsigned KraftW = 24;
+  localparam int unsigned TallyW = 8;
+
+  lnl_session_if session ();
+  lnl_window_if window ();
+  lnl_dec_if dec ();
+  lnl_profile_if prof ();
+  lnl_cmd_if cmd ();
+  lnl_record_if rec ();
+  lnl_expect_if expect_q ();
+  lnl_slice_if slice ();
+
+  // One fixed profile, without swaps, taken during reset
+  logic          [LNL_MAX_CODE_LEN-1:0][LNL_LEN_COUNT_W-1:0] len_count;
+  logic          [     LNL_INDEX_W-1:0]                      fail_cluster;
+  logic          [     LNL_INDEX_W-1:0]                      fail_block;
+  logic          [       LNL_CODES-1:0][     LNL_LOG2_W-1:0] log2_len;
+  lnl_cell_t     [       LNL_CODES-1:0]                      cells;
+  logic          [       LNL_CODES-1:0][ LNL_BLOCK_BITS-1:0] dict;
+  lnl_geometry_t                                             geometry;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      len_count    <= len_count_in;
+      fail_cluster <= fail_cluster_in;
+      fail_block   <= fail_block_in;
+      log2_len     <= log2_len_in;
+      cells        <= cells_in;
+      dict         <= dict_in;
+      geometry     <= geometry_in;
+    end
+  end
+
+  logic       error_valid;
+  lnl_error_e error_code;
+
+  // Reset, then a session start, then the session until an error stops it
+  logic       started = 1'b0;
+  logic       start;
+  logic       stopped;
+  logic       running;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      start   <= 1'b1;
+      running <= 1'b0;
+      stopped <= 1'b0;
+    end else begin
+      start   <= 1'b0;
+      running <= 1'b1;
+      stopped <= stopped || error_valid;
+    end
+  end
+
+  assign session.phase          = '0;
+  assign session.armed          = 1'b0;
+  assign session.start          = start && !rst;
+  assign session.running        = running;
+  assign session.stop           = stopped;
+  assign session.ended          = stopped;
+  assign session.lbist_active   = 1'b0;
+  assign session.lbist_patterns = '0;
+  assign session.lbist_only     = 1'b0;
+  assign session.lbist_geometry = geometry;
+
+  assign window.bits            = window_bits;
+  assign window.count           = window_count;
+  assign slice.take             = slice_take;
+  assign rec.pop                = rec_pop;
+  assign expect_q.pop           = expect_pop;
+  assign prof.swap_ok           = 1'b0;
+
+  always_comb begin
+    prof.active = '0;
+    prof.active.len_count = len_count;
+    prof.active.cells = cells;
+    prof.active.fail_cluster = fail_cluster;
+    prof.active.log2_len = log2_len;
+    prof.active.dict = dict;
+    prof.active.fail_block = fail_block;
+    prof.active.geometry = geometry;
+  end
+
+  // Decode tables as a commit derives them
+  logic           [ CodeW-1:0] symbols;
+  logic           [KraftW-1:0] kraft;
+  lnl_dec_table_t              tables;
+
+  always_comb begin
+    logic [CodeW-1:0] code;
+    code    = '0;
+    symbols = '0;
+    kraft   = '0;
+    tables  = '0;
+    for (int l = 1; l <= Lengths; l++) begin
+      tables.limit[l-1] = LNL_LIMIT_W'((code + CodeW'(len_count[l-1])) << (Lengths - l));
+      tables.delta[l-1] = LNL_INDEX_W'(symbols - code);
+      if ((CodeW'(fail_cluster) >= symbols)
+          && (CodeW'(fail_cluster) < symbols + CodeW'(len_count[l-1]))) begin
+        tables.fail_cluster_code =
+            Lengths'((code + CodeW'(fail_cluster) - symbols) << (Lengths - l));
+        tables.fail_cluster_mask = ~({Lengths{1'b1}} >> l);
+        tables.fail_cluster_len = LNL_CODE_LEN_W'(l);
+      end
+      if ((CodeW'(fail_block) >= symbols)
+          && (CodeW'(fail_block) < symbols + CodeW'(len_count[l-1]))) begin
+        tables.fail_block_code = Lengths'((code + CodeW'(fail_block) - symbols) << (Lengths - l));
+        tables.fail_block_mask = ~({Lengths{1'b1}} >> l);
+        tables.fail_block_len  = LNL_CODE_LEN_W'(l);
+      end
+      kraft   = kraft + (KraftW'(len_count[l-1]) << (Lengths - l));
+      symbols = symbols + CodeW'(len_count[l-1]);
+      code    = (code + CodeW'(len_count[l-1])) << 1;
+    end
+  end
+
+  assign prof.table_active = tables;
+
+  lnl_huffman_decoder u_decoder (
+      .window (window.reader),
+      .dec    (dec.decoder),
+      .profile(prof.observer)
+  );
+
+  lnl_decode_controller u_controller (
+      .clk        (clk),
+      .rst        (rst),
+      .session    (session.unit),
+      .cfg        (cfg),
+      .dec        (dec.controller),
+      .prof       (prof.user),
+      .cmd        (cmd.producer),
+      .rec        (rec.producer),
+      .expect_q   (expect_q.producer),
+      .error_valid(error_valid),
+      .error_code (error_code)
+  );
+
+  lnl_slice_assembler u_assembler (
+      .clk    (clk),
+      .rst    (rst),
+      .session(session.unit),
+      .cfg    (cfg),
+      .cmd    (cmd.consumer),
+      .slice  (slice.producer)
+  );
+
+  // Accepted profile, short patterns, a window padded with zeros, and takers
+  // that pop only what is offered
+  always_comb begin
+    if (!started) begin
+      assume (rst);
+    end
+    assume (kraft <= (KraftW'(1) << Lengths));
+    assume ((symbols != '0) && (symbols <= CodeW'(LNL_CODES)));
+    for (int l = MAX_LENGTH + 1; l <= Lengths; l++) begin
+      assume (len_count[l-1] == '0);
+    end
+    for (int i = 0; i < LNL_CODES; i++) begin
+      assume (log2_len[i] <= LNL_LOG2_W'(LNL_LOG2_LEN_MAX));
+    end
+    assume (CodeW'(fail_cluster) < symbols);
+    assume (CodeW'(fail_block) < symbols);
+    assume ((geometry.chain_count != '0)
+        && (geometry.chain_count <= LNL_CHAIN_COUNT_W'(LNL_CHAINS)));
+    assume ((geometry.chain_length != '0) && (geometry.chain_length <= LNL_CHAIN_LEN_W'(2)));
+    assume (window_count <= LNL_WINDOW_CNT_W'(LNL_WINDOW_BITS));
+    assume ((window_count >= LNL_WINDOW_CNT_W'(LNL_WINDOW_VIEW))
+        || ((window_bits >> window_count) == '0));
+    assume (!slice_take || slice.valid);
+    assume (!rec_pop || rec.valid);
+    assume (!expect_pop || expect_q.valid);
+  end
+
+  // What the decoder takes in a row
+  logic step;
+  logic length_taken;
+  logic cell_taken;
+  logic fail_taken;
+  logic literal_done;
+
+  assign step = dec.go && (dec.op == LNL_DEC_STEP);
+  assign fail_taken = step && (dec.mode == LNL_MODE_CELL) && dec.taken[0] && dec.fail_cluster;
+  assign cell_taken = step && (dec.mode == LNL_MODE_CELL) && dec.taken[0] && !dec.fail_cluster;
+  assign length_taken = step && (((dec.mode == LNL_MODE_LENGTH) && dec.taken[0])
+      || ((dec.mode == LNL_MODE_CELL) && !dec.fail_cluster && dec.taken[1]));
+  assign literal_done = step && dec.complete && ((dec.mode == LNL_MODE_BLOCK) || dec.fail_cluster);
+
+  // Tallies since the start
+  logic [TallyW-1:0] cells_taken;
+  logic [TallyW-1:0] lengths_taken;
+  logic [TallyW-1:0] fails_taken;
+  logic [TallyW-1:0] literals_done;
+  logic [TallyW-1:0] blocks_taken;
+  logic [TallyW-1:0] blocks_owed;
+  logic [TallyW-1:0] other_commands;
+  logic [TallyW-1:0] completed;
+  logic [TallyW-1:0] completed_q;
+  logic [TallyW-1:0] popped;
+
+  assign completed = lengths_taken + literals_done + other_commands;
+
+  always_ff @(posedge clk) begin
+    if (rst || session.start) begin
+      cells_taken    <= '0;
+      lengths_taken  <= '0;
+      fails_taken    <= '0;
+      literals_done  <= '0;
+      blocks_taken   <= '0;
+      blocks_owed    <= '0;
+      other_commands <= '0;
+      completed_q    <= '0;
+      popped         <= '0;
+    end else begin
+      cells_taken <= cells_taken + TallyW'(cell_taken);
+      lengths_taken <= lengths_taken + TallyW'(length_taken);
+      fails_taken <= fails_taken + TallyW'(fail_taken);
+      literals_done <= literals_done + TallyW'(literal_done);
+      blocks_taken <= blocks_taken + (step && dec.take ? TallyW'(dec.blocks_taken) : '0);
+      // Each failed cluster owes the blocks of its width from its fail-cluster codeword
+      blocks_owed <= blocks_owed + (fail_taken ? TallyW'(dec.blocks_left) : '0);
+      other_commands <= other_commands + TallyW'(u_controller.header_accept) +
+          TallyW'(u_controller.fire_continue);
+      completed_q <= completed;
+      popped <= popped + TallyW'(cmd.pop);
+    end
+  end
+
+  // Pattern position of the next cluster, from the group lengths taken
+  localparam int unsigned PlacedW = LNL_PATTERN_CLUSTERS_W + 1;
+
+  logic [                2:0] slice_clusters;
+  logic [        PlacedW-1:0] pattern_total;
+  logic [        PlacedW-1:0] placed;
+  logic [        PlacedW-1:0] carried;
+  logic [        PlacedW-1:0] group_size;
+  logic [        PlacedW-1:0] pattern_room;
+  logic [        PlacedW-1:0] position;
+  logic [                6:0] width;
+  logic [LNL_BLOCK_CNT_W-1:0] width_blocks;
+
+  assign slice_clusters = 3'((geometry.chain_count + 9'd63) >> 6);
+  assign pattern_total = PlacedW'(geometry.chain_length) * PlacedW'(slice_clusters);
+  assign group_size = PlacedW'(1) << dec.length_log2;
+  assign pattern_room = pattern_total - placed;
+  assign position = placed % PlacedW'(slice_clusters);
+  assign width = (position == PlacedW'(slice_clusters - 3'd1)) ?
+      7'(geometry.chain_count - 9'(64 * (slice_clusters - 3'd1))) : 7'd64;
+  assign width_blocks = LNL_BLOCK_CNT_W'((width + 7'd7) >> 3);
+
+  always_ff @(posedge clk) begin
+    if (rst || session.start) begin
+      placed  <= '0;
+      carried <= '0;
+    end else if (u_controller.header_accept) begin
+      placed <= '0;
+    end else if (u_controller.fire_continue) begin
+      placed  <= (carried < pattern_total) ? carried : pattern_total;
+      carried <= (carried < pattern_total) ? '0 : carried - pattern_total;
+    end else if (length_taken) begin
+      placed  <= (group_size < pattern_room) ? placed + group_size : pattern_total;
+      carried <= (group_size < pattern_room) ? '0 : group_size - pattern_room;
+    end else if (literal_done) begin
+      placed <= placed + 1'b1;
+    end
+  end
+
+  logic in_length;
+  logic in_block;
+
+  assign in_length = (u_controller.mode == LNL_MODE_LENGTH);
+  assign in_block  = (u_controller.mode == LNL_MODE_BLOCK);
+
+  always_comb begin
+    if (started && !rst && !session.start) begin
+      // Every non-failed Cell codeword gets exactly one Length codeword
+      a_cell_length : assert (cells_taken - lengths_taken == TallyW'(in_length));
+      // Every failed cluster completes exactly one literal
+      a_fail_literal : assert (fails_taken - literals_done == TallyW'(in_block));
+      // Failed clusters take exactly the blocks their widths need
+      a_blocks_closed : assert (in_block || (blocks_taken == blocks_owed));
+      a_blocks_open :
+      assert (!in_block || (blocks_taken == blocks_owed - TallyW'(u_controller.blocks_left)));
+      // A failed cluster is owed the blocks of its own width
+      a_cluster_width : assert (!fail_taken || (dec.blocks_left == width_blocks));
+      // Every completed command is in the command FIFO two cycles later, or popped
+      a_commands : assert (TallyW'(u_controller.cmd_count) + popped == completed_q);
+
+      // The depth reaches groups, failed clusters over two rows, and pops
+      c_group : cover (length_taken && (dec.mode == LNL_MODE_CELL));
+      c_literal_one_row : cover (literal_done && fail_taken);
+      c_literal_two_rows : cover (literal_done && (dec.mode == LNL_MODE_BLOCK));
+      c_second_pattern : cover (u_controller.header_accept && (other_commands != '0));
+      c_popped : cover ((popped > TallyW'(2)) && (literals_done != '0));
+    end
+  end
+
+endmodule

@@ -6,11 +6,11 @@
 module lnl_core
   import lnl_pkg::*;
 #(
-    parameter int unsigned WORD_W       = 16,
-    parameter int unsigned WORD_LANES   = 4,
+    parameter int unsigned WORD_W     = 16,
+    parameter int unsigned WORD_LANES = 4,
     // In-field build: starts at once on CTRL.start or start_pulse, maps the
     // stream and interrupt registers
-    parameter bit          INFIELD      = 1'b0
+    parameter bit          INFIELD    = 1'b0
 ) (
     input logic clk,
     input logic rst,
@@ -29,14 +29,14 @@ module lnl_core
     output logic               decoder_starved,
 
     // Register bus, interrupt and safety-manager view
-          lnl_reg_if.device        bus,
-    output logic                   irq,
-    output logic                   busy,
-    output logic                   done,
-    output logic                   pass,
-    output logic                   fail,
-    output lnl_error_e             error,
-    output logic            [63:0] cycles,
+           lnl_reg_if.device        bus,
+    output logic                    irq,
+    output logic                    busy,
+    output logic                    done,
+    output logic                    pass,
+    output logic                    fail,
+    output lnl_error_e              error,
+    output logic             [63:0] cycles,
 
     // Partition and responses
     output logic [ LNL_CHAINS-1:0] scan_in,
@@ -46,6 +46,7 @@ module lnl_core
     output logic [LNL_OUTPUTS-1:0] chan_out
 );
 
+  lnl_session_if broadcast ();
   lnl_window_if window ();
   lnl_dec_if dec ();
   lnl_profile_if prof ();
@@ -61,6 +62,8 @@ module lnl_core
   lnl_cfg_t                         cfg;
   lnl_status_t                      status;
   logic                             start_req;
+  logic                             start_allowed;
+  logic                             start_accepted;
   logic                             abort_req;
   logic                             clear_req;
   logic                             fail_log_pop;
@@ -83,7 +86,7 @@ module lnl_core
   ) u_bit_window (
       .clk    (clk),
       .rst    (rst),
-      .session(session),
+      .session(broadcast),
       .words  (words),
       .window (window)
   );
@@ -99,7 +102,7 @@ module lnl_core
   lnl_profile_tables u_profile_tables (
       .clk    (clk),
       .rst    (rst),
-      .session(session),
+      .session(broadcast),
       .cfg    (prof_cfg),
       .prof   (prof)
   );
@@ -107,7 +110,7 @@ module lnl_core
   lnl_decode_controller u_decode_controller (
       .clk        (clk),
       .rst        (rst),
-      .session    (session),
+      .session    (broadcast),
       .cfg        (cfg),
       .dec        (dec),
       .prof       (prof),
@@ -122,7 +125,7 @@ module lnl_core
   lnl_slice_assembler u_slice_assembler (
       .clk    (clk),
       .rst    (rst),
-      .session(session),
+      .session(broadcast),
       .cfg    (cfg),
       .cmd    (commands),
       .slice  (slice)
@@ -131,7 +134,7 @@ module lnl_core
   lnl_scan_sequencer u_scan_sequencer (
       .clk        (clk),
       .rst        (rst),
-      .session    (session),
+      .session    (broadcast),
       .cfg        (cfg),
       .slice      (slice),
       .rec        (rec),
@@ -172,7 +175,7 @@ module lnl_core
   lnl_response_checker u_response_checker (
       .clk          (clk),
       .rst          (rst),
-      .session      (session),
+      .session      (broadcast),
       .resp         (resp),
       .log_push     (log_push),
       .log_entry    (log_entry),
@@ -195,54 +198,87 @@ module lnl_core
 
   // Session and registers
   assign pattern_end = resp.valid && resp.last_shift;
+  assign start_accepted = INFIELD && start_pulse && start_allowed;
 
-  lnl_session_controller u_session_controller (
-      .clk            (clk),
-      .rst            (rst),
-      .session        (session),
-      .start_req      (start_req),
-      .abort_req      (abort_req),
-      .clear_req      (clear_req),
-      .cfg            (cfg),
-      .active_geometry(prof.active.geometry),
-      .sync_hit       (sync_hit),
-      .error_valid    (decode_error),
-      .error_code     (decode_error_code),
-      .reader_idle    (reader_idle),
-      .shift_tick     (shift_tick),
-      .stall_tick     (stall_tick),
-      .pattern_end    (pattern_end),
-      .resp           (resp),
-      .misr           (signature),
-      .response_fail  (response_fail),
-      .armed          (status.armed),
-      .running        (status.running),
-      .done           (status.done),
-      .pass           (status.pass),
-      .fail           (status.fail),
-      .error          (status.error),
-      .lbist_match    (status.lbist_match),
-      .final_match    (status.final_match),
-      .cycles         (status.cycles),
-      .patterns       (status.patterns),
-      .stalls         (status.stalls),
-      .shifts         (status.shifts),
-      .lbist_misr     (status.lbist_misr)
+  lnl_session_controller #(
+      .INFIELD(INFIELD)
+  ) u_session_controller (
+      .clk               (clk),
+      .rst               (rst),
+      .session           (broadcast),
+      .start_req         (start_req),
+      .start_pulse       (start_accepted),
+      .abort_req         (abort_req),
+      .clear_req         (clear_req),
+      .cfg               (cfg),
+      .active_geometry   (prof.active.geometry),
+      .sync_hit          (sync_hit),
+      .error_valid       (decode_error),
+      .error_code        (decode_error_code),
+      .stream_error_valid(stream_error_valid),
+      .stream_error_code (stream_error_code),
+      .reader_draining   (reader_status.draining),
+      .shift_tick        (shift_tick),
+      .stall_tick        (stall_tick),
+      .pattern_end       (pattern_end),
+      .resp              (resp),
+      .misr              (signature),
+      .response_fail     (response_fail),
+      .armed             (status.armed),
+      .running           (status.running),
+      .busy              (busy),
+      .done              (status.done),
+      .pass              (status.pass),
+      .fail              (status.fail),
+      .error             (status.error),
+      .lbist_match       (status.lbist_match),
+      .final_match       (status.final_match),
+      .cycles            (status.cycles),
+      .patterns          (status.patterns),
+      .stalls            (status.stalls),
+      .shifts            (status.shifts),
+      .lbist_misr        (status.lbist_misr)
   );
 
   assign status.misr = signature;
 
-  lnl_regfile u_regfile (
-      .clk         (clk),
-      .rst         (rst),
-      .bus         (bus),
-      .prof_cfg    (prof_cfg),
-      .cfg         (cfg),
-      .status      (status),
-      .start_req   (start_req),
-      .abort_req   (abort_req),
-      .clear_req   (clear_req),
-      .fail_log_pop(fail_log_pop)
+  lnl_regfile #(
+      .INFIELD(INFIELD)
+  ) u_regfile (
+      .clk          (clk),
+      .rst          (rst),
+      .bus          (bus),
+      .prof_cfg     (prof_cfg),
+      .cfg          (cfg),
+      .status       (status),
+      .stream_cfg   (stream_cfg),
+      .reader_status(reader_status),
+      .start_pulse  (start_accepted),
+      .start_allowed(start_allowed),
+      .start_req    (start_req),
+      .abort_req    (abort_req),
+      .clear_req    (clear_req),
+      .fail_log_pop (fail_log_pop),
+      .irq          (irq)
   );
+
+  // The units read the core's own broadcast, and the top's ingress sees a copy
+  assign session.phase = broadcast.phase;
+  assign session.armed = broadcast.armed;
+  assign session.start = broadcast.start;
+  assign session.running = broadcast.running;
+  assign session.stop = broadcast.stop;
+  assign session.ended = broadcast.ended;
+  assign session.lbist_active = broadcast.lbist_active;
+  assign session.lbist_patterns = broadcast.lbist_patterns;
+  assign session.lbist_only = broadcast.lbist_only;
+  assign session.lbist_geometry = broadcast.lbist_geometry;
+
+  // Safety-manager view
+  assign done = status.done;
+  assign pass = status.pass;
+  assign fail = status.fail;
+  assign error = status.error;
+  assign cycles = status.cycles;
 
 endmodule

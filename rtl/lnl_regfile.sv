@@ -1,11 +1,15 @@
 // Register file shared by the TAP and APB bridges. We decode one bus request
 // in the cycle its req pulse is high, apply a write at the end of that cycle and
 // answer with a registered ack pulse, error and read data one cycle later.
+// CTRL strobes and the interrupt registers act at the end of the ack cycle.
 // Profile addresses go straight through to the profile tables in the request
 // cycle, and the tables answer accepted and rdata in that same cycle.
 module lnl_regfile
   import lnl_pkg::*;
-(
+#(
+    // Maps the stream and interrupt registers of the in-field build
+    parameter bit INFIELD = 1'b0
+) (
     input logic clk,
     input logic rst,
 
@@ -15,18 +19,34 @@ module lnl_regfile
     output lnl_cfg_t    cfg,
     input  lnl_status_t status,
 
+    // Stream reader of the in-field build
+    output lnl_stream_cfg_t    stream_cfg,
+    input  lnl_reader_status_t reader_status,
+
+    // Session strobes; start_pulse is an accepted direct start
+    input  logic start_pulse,
+    output logic start_allowed,
     output logic start_req,
     output logic abort_req,
     output logic clear_req,
-    output logic fail_log_pop
+    output logic fail_log_pop,
+    output logic irq
 );
 
   localparam int unsigned DATA_W = LNL_REG_DATA_W;
   localparam int unsigned ADDR_W = LNL_REG_ADDR_W;
   localparam int unsigned MASK_WORD_W = 3;
   localparam int unsigned DESC_INDEX_W = 4;
+  localparam int unsigned ADDR_HIGH_W = LNL_AXI_ADDR_W - DATA_W;
+  localparam int unsigned WORD_OFFSET_W = 3;
+  localparam int unsigned DELIVERED_W = 24;
   localparam logic [DATA_W-1:0] SE_TIMING_RESET = 32'h0000_0404;
   localparam logic [DATA_W-1:0] DESC_RESET = 32'h001C_801E;
+  localparam logic [5:0] BURST_RESET = 6'd16;
+  localparam logic [3:0] OUTSTANDING_RESET = 4'd4;
+  localparam logic [7:0] PERIOD_RESET = 8'd16;
+  localparam logic [15:0] START_DELAY_RESET = 16'd64;
+  localparam logic [15:0] DRAIN_RESET = 16'd1024;
 
   // Register layouts
   typedef struct packed {
@@ -57,7 +77,8 @@ module lnl_regfile
   } status_reg_t;
 
   typedef struct packed {
-    logic [3:0]                    reserved_high;
+    logic                          only;
+    logic [2:0]                    reserved_high;
     logic [LNL_CAPTURE_CODE_W-1:0] capture_code;
     logic                          reserved_low;
     lnl_cell_t                     lbist_cell;
@@ -97,6 +118,25 @@ module lnl_regfile
     lnl_shadow_state_e shadow_state;
   } profile_status_reg_t;
 
+  typedef struct packed {
+    logic [19:0] reserved_high;
+    logic [3:0]  outstanding;
+    logic [1:0]  reserved_low;
+    logic [5:0]  burst_len;
+  } stream_burst_reg_t;
+
+  typedef struct packed {
+    logic [15:0] start_delay;
+    logic [7:0]  reserved;
+    logic [7:0]  period;
+  } stream_timing_reg_t;
+
+  typedef struct packed {
+    logic [DELIVERED_W-1:0] delivered;
+    logic [6:0]             reserved;
+    logic                   draining;
+  } stream_status_reg_t;
+
   // Address groups
   typedef enum logic [3:0] {
     AREA_NONE,
@@ -106,46 +146,72 @@ module lnl_regfile
     AREA_STATIC_MASK,
     AREA_DESC,
     AREA_PROFILE_CTRL,
-    AREA_PROFILE_DATA
+    AREA_PROFILE_DATA,
+    AREA_STREAM,
+    AREA_IRQ_ENABLE,
+    AREA_IRQ_STATUS
   } area_e;
 
-  logic                 [      ADDR_W-1:0] addr;
-  logic                 [      DATA_W-1:0] wdata;
-  logic                                    write_req;
-  logic                                    read_req;
-  area_e                                   area;
-  logic                                    session_busy;
-  logic                                    shadow_empty;
+  logic                 [         ADDR_W-1:0] addr;
+  logic                 [         DATA_W-1:0] wdata;
+  logic                                       write_req;
+  logic                                       read_req;
+  area_e                                      area;
+  logic                                       session_busy;
+  logic                                       session_locked;
+  logic                                       shadow_empty;
+  logic                                       lbist_setting_ok;
 
-  logic                 [      DATA_W-1:0] read_value;
-  logic                                    write_ok;
-  logic                                    write_error;
-  logic                                    read_error;
-  logic                                    ctrl_write;
+  logic                 [         DATA_W-1:0] read_value;
+  logic                                       write_ok;
+  logic                                       write_error;
+  logic                                       read_error;
+  logic                                       ctrl_write;
+  logic                                       accepted_write;
 
-  lnl_cfg_t                                cfg_q;
+  lnl_cfg_t                                   cfg_q;
+  lnl_stream_cfg_t                            stream_q;
 
-  ctrl_reg_t                               new_ctrl;
-  profile_ctrl_reg_t                       new_profile_ctrl;
-  se_timing_reg_t                          new_timing;
-  lbist_reg_t                              new_lbist;
-  lnl_desc_t                               new_desc;
-  logic                 [ LNL_DOMAINS-1:0] order_hit;
-  logic                                    desc_valid;
-  logic                                    se_valid;
-  logic                                    start_allowed;
-  logic                                    profile_ctrl_ok;
+  ctrl_reg_t                                  new_ctrl;
+  profile_ctrl_reg_t                          new_profile_ctrl;
+  se_timing_reg_t                             new_timing;
+  lbist_reg_t                                 new_lbist;
+  lnl_desc_t                                  new_desc;
+  stream_burst_reg_t                          new_burst;
+  stream_timing_reg_t                         new_stream_timing;
+  logic                 [    LNL_DOMAINS-1:0] order_hit;
+  logic                                       desc_valid;
+  logic                                       se_valid;
+  logic                                       burst_valid;
+  logic                                       stream_timing_valid;
+  logic                                       stream_valid;
+  logic                                       ctrl_start_allowed;
+  logic                                       profile_ctrl_ok;
 
-  logic                 [ MASK_WORD_W-1:0] mask_word;
-  logic                 [DESC_INDEX_W-1:0] desc_index;
+  logic                 [    MASK_WORD_W-1:0] mask_word;
+  logic                 [   DESC_INDEX_W-1:0] desc_index;
 
-  se_timing_reg_t                          se_timing_reset;
-  status_reg_t                             status_reg;
-  lbist_reg_t                              lbist_reg;
-  se_timing_reg_t                          se_timing_reg;
-  fail_log0_reg_t                          fail_log0_reg;
-  fail_log_status_reg_t                    fail_log_status_reg;
-  profile_status_reg_t                     profile_status_reg;
+  se_timing_reg_t                             se_timing_reset;
+  status_reg_t                                status_reg;
+  lbist_reg_t                                 lbist_reg;
+  se_timing_reg_t                             se_timing_reg;
+  fail_log0_reg_t                             fail_log0_reg;
+  fail_log_status_reg_t                       fail_log_status_reg;
+  profile_status_reg_t                        profile_status_reg;
+  stream_burst_reg_t                          stream_burst_reg;
+  stream_timing_reg_t                         stream_timing_reg;
+  stream_status_reg_t                         stream_status_reg;
+
+  // Interrupt state
+  logic                 [LNL_IRQ_SOURCES-1:0] irq_enable;
+  logic                 [LNL_IRQ_SOURCES-1:0] irq_status;
+  logic                 [LNL_IRQ_SOURCES-1:0] irq_events;
+  logic                 [LNL_IRQ_SOURCES-1:0] irq_write_data;
+  logic                                       irq_enable_write;
+  logic                                       irq_status_write;
+  logic                                       done_seen;
+  logic                                       fail_seen;
+  logic                                       done_rise;
 
   assign addr = bus.addr;
   assign wdata = bus.wdata;
@@ -155,6 +221,10 @@ module lnl_regfile
   assign shadow_empty = (prof_cfg.shadow_state == LNL_SHADOW_EMPTY);
   assign mask_word = addr[MASK_WORD_W-1:0];
   assign desc_index = addr[DESC_INDEX_W-1:0];
+
+  // A start accepted in this cycle or in the ack cycle before S already locks
+  // the configuration, so a write that meets it is refused
+  assign session_locked = session_busy || start_pulse || start_req;
 
   // Address decode
   always_comb begin
@@ -179,6 +249,13 @@ module lnl_regfile
       LNL_REG_PROF_GEOMETRY, [LNL_REG_PROF_LOG2_LEN : LNL_REG_PROF_LOG2_LEN + 12'h003],
       [LNL_REG_PROF_DICT : LNL_REG_PROF_DICT + 12'h007]:
       area = AREA_PROFILE_DATA;
+      LNL_REG_STREAM_BASE_LO, LNL_REG_STREAM_BASE_HI, LNL_REG_STREAM_WORDS,
+      LNL_REG_STREAM_BURST, LNL_REG_STREAM_TIMING, LNL_REG_STREAM_DRAIN:
+      area = INFIELD ? AREA_STREAM : AREA_NONE;
+      LNL_REG_STREAM_STATUS, LNL_REG_BUS_ERROR_LO, LNL_REG_BUS_ERROR_HI:
+      area = INFIELD ? AREA_RO : AREA_NONE;
+      LNL_REG_IRQ_ENABLE: area = INFIELD ? AREA_IRQ_ENABLE : AREA_NONE;
+      LNL_REG_IRQ_STATUS: area = INFIELD ? AREA_IRQ_STATUS : AREA_NONE;
       default: area = AREA_NONE;
     endcase
   end
@@ -189,6 +266,8 @@ module lnl_regfile
   assign new_timing = wdata;
   assign new_lbist = wdata;
   assign new_desc = wdata[LNL_DESC_W-1:0];
+  assign new_burst = wdata;
+  assign new_stream_timing = wdata;
 
   assign se_valid = (new_timing.setup >= LNL_SE_W'(LNL_SE_MIN))
       && (new_timing.setup <= LNL_SE_W'(LNL_SE_MAX)) && (new_timing.hold >= LNL_SE_W'(LNL_SE_MIN))
@@ -202,7 +281,25 @@ module lnl_regfile
   end
   assign desc_valid = (new_desc.domain_en != '0) && (order_hit == '1);
 
-  assign start_allowed = !session_busy && prof_cfg.active_valid;
+  assign burst_valid = (new_burst.burst_len != '0) && (new_burst.burst_len <= 6'(LNL_BURST_MAX))
+      && (new_burst.outstanding != '0) && (new_burst.outstanding <= 4'(LNL_OUTSTANDING_MAX));
+  assign stream_timing_valid = (new_stream_timing.period != '0)
+      && (new_stream_timing.start_delay != '0);
+
+  always_comb begin
+    unique case (addr)
+      LNL_REG_STREAM_BURST: stream_valid = burst_valid;
+      LNL_REG_STREAM_TIMING: stream_valid = stream_timing_valid;
+      default: stream_valid = 1'b1;
+    endcase
+  end
+
+  // Start rules: no session, no drain, a committed active profile, and at least
+  // one LBIST pattern in an LBIST only session
+  assign lbist_setting_ok = !cfg_q.lbist_only || (cfg_q.lbist_patterns != '0);
+  assign start_allowed = !session_busy && !start_req && !reader_status.draining
+      && prof_cfg.active_valid && lbist_setting_ok;
+  assign ctrl_start_allowed = start_allowed && !start_pulse;
 
   always_comb begin
     profile_ctrl_ok = 1'b1;
@@ -211,26 +308,29 @@ module lnl_regfile
     end else if (new_profile_ctrl.commit) begin
       profile_ctrl_ok = shadow_empty;
     end else if (new_profile_ctrl.activate) begin
-      profile_ctrl_ok = (prof_cfg.shadow_state == LNL_SHADOW_READY) && !session_busy;
+      profile_ctrl_ok = (prof_cfg.shadow_state == LNL_SHADOW_READY) && !session_locked;
     end
   end
 
   always_comb begin
     write_ok = 1'b0;
     unique case (area)
-      AREA_CTRL: write_ok = !new_ctrl.start_session || start_allowed;
-      AREA_CONFIG: write_ok = !session_busy && ((addr != LNL_REG_SE_TIMING) || se_valid);
-      AREA_STATIC_MASK: write_ok = !session_busy;
-      AREA_DESC: write_ok = !session_busy && desc_valid;
+      AREA_CTRL: write_ok = !new_ctrl.start_session || ctrl_start_allowed;
+      AREA_CONFIG: write_ok = !session_locked && ((addr != LNL_REG_SE_TIMING) || se_valid);
+      AREA_STATIC_MASK: write_ok = !session_locked;
+      AREA_DESC: write_ok = !session_locked && desc_valid;
       AREA_PROFILE_CTRL: write_ok = profile_ctrl_ok;
       AREA_PROFILE_DATA: write_ok = shadow_empty && prof_cfg.accepted;
+      AREA_STREAM: write_ok = !session_locked && stream_valid;
+      AREA_IRQ_ENABLE, AREA_IRQ_STATUS: write_ok = 1'b1;
       default: write_ok = 1'b0;
     endcase
   end
 
   assign write_error = !write_ok;
   assign read_error = (area == AREA_NONE);
-  assign ctrl_write = write_req && (area == AREA_CTRL) && write_ok;
+  assign accepted_write = write_req && write_ok;
+  assign ctrl_write = accepted_write && (area == AREA_CTRL);
 
   // Profile forwarding
   assign prof_cfg.addr = addr;
@@ -275,10 +375,23 @@ module lnl_regfile
     lbist_reg.patterns = cfg_q.lbist_patterns;
     lbist_reg.lbist_cell = cfg_q.lbist_cell;
     lbist_reg.capture_code = cfg_q.lbist_capture_code;
+    lbist_reg.only = cfg_q.lbist_only;
 
     se_timing_reg = '0;
     se_timing_reg.setup = cfg_q.se_setup;
     se_timing_reg.hold = cfg_q.se_hold;
+
+    stream_burst_reg = '0;
+    stream_burst_reg.burst_len = stream_q.burst_len;
+    stream_burst_reg.outstanding = stream_q.outstanding;
+
+    stream_timing_reg = '0;
+    stream_timing_reg.period = stream_q.period;
+    stream_timing_reg.start_delay = stream_q.start_delay;
+
+    stream_status_reg = '0;
+    stream_status_reg.draining = reader_status.draining;
+    stream_status_reg.delivered = reader_status.delivered[DELIVERED_W-1:0];
   end
 
   // Read mux
@@ -302,6 +415,10 @@ module lnl_regfile
           LNL_REG_FAIL_LOG1: read_value = DATA_W'(status.fail_log_head.pattern);
           LNL_REG_FAIL_LOG_STATUS: read_value = fail_log_status_reg;
           LNL_REG_PROFILE_STATUS: read_value = profile_status_reg;
+          LNL_REG_STREAM_STATUS: read_value = stream_status_reg;
+          LNL_REG_BUS_ERROR_LO: read_value = reader_status.error_addr[DATA_W-1:0];
+          LNL_REG_BUS_ERROR_HI:
+          read_value = DATA_W'(reader_status.error_addr[LNL_AXI_ADDR_W-1:DATA_W]);
           default: read_value = '0;
         endcase
       end
@@ -324,6 +441,19 @@ module lnl_regfile
       AREA_STATIC_MASK: read_value = cfg_q.static_mask[mask_word*DATA_W+:DATA_W];
       AREA_DESC: read_value = DATA_W'(cfg_q.desc[desc_index]);
       AREA_PROFILE_DATA: read_value = prof_cfg.rdata;
+      AREA_STREAM: begin
+        unique case (addr)
+          LNL_REG_STREAM_BASE_LO: read_value = stream_q.base[DATA_W-1:0];
+          LNL_REG_STREAM_BASE_HI: read_value = DATA_W'(stream_q.base[LNL_AXI_ADDR_W-1:DATA_W]);
+          LNL_REG_STREAM_WORDS: read_value = stream_q.words;
+          LNL_REG_STREAM_BURST: read_value = stream_burst_reg;
+          LNL_REG_STREAM_TIMING: read_value = stream_timing_reg;
+          LNL_REG_STREAM_DRAIN: read_value = DATA_W'(stream_q.drain_limit);
+          default: read_value = '0;
+        endcase
+      end
+      AREA_IRQ_ENABLE: read_value = DATA_W'(irq_enable);
+      AREA_IRQ_STATUS: read_value = DATA_W'(irq_status);
       default: read_value = '0;
     endcase
   end
@@ -337,7 +467,7 @@ module lnl_regfile
       for (int i = 0; i < LNL_DESCRIPTORS; i++) begin
         cfg_q.desc[i] <= DESC_RESET[LNL_DESC_W-1:0];
       end
-    end else if (write_req && write_ok) begin
+    end else if (accepted_write) begin
       unique case (area)
         AREA_CONFIG: begin
           unique case (addr)
@@ -345,6 +475,7 @@ module lnl_regfile
               cfg_q.lbist_patterns <= new_lbist.patterns;
               cfg_q.lbist_cell <= new_lbist.lbist_cell;
               cfg_q.lbist_capture_code <= new_lbist.capture_code;
+              cfg_q.lbist_only <= new_lbist.only;
             end
             LNL_REG_SE_TIMING: begin
               cfg_q.se_setup <= new_timing.setup;
@@ -370,6 +501,93 @@ module lnl_regfile
   end
 
   assign cfg = cfg_q;
+
+  // Stream reader settings
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stream_q <= '0;
+      stream_q.burst_len <= BURST_RESET;
+      stream_q.outstanding <= OUTSTANDING_RESET;
+      stream_q.period <= PERIOD_RESET;
+      stream_q.start_delay <= START_DELAY_RESET;
+      stream_q.drain_limit <= DRAIN_RESET;
+    end else if (accepted_write && (area == AREA_STREAM)) begin
+      unique case (addr)
+        LNL_REG_STREAM_BASE_LO: begin
+          stream_q.base[DATA_W-1:0] <= {wdata[DATA_W-1:WORD_OFFSET_W], WORD_OFFSET_W'(0)};
+        end
+        LNL_REG_STREAM_BASE_HI: stream_q.base[LNL_AXI_ADDR_W-1:DATA_W] <= wdata[ADDR_HIGH_W-1:0];
+        LNL_REG_STREAM_WORDS:   stream_q.words <= wdata;
+        LNL_REG_STREAM_BURST: begin
+          stream_q.burst_len   <= new_burst.burst_len;
+          stream_q.outstanding <= new_burst.outstanding;
+        end
+        LNL_REG_STREAM_TIMING: begin
+          stream_q.period      <= new_stream_timing.period;
+          stream_q.start_delay <= new_stream_timing.start_delay;
+        end
+        LNL_REG_STREAM_DRAIN:   stream_q.drain_limit <= wdata[15:0];
+        default:                ;
+      endcase
+    end
+  end
+
+  assign stream_cfg = stream_q;
+
+  // Interrupt events
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      done_seen <= 1'b0;
+      fail_seen <= 1'b0;
+    end else begin
+      done_seen <= status.done;
+      fail_seen <= status.fail;
+    end
+  end
+
+  assign done_rise = status.done && !done_seen;
+
+  always_comb begin
+    irq_events = '0;
+    irq_events[LNL_IRQ_DONE] = done_rise;
+    irq_events[LNL_IRQ_FAIL] = status.fail && !fail_seen;
+    irq_events[LNL_IRQ_ERROR] = done_rise && (status.error != LNL_ERR_NONE);
+    irq_events[LNL_IRQ_LOG_NOT_EMPTY] = status.fail_log_valid;
+    irq_events[LNL_IRQ_LOG_OVERFLOW] = status.fail_log_overflow;
+  end
+
+  // Interrupt registers. Writes are held for a cycle so that they act at the
+  // end of the ack cycle, where a source event of that cycle wins over its
+  // clear.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      irq_enable_write <= 1'b0;
+      irq_status_write <= 1'b0;
+      irq_write_data   <= '0;
+    end else begin
+      irq_enable_write <= accepted_write && (area == AREA_IRQ_ENABLE);
+      irq_status_write <= accepted_write && (area == AREA_IRQ_STATUS);
+      irq_write_data   <= wdata[LNL_IRQ_SOURCES-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      irq_enable <= '0;
+      irq_status <= '0;
+      irq        <= 1'b0;
+    end else if (INFIELD) begin
+      if (irq_enable_write) begin
+        irq_enable <= irq_write_data;
+      end
+      if (irq_status_write) begin
+        irq_status <= (irq_status & ~irq_write_data) | irq_events;
+      end else begin
+        irq_status <= irq_status | irq_events;
+      end
+      irq <= |(irq_status & irq_enable);
+    end
+  end
 
   // Response and CTRL strobes
   always_ff @(posedge clk) begin

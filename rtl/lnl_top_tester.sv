@@ -20,14 +20,28 @@ module lnl_top_tester
     output logic [LNL_DOMAINS-1:0] domain_clk
 );
 
-  logic rst;
-  logic sync_hit;
+  logic                   rst;
+  logic                   sync_hit;
 
   // Tick statistics for the testbench
-  logic tick_taken;
-  logic tick_dropped;
+  logic                   tick_taken;
+  logic                   tick_dropped;
 
-  lnl_word_if #(.WIDTH(LNL_CHANNELS)) words ();
+  // In-field and safety-manager outputs of the core, unused in this build
+  lnl_stream_cfg_t        stream_cfg;
+  logic                   decoder_starved;
+  logic                   irq;
+  logic                   busy;
+  logic                   done;
+  logic                   pass;
+  logic                   fail;
+  lnl_error_e             error;
+  logic            [63:0] cycles;
+
+  lnl_word_if #(
+      .WIDTH(LNL_CHANNELS),
+      .LANES(LNL_WORD_LANES_MAX)
+  ) words ();
   lnl_session_if session ();
   lnl_reg_if reg_bus ();
 
@@ -61,20 +75,34 @@ module lnl_top_tester
   );
 
   lnl_core #(
-      .WORD_W(LNL_CHANNELS)
+      .WORD_W    (LNL_CHANNELS),
+      .WORD_LANES(LNL_WORD_LANES_MAX),
+      .INFIELD   (1'b0)
   ) u_core (
-      .clk        (clk),
-      .rst        (rst),
-      .words      (words),
-      .session    (session),
-      .sync_hit   (sync_hit),
-      .reader_idle(1'b1),
-      .bus        (reg_bus),
-      .scan_in    (scan_in),
-      .scan_out   (scan_out),
-      .scan_enable(scan_enable),
-      .domain_clk (domain_clk),
-      .chan_out   (chan_out)
+      .clk               (clk),
+      .rst               (rst),
+      .words             (words),
+      .session           (session),
+      .sync_hit          (sync_hit),
+      .start_pulse       (1'b0),
+      .stream_cfg        (stream_cfg),
+      .reader_status     ('0),
+      .stream_error_valid(1'b0),
+      .stream_error_code (LNL_ERR_NONE),
+      .decoder_starved   (decoder_starved),
+      .bus               (reg_bus),
+      .irq               (irq),
+      .busy              (busy),
+      .done              (done),
+      .pass              (pass),
+      .fail              (fail),
+      .error             (error),
+      .cycles            (cycles),
+      .scan_in           (scan_in),
+      .scan_out          (scan_out),
+      .scan_enable       (scan_enable),
+      .domain_clk        (domain_clk),
+      .chan_out          (chan_out)
   );
 
 endmodule

@@ -32,3 +32,23 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_regfile.sv" -match "*'se_timing_rese
 
 // Taken and dropped ticks are probed by the testbench, not used in the build
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'tick_*'*"
+
+// Register addresses are whole words, so the byte offset of paddr is not
+// decoded
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_apb_slave.sv" -match "*'paddr'*"
+
+// The in-field build has no scan-out pins; compacted responses only feed the
+// MISR and the response checker inside the core
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_infield.sv" -match "*'chan_out'*"
+
+// The tester build has no stream reader, interrupt or safety-manager port, so
+// these core outputs end at its top
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'stream_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'decoder_starved'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'irq'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'done'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'pass'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'fail'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'error'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'cycles'*"

@@ -26,6 +26,18 @@ NAMES = {
     "PROF_CELL": "LNL_REG_PROF_CELL(0)", "PROF_FAIL": "LNL_REG_PROF_FAIL",
     "PROF_GEOMETRY": "LNL_REG_PROF_GEOMETRY", "PROF_LOG2_LEN": "LNL_REG_PROF_LOG2_LEN(0)",
     "PROF_DICT": "LNL_REG_PROF_DICT(0)",
+    "STREAM_BASE_LO": "LNL_REG_STREAM_BASE_LO", "STREAM_BASE_HI": "LNL_REG_STREAM_BASE_HI",
+    "STREAM_WORDS": "LNL_REG_STREAM_WORDS", "STREAM_BURST": "LNL_REG_STREAM_BURST",
+    "STREAM_TIMING": "LNL_REG_STREAM_TIMING", "STREAM_DRAIN": "LNL_REG_STREAM_DRAIN",
+    "STREAM_STATUS": "LNL_REG_STREAM_STATUS", "BUS_ERROR_LO": "LNL_REG_BUS_ERROR_LO",
+    "BUS_ERROR_HI": "LNL_REG_BUS_ERROR_HI", "IRQ_ENABLE": "LNL_REG_IRQ_ENABLE",
+    "IRQ_STATUS": "LNL_REG_IRQ_STATUS",
+}
+
+# Interrupt bit macros for each source index of the package
+IRQ_NAMES = {
+    "DONE": "LNL_IRQ_DONE", "FAIL": "LNL_IRQ_FAIL", "ERROR": "LNL_IRQ_ERROR",
+    "LOG_NOT_EMPTY": "LNL_IRQ_LOG_NOT_EMPTY", "LOG_OVERFLOW": "LNL_IRQ_LOG_OVERFLOW",
 }
 
 
@@ -33,6 +45,12 @@ def package_addresses():
     text = (ROOT / "rtl" / "lnl_pkg.sv").read_text()
     found = re.findall(r"localparam logic \[11:0\] LNL_REG_(\w+) = 12'h([0-9A-Fa-f]+);", text)
     return {name: int(value, 16) for name, value in found}
+
+
+def package_irq_bits():
+    text = (ROOT / "rtl" / "lnl_pkg.sv").read_text()
+    found = re.findall(r"localparam int unsigned LNL_IRQ_(\w+) = (\d+);", text)
+    return {name: int(value) for name, value in found if name != "SOURCES"}
 
 
 def header_values(expressions, tmp_path):
@@ -63,3 +81,35 @@ def test_field_macros(tmp_path):
     ], tmp_path)
     # descriptor reset value and SE_TIMING reset value of the specification
     assert values == [0x001C801E, 0x0404, 256 | 1024 << 16, 7 | 63 << 16 | 1 << 22 | 15 << 24]
+
+
+def test_apb_offsets(tmp_path):
+    package = package_addresses()
+    names = sorted(package)
+    values = header_values([f"LNL_REG_BYTE({NAMES[n]})" for n in names], tmp_path)
+    assert dict(zip(names, values)) == {n: 4 * a for n, a in package.items()}
+    # paddr is 14 bits, so every offset fits below 0x4000
+    assert max(values) < 0x4000
+
+
+def test_interrupt_bits(tmp_path):
+    package = package_irq_bits()
+    assert set(package) == set(IRQ_NAMES)
+    names = sorted(package)
+    values = header_values([IRQ_NAMES[n] for n in names] + ["LNL_IRQ_ALL"], tmp_path)
+    assert dict(zip(names, values[:-1])) == {n: 1 << b for n, b in package.items()}
+    assert values[-1] == (1 << len(package)) - 1
+
+
+def test_infield_field_macros(tmp_path):
+    values = header_values([
+        "LNL_STREAM_BURST(16, 4)",
+        "LNL_STREAM_TIMING(16, 64)",
+        "LNL_STREAM_BURST_RESET",
+        "LNL_STREAM_TIMING_RESET",
+        "LNL_STREAM_DRAIN_RESET",
+        "LNL_STREAM_DELIVERED(0xABCDEF01u)",
+        "LNL_LBIST(1, 0, 0, 0) | LNL_LBIST_ONLY",
+    ], tmp_path)
+    # reset values of the specification: burst 16, outstanding 4, P 16, D 64, drain 1024
+    assert values == [0x0410, 0x0040_0010, 0x0410, 0x0040_0010, 1024, 0xABCDEF, 0x8000_0001]

@@ -5,10 +5,11 @@ import pytest
 from dv import sim
 
 
-@pytest.fixture(scope="module")
-def binary():
-    return sim.build("resp_session", "tb_session", sim.file_list("dv/unit/session/session.f"),
-                     extra=["--timescale", "1ns/10ps"])
+@pytest.fixture(scope="module", params=[0, 1], ids=["tester", "infield"])
+def binary(request):
+    name = "resp_session" if request.param == 0 else "resp_session_infield"
+    return sim.build(name, "tb_session", sim.file_list("dv/unit/session/session.f"),
+                     extra=["--timescale", "1ns/10ps", f"-GINFIELD={request.param}"])
 
 
 @pytest.mark.parametrize("seed", [1, 2, 3])

@@ -1,18 +1,36 @@
-// Register bus and locking checks of the register file
+// Register bus, locking, start and interrupt checks of the register file
 module lnl_regfile_chk
   import lnl_pkg::*;
-(
-    input logic     clk,
-    input logic     rst,
-    input logic     req,
-    input logic     ack,
-    input logic     error,
-    input logic     session_busy,
-    input lnl_cfg_t cfg,
-    input logic     start_req,
-    input logic     abort_req,
-    input logic     clear_req,
-    input logic     fail_log_pop
+#(
+    parameter bit INFIELD = 1'b0
+) (
+    input logic                                  clk,
+    input logic                                  rst,
+    input logic                                  req,
+    input logic                                  ack,
+    input logic                                  error,
+    input logic                                  session_busy,
+    input logic                                  session_locked,
+    input lnl_cfg_t                              cfg,
+    input lnl_stream_cfg_t                       stream_cfg,
+    input logic                                  start_pulse,
+    input logic                                  start_allowed,
+    input logic                                  start_req,
+    input logic                                  abort_req,
+    input logic                                  clear_req,
+    input logic                                  fail_log_pop,
+    input logic                                  ctrl_start_write,
+    input logic                                  write_ok,
+    input logic                                  draining,
+    input logic                                  active_valid,
+    input logic                                  lbist_setting_ok,
+    input logic                                  stream_write,
+    input logic            [LNL_IRQ_SOURCES-1:0] irq_events,
+    input logic            [LNL_IRQ_SOURCES-1:0] irq_status,
+    input logic            [LNL_IRQ_SOURCES-1:0] irq_enable,
+    input logic                                  irq_status_write,
+    input logic            [LNL_IRQ_SOURCES-1:0] irq_write_data,
+    input logic                                  irq
 );
 
   // Synchronizer outputs are random until the first reset reaches them, and
@@ -43,23 +61,143 @@ module lnl_regfile_chk
       (start_req || abort_req || clear_req || fail_log_pop) |-> ack && !error);
   a_start_idle :
   assert property (@(posedge clk) disable iff (inactive) start_req |-> !$past(session_busy));
+  a_start_rules :
+  assert property (@(posedge clk) disable iff (inactive) start_req |-> $past(
+      active_valid && !draining && lbist_setting_ok && !start_pulse
+  ));
+  a_pulse_allowed :
+  assert property (@(posedge clk) disable iff (inactive) start_pulse |-> start_allowed);
+  a_pulse_not_with_start :
+  assert property (@(posedge clk) disable iff (inactive) start_req |-> !start_allowed);
 
   // Locked configuration
   a_locked :
-  assert property (@(posedge clk) disable iff (inactive) $past(session_busy) |-> $stable(cfg));
+  assert property (@(posedge clk) disable iff (inactive) $past(session_locked) |-> $stable(cfg));
+  a_stream_locked :
+  assert property (@(posedge clk) disable iff (inactive) $past(
+      session_locked
+  ) |-> $stable(
+      stream_cfg
+  ));
+  a_stream_ranges :
+  assert property (@(posedge clk) disable iff (inactive)
+      (stream_cfg.burst_len != '0) && (stream_cfg.burst_len <= 6'(LNL_BURST_MAX))
+      && (stream_cfg.outstanding != '0) && (stream_cfg.outstanding <= 4'(LNL_OUTSTANDING_MAX))
+      && (stream_cfg.period != '0) && (stream_cfg.start_delay != '0));
+
+  // Interrupt rules: events set, a clear never beats its own event, and irq
+  // follows the enabled status one cycle later
+  a_irq_set :
+  assert property (@(posedge clk) disable iff (inactive)
+      INFIELD && (irq_events != '0) |=> (irq_status & $past(
+      irq_events
+  )) == $past(
+      irq_events
+  ));
+  a_irq_kept :
+  assert property (@(posedge clk) disable iff (inactive)
+      INFIELD && !irq_status_write |=> (irq_status & $past(
+      irq_status
+  )) == $past(
+      irq_status
+  ));
+  a_irq_cleared :
+  assert property (@(posedge clk) disable iff (inactive)
+      INFIELD && irq_status_write |=>
+      (irq_status & $past(
+      irq_write_data & ~irq_events
+  )) == '0);
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (inactive) INFIELD |=> irq == $past(
+      |(irq_status & irq_enable)
+  ));
+  a_irq_tester :
+  assert property (@(posedge clk) disable iff (inactive) !INFIELD |-> !irq && (irq_status == '0));
+
+  // Start refused for each reason
+  c_start_refused_busy :
+  cover property (@(posedge clk) disable iff (inactive) ctrl_start_write && !write_ok && session_busy);
+  c_start_refused_draining :
+  cover property (@(posedge clk) disable iff (inactive)
+      ctrl_start_write && !write_ok && !session_busy && draining);
+  c_start_refused_no_profile :
+  cover property (@(posedge clk) disable iff (inactive)
+      ctrl_start_write && !write_ok && !session_busy && !draining && !active_valid);
+  c_start_refused_lbist_only :
+  cover property (@(posedge clk) disable iff (inactive)
+      ctrl_start_write && !write_ok && !session_busy && !draining && active_valid
+      && !lbist_setting_ok);
+  c_start_refused_pulse :
+  cover property (@(posedge clk) disable iff (inactive)
+      ctrl_start_write && !write_ok && start_pulse);
+  c_pulse_refused_draining :
+  cover property (@(posedge clk) disable iff (inactive) INFIELD && !start_allowed && draining
+      && !session_busy);
+  c_stream_write_locked :
+  cover property (@(posedge clk) disable iff (inactive) stream_write && session_locked);
+  c_stream_write_out_of_range :
+  cover property (@(posedge clk) disable iff (inactive)
+      stream_write && !session_locked && !write_ok);
+
+  // Each interrupt source set and cleared
+  c_irq_done_set :
+  cover property (@(posedge clk) disable iff (inactive) $rose(irq_status[LNL_IRQ_DONE]));
+  c_irq_done_clear :
+  cover property (@(posedge clk) disable iff (inactive) $fell(irq_status[LNL_IRQ_DONE]));
+  c_irq_fail_set :
+  cover property (@(posedge clk) disable iff (inactive) $rose(irq_status[LNL_IRQ_FAIL]));
+  c_irq_fail_clear :
+  cover property (@(posedge clk) disable iff (inactive) $fell(irq_status[LNL_IRQ_FAIL]));
+  c_irq_error_set :
+  cover property (@(posedge clk) disable iff (inactive) $rose(irq_status[LNL_IRQ_ERROR]));
+  c_irq_error_clear :
+  cover property (@(posedge clk) disable iff (inactive) $fell(irq_status[LNL_IRQ_ERROR]));
+  c_irq_log_set :
+  cover property (@(posedge clk) disable iff (inactive) $rose(irq_status[LNL_IRQ_LOG_NOT_EMPTY]));
+  c_irq_log_clear :
+  cover property (@(posedge clk) disable iff (inactive) $fell(irq_status[LNL_IRQ_LOG_NOT_EMPTY]));
+  c_irq_overflow_set :
+  cover property (@(posedge clk) disable iff (inactive) $rose(irq_status[LNL_IRQ_LOG_OVERFLOW]));
+  c_irq_overflow_clear :
+  cover property (@(posedge clk) disable iff (inactive) $fell(irq_status[LNL_IRQ_LOG_OVERFLOW]));
+  c_irq_clear_meets_event :
+  cover property (@(posedge clk) disable iff (inactive)
+      irq_status_write && ((irq_write_data & irq_events) != '0));
+  c_irq_rise :
+  cover property (@(posedge clk) disable iff (inactive) $rose(irq));
+  c_irq_fall :
+  cover property (@(posedge clk) disable iff (inactive) $fell(irq));
 
 endmodule
 
-bind lnl_regfile lnl_regfile_chk u_lnl_regfile_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .req         (bus.req),
-    .ack         (bus.ack),
-    .error       (bus.error),
-    .session_busy(session_busy),
-    .cfg         (cfg),
-    .start_req   (start_req),
-    .abort_req   (abort_req),
-    .clear_req   (clear_req),
-    .fail_log_pop(fail_log_pop)
+bind lnl_regfile lnl_regfile_chk #(
+    .INFIELD(INFIELD)
+) u_lnl_regfile_chk (
+    .clk             (clk),
+    .rst             (rst),
+    .req             (bus.req),
+    .ack             (bus.ack),
+    .error           (bus.error),
+    .session_busy    (session_busy),
+    .session_locked  (session_locked),
+    .cfg             (cfg),
+    .stream_cfg      (stream_cfg),
+    .start_pulse     (start_pulse),
+    .start_allowed   (start_allowed),
+    .start_req       (start_req),
+    .abort_req       (abort_req),
+    .clear_req       (clear_req),
+    .fail_log_pop    (fail_log_pop),
+    .ctrl_start_write(write_req && (area == AREA_CTRL) && new_ctrl.start_session),
+    .write_ok        (write_ok),
+    .draining        (reader_status.draining),
+    .active_valid    (prof_cfg.active_valid),
+    .lbist_setting_ok(lbist_setting_ok),
+    .stream_write    (write_req && (area == AREA_STREAM)),
+    .irq_events      (irq_events),
+    .irq_status      (irq_status),
+    .irq_enable      (irq_enable),
+    .irq_status_write(irq_status_write),
+    .irq_write_data  (irq_write_data),
+    .irq             (irq)
 );

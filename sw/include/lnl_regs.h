@@ -2,7 +2,7 @@
 #ifndef LNL_REGS_H
 #define LNL_REGS_H
 
-/* Byte offset of a word register for a byte-addressed bridge */
+/* Byte offset of a word register on APB (in-field build) */
 #define LNL_REG_BYTE(word) ((word) * 4u)
 
 /* Identification, control and status */
@@ -36,6 +36,19 @@
 #define LNL_REG_FAIL_LOG_STATUS 0x032u
 #define LNL_REG_PROFILE_CTRL 0x040u
 #define LNL_REG_PROFILE_STATUS 0x041u
+
+/* Stream reader and interrupt, in-field build only */
+#define LNL_REG_STREAM_BASE_LO 0x050u
+#define LNL_REG_STREAM_BASE_HI 0x051u
+#define LNL_REG_STREAM_WORDS 0x052u
+#define LNL_REG_STREAM_BURST 0x053u
+#define LNL_REG_STREAM_TIMING 0x054u
+#define LNL_REG_STREAM_DRAIN 0x055u
+#define LNL_REG_STREAM_STATUS 0x056u
+#define LNL_REG_BUS_ERROR_LO 0x057u
+#define LNL_REG_BUS_ERROR_HI 0x058u
+#define LNL_REG_IRQ_ENABLE 0x05Cu
+#define LNL_REG_IRQ_STATUS 0x05Du
 
 /* Profile shadow bank */
 #define LNL_REG_PROF_LEN_COUNT(i) (0x080u + (i)) /* lengths 4i + 1 to 4i + 4 */
@@ -73,10 +86,11 @@
 #define LNL_ERROR_TIMEOUT 5u
 #define LNL_ERROR_ABORT 6u
 
-/* LBIST */
+/* LBIST; OR in LNL_LBIST_ONLY for a session without a stream phase */
 #define LNL_LBIST(patterns, tap, inverted, capture_code)                    \
   (((patterns) & 0xFFFFu) | (((tap) & 0x3Fu) << 16) | (((inverted) & 1u) << 22) | \
    (((capture_code) & 0xFu) << 24))
+#define LNL_LBIST_ONLY (1u << 31)
 
 /* SE_TIMING, setup and hold 4 to 64 cycles */
 #define LNL_SE_TIMING(setup, hold) (((setup) & 0x7Fu) | (((hold) & 0x7Fu) << 8))
@@ -114,5 +128,28 @@
   (((fail_cluster) & 0x1Fu) | (((fail_block) & 0x1Fu) << 8))
 #define LNL_PROF_GEOMETRY(chain_count, chain_length) \
   (((chain_count) & 0x1FFu) | (((chain_length) & 0x7FFu) << 16))
+
+/* STREAM_BURST: burst length 1 to 32 beats, outstanding bursts 1 to 8 */
+#define LNL_STREAM_BURST(length, outstanding) \
+  (((length) & 0x3Fu) | (((outstanding) & 0xFu) << 8))
+#define LNL_STREAM_BURST_RESET 0x00000410u
+
+/* STREAM_TIMING: delivery period 1 to 255, start delay 1 to 65535 cycles */
+#define LNL_STREAM_TIMING(period, start_delay) \
+  (((period) & 0xFFu) | (((start_delay) & 0xFFFFu) << 16))
+#define LNL_STREAM_TIMING_RESET 0x00400010u
+#define LNL_STREAM_DRAIN_RESET 0x00000400u
+
+/* STREAM_STATUS */
+#define LNL_STREAM_DRAINING (1u << 0)
+#define LNL_STREAM_DELIVERED(v) (((v) >> 8) & 0xFFFFFFu)
+
+/* IRQ_ENABLE and IRQ_STATUS sources */
+#define LNL_IRQ_DONE (1u << 0)
+#define LNL_IRQ_FAIL (1u << 1)
+#define LNL_IRQ_ERROR (1u << 2)
+#define LNL_IRQ_LOG_NOT_EMPTY (1u << 3)
+#define LNL_IRQ_LOG_OVERFLOW (1u << 4)
+#define LNL_IRQ_ALL 0x1Fu
 
 #endif

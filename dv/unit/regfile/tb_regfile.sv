@@ -1,6 +1,9 @@
-// Register file testbench: register map, refusals, locking, strobes and profile forwarding
+// Register file testbench: register map, refusals, locking, strobes, profile
+// forwarding and, in the in-field build, the stream and interrupt registers
 `timescale 1ns / 1ps
-module tb_regfile;
+module tb_regfile #(
+    parameter bit INFIELD = 1'b0
+);
   import lnl_pkg::*;
 
   localparam time CLK_HALF = 1.5ns;
@@ -13,24 +16,36 @@ module tb_regfile;
 
   lnl_reg_if bus ();
   lnl_profile_cfg_if prof_cfg ();
-  lnl_cfg_t    cfg;
-  lnl_status_t status;
-  logic        start_req;
-  logic        abort_req;
-  logic        clear_req;
-  logic        fail_log_pop;
+  lnl_cfg_t           cfg;
+  lnl_status_t        status;
+  logic               start_req;
+  logic               abort_req;
+  logic               clear_req;
+  logic               fail_log_pop;
+  lnl_stream_cfg_t    stream_cfg;
+  lnl_reader_status_t reader_status;
+  logic               start_pulse;
+  logic               start_allowed;
+  logic               irq;
 
-  lnl_regfile dut (
-      .clk         (clk),
-      .rst         (rst),
-      .bus         (bus),
-      .prof_cfg    (prof_cfg),
-      .cfg         (cfg),
-      .status      (status),
-      .start_req   (start_req),
-      .abort_req   (abort_req),
-      .clear_req   (clear_req),
-      .fail_log_pop(fail_log_pop)
+  lnl_regfile #(
+      .INFIELD(INFIELD)
+  ) dut (
+      .clk          (clk),
+      .rst          (rst),
+      .bus          (bus),
+      .prof_cfg     (prof_cfg),
+      .cfg          (cfg),
+      .status       (status),
+      .stream_cfg   (stream_cfg),
+      .reader_status(reader_status),
+      .start_pulse  (start_pulse),
+      .start_allowed(start_allowed),
+      .start_req    (start_req),
+      .abort_req    (abort_req),
+      .clear_req    (clear_req),
+      .fail_log_pop (fail_log_pop),
+      .irq          (irq)
   );
 
   // Profile tables stand-in
@@ -82,17 +97,42 @@ module tb_regfile;
     bus.wdata = '0;
   endtask
 
+  // Interrupt model state
+  logic [ 4:0] model_status = '0;
+  logic [ 4:0] model_enable = '0;
+  logic        model_irq = 1'b0;
+  logic [ 4:0] clear_in_ack = '0;
+  logic        enable_in_ack = 1'b0;
+  logic [ 4:0] enable_data = '0;
+  logic        done_prev = 1'b0;
+  logic        fail_prev = 1'b0;
+  logic        start_in_ack = 1'b0;
+  logic [31:0] lbist_model = '0;
+  int          irq_checks = 0;
+  // Register values written by the test, by address
+  logic [31:0] values                    [int];
+
+  // A start pulse (accepted by the core) in the request cycle, and the
+  // interrupt model in that cycle
+  bit          pulse_with_request = 1'b0;
+  logic [ 4:0] irq_status_at_request;
+  logic [ 4:0] irq_enable_at_request;
+
   // One request; ack must come exactly one cycle later
   task automatic access (input logic write, input logic [11:0] addr, input logic [31:0] wdata,
                          output logic error, output logic [31:0] rdata);
     @(negedge clk);
     check("ack before request", bus.ack, 1'b0);
-    bus.req   = 1'b1;
+    bus.req = 1'b1;
     bus.write = write;
-    bus.addr  = addr;
+    bus.addr = addr;
     bus.wdata = wdata;
+    start_pulse = pulse_with_request;
+    irq_status_at_request = model_status;
+    irq_enable_at_request = model_enable;
     @(negedge clk);
     idle_bus();
+    start_pulse = 1'b0;
     check($sformatf("ack of %s 0x%03h", write ? "write" : "read", addr), bus.ack, 1'b1);
     error = bus.error;
     rdata = bus.rdata;
@@ -129,6 +169,54 @@ module tb_regfile;
     check($sformatf("read 0x%03h unmapped", addr), error, 1'b1);
   endtask
 
+  // Interrupt register read, against a fixed value or against the model in the
+  // request cycle
+  task automatic irq_read(input logic [11:0] addr, input logic [31:0] want,
+                          input bit from_model = 1'b0);
+    logic        error;
+    logic [31:0] rdata;
+    access (1'b0, addr, '0, error, rdata);
+    if (from_model) begin
+      want = 32'((addr == LNL_REG_IRQ_STATUS) ? irq_status_at_request : irq_enable_at_request);
+    end else begin
+      check($sformatf("model of 0x%03h", addr),
+            32'((addr == LNL_REG_IRQ_STATUS) ? irq_status_at_request : irq_enable_at_request),
+            want);
+    end
+    check($sformatf("read 0x%03h error", addr), error, 1'b0);
+    check($sformatf("read 0x%03h data", addr), rdata, want);
+  endtask
+
+  // IRQ_STATUS clear of the done bit, with done rising in the request cycle or
+  // in the ack cycle
+  task automatic irq_clear_with_done(input bit in_ack);
+    status.done = 1'b0;
+    @(negedge clk);
+    bus.req   = 1'b1;
+    bus.write = 1'b1;
+    bus.addr  = LNL_REG_IRQ_STATUS;
+    bus.wdata = 32'h1;
+    if (!in_ack) status.done = 1'b1;
+    @(negedge clk);
+    idle_bus();
+    check("IRQ_STATUS write ack", bus.ack, 1'b1);
+    check("IRQ_STATUS write error", bus.error, 1'b0);
+    status.done = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // Random source events on every negative edge
+  bit irq_noise = 1'b0;
+  always @(negedge clk) begin
+    if (irq_noise) begin
+      if ($urandom_range(7, 0) == 0) status.done = !status.done;
+      if ($urandom_range(7, 0) == 0) status.fail = !status.fail;
+      if ($urandom_range(3, 0) == 0) status.error = lnl_error_e'($urandom_range(6, 0));
+      if ($urandom_range(9, 0) == 0) status.fail_log_valid = !status.fail_log_valid;
+      if ($urandom_range(15, 0) == 0) status.fail_log_overflow = !status.fail_log_overflow;
+    end
+  end
+
   // Register lists from the register map
   typedef struct {
     logic [11:0] addr;
@@ -164,6 +252,10 @@ module tb_regfile;
   function automatic logic [31:0] random_value(input logic [11:0] addr, input logic [31:0] mask);
     if (addr == LNL_REG_SE_TIMING) begin
       return {17'd0, 7'($urandom_range(64, 4)), 1'b0, 7'($urandom_range(64, 4))};
+    end else if (addr == LNL_REG_STREAM_BURST) begin
+      return {20'd0, 4'($urandom_range(8, 1)), 2'd0, 6'($urandom_range(32, 1))};
+    end else if (addr == LNL_REG_STREAM_TIMING) begin
+      return {16'($urandom_range(65535, 1)), 8'd0, 8'($urandom_range(255, 1))};
     end else if (addr >= LNL_REG_DESC && addr < LNL_REG_DESC + 16) begin
       return random_desc();
     end
@@ -172,13 +264,90 @@ module tb_regfile;
 
   task automatic set_status_idle();
     status = '0;
+    reader_status = '0;
   endtask
+
+  function automatic logic write_valid(input logic [11:0] addr, input logic [31:0] data);
+    if (addr == LNL_REG_SE_TIMING) begin
+      return (data[6:0] >= 4) && (data[6:0] <= 64) && (data[14:8] >= 4) && (data[14:8] <= 64);
+    end else if (addr >= LNL_REG_DESC && addr < LNL_REG_DESC + 16) begin
+      logic [3:0] seen;
+      seen = '0;
+      for (int d = 0; d < 4; d++) seen[data[13+2*d+:2]] = 1'b1;
+      return (data[4:1] != 0) && (seen == 4'hF);
+    end else if (addr == LNL_REG_STREAM_BURST) begin
+      return (data[5:0] >= 1) && (data[5:0] <= 32) && (data[11:8] >= 1) && (data[11:8] <= 8);
+    end else if (addr == LNL_REG_STREAM_TIMING) begin
+      return (data[7:0] != 0) && (data[31:16] != 0);
+    end
+    return 1'b1;
+  endfunction
+
+  // Interrupt model. A source bit is set at the end of every cycle in which its
+  // event holds; an IRQ_STATUS write of one clears it at the end of the ack
+  // cycle unless the event holds there; irq follows IRQ_STATUS AND IRQ_ENABLE
+  // one cycle later. IRQ_ENABLE takes its value at the end of the ack cycle.
+  always @(posedge clk) begin
+    logic [4:0] events;
+    logic       done_rise;
+    logic       rule_allows;
+    if (rst) begin
+      model_status  = '0;
+      model_enable  = '0;
+      model_irq     = 1'b0;
+      clear_in_ack  = '0;
+      enable_in_ack = 1'b0;
+      done_prev     = 1'b0;
+      fail_prev     = 1'b0;
+      start_in_ack  = 1'b0;
+      lbist_model   = '0;
+    end else begin
+      // start_allowed is the same rule as CTRL.start, and low in the ack
+      // cycle of an accepted CTRL.start
+      rule_allows = !status.armed && !status.running && !start_in_ack
+          && !reader_status.draining && prof_cfg.active_valid
+          && (!lbist_model[31] || lbist_model[15:0] != 0);
+      if (start_allowed !== rule_allows) begin
+        $display("ERROR start_allowed %b at %0t", start_allowed, $time);
+        errors++;
+      end
+      if (bus.req && bus.write && bus.addr == LNL_REG_LBIST && !status.armed && !status.running
+          && !start_pulse && !start_in_ack) begin
+        lbist_model = bus.wdata;
+      end
+      start_in_ack = bus.req && bus.write && bus.addr == LNL_REG_CTRL && bus.wdata[0]
+          && rule_allows && !start_pulse;
+      done_rise = status.done && !done_prev;
+      events = {
+        status.fail_log_overflow,
+        status.fail_log_valid,
+        done_rise && (status.error != LNL_ERR_NONE),
+        status.fail && !fail_prev,
+        done_rise
+      };
+      if (!INFIELD) events = '0;
+      model_irq = |(model_status & model_enable);
+      model_status = (model_status & ~clear_in_ack) | events;
+      if (enable_in_ack) model_enable = enable_data;
+      clear_in_ack = (INFIELD && bus.req && bus.write && bus.addr == LNL_REG_IRQ_STATUS) ?
+          bus.wdata[4:0] : '0;
+      enable_in_ack = INFIELD && bus.req && bus.write && bus.addr == LNL_REG_IRQ_ENABLE;
+      enable_data = bus.wdata[4:0];
+      done_prev = status.done;
+      fail_prev = status.fail;
+      #0.1;
+      if (irq !== model_irq) begin
+        $display("ERROR irq %b, expected %b at %0t", irq, model_irq, $time);
+        errors++;
+      end
+      irq_checks++;
+    end
+  end
 
   initial begin
     logic        error;
     logic [31:0] rdata;
     logic [31:0] shadow[int];
-    logic [31:0] values[int];
 
     void'($urandom(7));
     idle_bus();
@@ -190,12 +359,22 @@ module tb_regfile;
     prof_cfg.commit_reason = '0;
     for (int i = 0; i < 256; i++) shadow_mem[i] = 32'h5A00_0000 | i;
 
-    rw_regs.push_back('{LNL_REG_LBIST, 32'h0F7F_FFFF, 32'h0});
+    values[LNL_REG_LBIST] = '0;
+    start_pulse = 1'b0;
+    rw_regs.push_back('{LNL_REG_LBIST, 32'h8F7F_FFFF, 32'h0});
     rw_regs.push_back('{LNL_REG_SE_TIMING, 32'h0000_7F7F, 32'h0000_0404});
     rw_regs.push_back('{LNL_REG_WATCHDOG, 32'hFFFF_FFFF, 32'h0});
     for (int a = 'h00C; a <= 'h013; a++) rw_regs.push_back('{12'(a), 32'hFFFF_FFFF, 32'h0});
     for (int a = 'h018; a <= 'h01F; a++) rw_regs.push_back('{12'(a), 32'hFFFF_FFFF, 32'h0});
     for (int a = 'h020; a <= 'h02F; a++) rw_regs.push_back('{12'(a), 32'h01FF_FFFF, 32'h001C_801E});
+    if (INFIELD) begin
+      rw_regs.push_back('{LNL_REG_STREAM_BASE_LO, 32'hFFFF_FFF8, 32'h0});
+      rw_regs.push_back('{LNL_REG_STREAM_BASE_HI, 32'h0000_00FF, 32'h0});
+      rw_regs.push_back('{LNL_REG_STREAM_WORDS, 32'hFFFF_FFFF, 32'h0});
+      rw_regs.push_back('{LNL_REG_STREAM_BURST, 32'h0000_0F3F, 32'h0000_0410});
+      rw_regs.push_back('{LNL_REG_STREAM_TIMING, 32'hFFFF_00FF, 32'h0040_0010});
+      rw_regs.push_back('{LNL_REG_STREAM_DRAIN, 32'h0000_FFFF, 32'h0000_0400});
+    end
     ro_regs = '{
         12'h000,
         12'h002,
@@ -213,6 +392,11 @@ module tb_regfile;
         12'h032,
         12'h041
     };
+    if (INFIELD) begin
+      ro_regs.push_back(LNL_REG_STREAM_STATUS);
+      ro_regs.push_back(LNL_REG_BUS_ERROR_LO);
+      ro_regs.push_back(LNL_REG_BUS_ERROR_HI);
+    end
     unmapped = '{
         12'h003,
         12'h033,
@@ -229,8 +413,19 @@ module tb_regfile;
         12'h0FF,
         12'h100,
         12'h800,
-        12'hFFF
+        12'hFFF,
+        12'h04F,
+        12'h059,
+        12'h05A,
+        12'h05B,
+        12'h05E,
+        12'h05F
     };
+    if (!INFIELD) begin
+      for (int a = 'h050; a <= 'h058; a++) unmapped.push_back(12'(a));
+      unmapped.push_back(LNL_REG_IRQ_ENABLE);
+      unmapped.push_back(LNL_REG_IRQ_STATUS);
+    end
 
     // Reset, then a request in the first cycle out of reset
     repeat (3) @(negedge clk);
@@ -264,6 +459,17 @@ module tb_regfile;
     check("cfg lbist tap", cfg.lbist_cell.tap, values[LNL_REG_LBIST][21:16]);
     check("cfg lbist inverted", cfg.lbist_cell.inverted, values[LNL_REG_LBIST][22]);
     check("cfg lbist code", cfg.lbist_capture_code, values[LNL_REG_LBIST][27:24]);
+    check("cfg lbist only", cfg.lbist_only, values[LNL_REG_LBIST][31]);
+    if (INFIELD) begin
+      check("stream base", stream_cfg.base, {
+            values[LNL_REG_STREAM_BASE_HI][7:0], values[LNL_REG_STREAM_BASE_LO]});
+      check("stream words", stream_cfg.words, values[LNL_REG_STREAM_WORDS]);
+      check("stream burst", stream_cfg.burst_len, values[LNL_REG_STREAM_BURST][5:0]);
+      check("stream outstanding", stream_cfg.outstanding, values[LNL_REG_STREAM_BURST][11:8]);
+      check("stream period", stream_cfg.period, values[LNL_REG_STREAM_TIMING][7:0]);
+      check("stream delay", stream_cfg.start_delay, values[LNL_REG_STREAM_TIMING][31:16]);
+      check("stream drain", stream_cfg.drain_limit, values[LNL_REG_STREAM_DRAIN][15:0]);
+    end
     check("cfg se_setup", cfg.se_setup, values[LNL_REG_SE_TIMING][6:0]);
     check("cfg se_hold", cfg.se_hold, values[LNL_REG_SE_TIMING][14:8]);
     check("cfg watchdog", cfg.watchdog, values[LNL_REG_WATCHDOG]);
@@ -301,6 +507,28 @@ module tb_regfile;
     read_expect(LNL_REG_SE_TIMING, 32'h0000_4004);
     values[LNL_REG_SE_TIMING] = 32'h0000_4004;
 
+    // Stream settings out of range
+    if (INFIELD) begin
+      write_refused(LNL_REG_STREAM_BURST, 32'h0000_0400);
+      write_refused(LNL_REG_STREAM_BURST, 32'h0000_0421);
+      write_refused(LNL_REG_STREAM_BURST, 32'h0000_003F);
+      write_refused(LNL_REG_STREAM_BURST, 32'h0000_0010);
+      write_refused(LNL_REG_STREAM_BURST, 32'h0000_0910);
+      write_refused(LNL_REG_STREAM_BURST, 32'h0000_0F10);
+      read_expect(LNL_REG_STREAM_BURST, values[LNL_REG_STREAM_BURST]);
+      write_refused(LNL_REG_STREAM_TIMING, 32'h0040_0000);
+      write_refused(LNL_REG_STREAM_TIMING, 32'h0000_0010);
+      read_expect(LNL_REG_STREAM_TIMING, values[LNL_REG_STREAM_TIMING]);
+      write_ok(LNL_REG_STREAM_BURST, 32'h0000_0820);
+      write_ok(LNL_REG_STREAM_BURST, 32'h0000_0101);
+      read_expect(LNL_REG_STREAM_BURST, 32'h0000_0101);
+      values[LNL_REG_STREAM_BURST] = 32'h0000_0101;
+      write_ok(LNL_REG_STREAM_TIMING, 32'hFFFF_00FF);
+      write_ok(LNL_REG_STREAM_TIMING, 32'h0001_0001);
+      read_expect(LNL_REG_STREAM_TIMING, 32'h0001_0001);
+      values[LNL_REG_STREAM_TIMING] = 32'h0001_0001;
+    end
+
     // Status mapping
     status.armed = 1'b0;
     status.done = 1'b1;
@@ -335,12 +563,24 @@ module tb_regfile;
     read_expect(LNL_REG_FAIL_LOG0, 32'h82A5_C3A5);
     read_expect(LNL_REG_FAIL_LOG1, 32'h0000_BEEF);
     read_expect(LNL_REG_FAIL_LOG_STATUS, 32'h1234_0110);
+    if (INFIELD) begin
+      reader_status.draining   = 1'b1;
+      reader_status.delivered  = 32'hA5C3_9617;
+      reader_status.error_addr = 40'h9A_8765_4321;
+      read_expect(LNL_REG_STREAM_STATUS, 32'hC396_1701);
+      read_expect(LNL_REG_BUS_ERROR_LO, 32'h8765_4321);
+      read_expect(LNL_REG_BUS_ERROR_HI, 32'h0000_009A);
+      reader_status.draining = 1'b0;
+      read_expect(LNL_REG_STREAM_STATUS, 32'hC396_1700);
+    end
     status.armed   = 1'b1;
     status.running = 1'b1;
     read_expect(LNL_REG_STATUS, 32'h0000_361F);
     set_status_idle();
 
     // CTRL strobes
+    write_ok(LNL_REG_LBIST, 32'h0000_0001);
+    values[LNL_REG_LBIST] = 32'h0000_0001;
     write_refused(LNL_REG_CTRL, 32'h1);
     check("start refused without a committed profile", starts, 0);
     prof_cfg.active_valid = 1'b1;
@@ -357,6 +597,42 @@ module tb_regfile;
     write_ok(LNL_REG_CTRL, 32'h0);
     check("no strobe for zero", {8'(starts), 8'(aborts), 8'(clears), 8'(pops)}, 32'h0102_0202);
 
+    // Start refused while the reader drains and in an LBIST only session with
+    // N = 0; the refused CTRL write has no other effect
+    reader_status.draining = 1'b1;
+    write_refused(LNL_REG_CTRL, 32'h9);
+    check("start refused while draining", {8'(starts), 8'(pops)}, 16'h0102);
+    reader_status.draining = 1'b0;
+    write_ok(LNL_REG_LBIST, 32'h8000_0000);
+    read_expect(LNL_REG_LBIST, 32'h8000_0000);
+    write_refused(LNL_REG_CTRL, 32'h1);
+    check("start refused with only and N = 0", starts, 1);
+    write_ok(LNL_REG_LBIST, 32'h8000_0002);
+    write_ok(LNL_REG_CTRL, 32'h1);
+    check("start with only and N = 2", starts, 2);
+    write_ok(LNL_REG_LBIST, 32'h0000_0001);
+    values[LNL_REG_LBIST] = 32'h0000_0001;
+
+    // A start pulse in the request cycle refuses CTRL.start and locks the
+    // configuration
+    if (INFIELD) begin
+      pulse_with_request = 1'b1;
+      write_refused(LNL_REG_CTRL, 32'h1);
+      check("start refused with a start pulse", starts, 2);
+      foreach (rw_regs[i]) begin
+        write_refused(rw_regs[i].addr, random_value(rw_regs[i].addr, rw_regs[i].mask));
+      end
+      prof_cfg.shadow_state = LNL_SHADOW_READY;
+      write_refused(LNL_REG_PROFILE_CTRL, 32'h2);
+      prof_cfg.shadow_state = LNL_SHADOW_EMPTY;
+      write_ok(LNL_REG_CTRL, 32'h2);
+      check("abort with a start pulse", aborts, 3);
+      pulse_with_request = 1'b0;
+      foreach (rw_regs[i]) read_expect(rw_regs[i].addr, values[rw_regs[i].addr]);
+      check("activate refused with a start pulse", prof_activates, 0);
+      aborts = aborts - 1;
+    end
+
     // Locking while armed and while running
     for (int phase = 0; phase < 2; phase++) begin
       status.armed   = (phase == 0);
@@ -367,7 +643,7 @@ module tb_regfile;
       foreach (rw_regs[i]) read_expect(rw_regs[i].addr, values[rw_regs[i].addr]);
       write_refused(LNL_REG_CTRL, 32'h1);
       write_refused(LNL_REG_CTRL, 32'h9);
-      check("start refused in session", starts, 1);
+      check("start refused in session", starts, 2);
       check("refused write has no effect", pops, 2 + phase);
       write_ok(LNL_REG_CTRL, 32'hA);
       check("abort in session", aborts, 3 + phase);
@@ -463,6 +739,8 @@ module tb_regfile;
       logic [31:0] want_data;
       logic        busy;
       logic        shadow_empty;
+      logic        pulse;
+      logic        lbist_ok;
       int          counts_before[6];
       int          counts_want  [6];
 
@@ -471,9 +749,14 @@ module tb_regfile;
         status.running = 1'($urandom);
         prof_cfg.active_valid = 1'($urandom);
         prof_cfg.shadow_state = lnl_shadow_state_e'($urandom_range(2, 0));
+        reader_status.draining = INFIELD && ($urandom_range(3, 0) == 0);
       end
       busy = status.armed || status.running;
       shadow_empty = (prof_cfg.shadow_state == LNL_SHADOW_EMPTY);
+      lbist_ok = !values[LNL_REG_LBIST][31] || (values[LNL_REG_LBIST][15:0] != 0);
+      pulse = INFIELD && !busy && !reader_status.draining && prof_cfg.active_valid && lbist_ok
+          && ($urandom_range(7, 0) == 0);
+      pulse_with_request = pulse;
 
       pick = $urandom_range(5, 0);
       write = 1'($urandom);
@@ -525,17 +808,9 @@ module tb_regfile;
         logic valid;
         int   i;
         foreach (rw_regs[k]) if (rw_regs[k].addr == addr) i = k;
-        valid = 1'b1;
-        if (addr == LNL_REG_SE_TIMING) begin
-          valid = (data[6:0] >= 4) && (data[6:0] <= 64) && (data[14:8] >= 4) && (data[14:8] <= 64);
-        end else if (addr >= LNL_REG_DESC && addr < LNL_REG_DESC + 16) begin
-          logic [3:0] seen;
-          seen = '0;
-          for (int d = 0; d < 4; d++) seen[data[13+2*d+:2]] = 1'b1;
-          valid = (data[4:1] != 0) && (seen == 4'hF);
-        end
+        valid = write_valid(addr, data);
         if (write) begin
-          want_error = busy || !valid;
+          want_error = busy || pulse || !valid;
           if (!want_error) values[addr] = data & rw_regs[i].mask;
         end else begin
           want_data = values[addr];
@@ -547,6 +822,7 @@ module tb_regfile;
             LNL_REG_ID: want_data = 32'h4C4E_4C31;
             LNL_REG_STATUS: want_data = {30'd0, status.running, status.armed};
             LNL_REG_PROFILE_STATUS: want_data = 32'(prof_cfg.shadow_state);
+            LNL_REG_STREAM_STATUS: want_data = 32'(reader_status.draining);
             default: want_data = '0;
           endcase
         end
@@ -554,7 +830,8 @@ module tb_regfile;
         want_error = 1'b1;
       end else if (pick == 3) begin
         if (write) begin
-          want_error = data[0] && (busy || !prof_cfg.active_valid);
+          want_error = data[0] && (busy || reader_status.draining || !prof_cfg.active_valid
+              || !lbist_ok || pulse);
           if (!want_error) begin
             counts_want[0] += 32'(data[0]);
             counts_want[1] += 32'(data[1]);
@@ -566,7 +843,9 @@ module tb_regfile;
         if (write) begin
           if (data[0] && data[1]) want_error = 1'b1;
           else if (data[0]) want_error = !shadow_empty;
-          else if (data[1]) want_error = (prof_cfg.shadow_state != LNL_SHADOW_READY) || busy;
+          else if (data[1]) begin
+            want_error = (prof_cfg.shadow_state != LNL_SHADOW_READY) || busy || pulse;
+          end
           if (!want_error) begin
             counts_want[4] += 32'(data[0]);
             counts_want[5] += 32'(data[1]);
@@ -596,8 +875,86 @@ module tb_regfile;
             8'(counts_want[5])
             });
     end
+    pulse_with_request = 1'b0;
     set_status_idle();
     prof_cfg.shadow_state = LNL_SHADOW_EMPTY;
+
+    // Interrupt sources, clears and enables
+    if (INFIELD) begin
+      status = '0;
+      irq_read(LNL_REG_IRQ_STATUS, 32'h1F);
+      write_ok(LNL_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+      irq_read(LNL_REG_IRQ_STATUS, 32'h00);
+      irq_read(LNL_REG_IRQ_ENABLE, 32'h00);
+      write_ok(LNL_REG_IRQ_ENABLE, 32'hFFFF_FFE5);
+      irq_read(LNL_REG_IRQ_ENABLE, 32'h05);
+
+      // Done with pass, then done with an error, each after a clear status
+      @(negedge clk);
+      status.done = 1'b1;
+      status.pass = 1'b1;
+      repeat (3) @(negedge clk);
+      check("irq after done", irq, 1'b1);
+      irq_read(LNL_REG_IRQ_STATUS, 32'h01);
+      status = '0;
+      write_ok(LNL_REG_IRQ_STATUS, 32'h1);
+      irq_read(LNL_REG_IRQ_STATUS, 32'h00);
+      check("irq after clear", irq, 1'b0);
+      status.done  = 1'b1;
+      status.error = LNL_ERR_BUS;
+      repeat (3) @(negedge clk);
+      irq_read(LNL_REG_IRQ_STATUS, 32'h05);
+      status = '0;
+      status.fail_log_valid = 1'b1;
+      status.fail = 1'b1;
+      status.done = 1'b1;
+      repeat (2) @(negedge clk);
+      irq_read(LNL_REG_IRQ_STATUS, 32'h0F);
+
+      // A held event wins over its clear; a dropped one clears
+      write_ok(LNL_REG_IRQ_STATUS, 32'h0F);
+      irq_read(LNL_REG_IRQ_STATUS, 32'h08);
+      status.fail_log_valid = 1'b0;
+      status.fail_log_overflow = 1'b1;
+      write_ok(LNL_REG_IRQ_STATUS, 32'h08);
+      irq_read(LNL_REG_IRQ_STATUS, 32'h10);
+      write_ok(LNL_REG_IRQ_ENABLE, 32'h10);
+      repeat (2) @(negedge clk);
+      check("irq from overflow", irq, 1'b1);
+      write_ok(LNL_REG_IRQ_ENABLE, 32'h00);
+      check("irq one cycle after the enable write", irq, 1'b1);
+      @(negedge clk);
+      check("irq without enables", irq, 1'b0);
+      status = '0;
+      write_ok(LNL_REG_IRQ_STATUS, 32'h10);
+
+      // Done rising in the request cycle is cleared, in the ack cycle it stays
+      irq_clear_with_done(1'b0);
+      irq_read(LNL_REG_IRQ_STATUS, 32'h00);
+      irq_clear_with_done(1'b1);
+      irq_read(LNL_REG_IRQ_STATUS, 32'h01);
+      status = '0;
+      write_ok(LNL_REG_IRQ_STATUS, 32'h01);
+
+      // Random sources against the interrupt model
+      irq_noise = 1'b1;
+      for (int n = 0; n < 1500; n++) begin
+        logic [31:0] data;
+        data = $urandom;
+        unique case ($urandom_range(
+            3, 0
+        ))
+          0: write_ok(LNL_REG_IRQ_ENABLE, data);
+          1: write_ok(LNL_REG_IRQ_STATUS, data);
+          2: irq_read(LNL_REG_IRQ_ENABLE, 32'h0, 1'b1);
+          default: irq_read(LNL_REG_IRQ_STATUS, 32'h0, 1'b1);
+        endcase
+        repeat ($urandom_range(2, 0)) @(negedge clk);
+      end
+      irq_noise = 1'b0;
+      set_status_idle();
+      write_ok(LNL_REG_IRQ_ENABLE, 32'h1F);
+    end
 
     // Reset in mid-request: the write is lost and there is no ack
     @(negedge clk);
@@ -613,6 +970,15 @@ module tb_regfile;
     rst = 1'b0;
     check("no ack after reset", bus.ack, 1'b0);
     foreach (rw_regs[i]) read_expect(rw_regs[i].addr, rw_regs[i].reset);
+    if (INFIELD) begin
+      read_expect(LNL_REG_IRQ_ENABLE, 32'h0);
+      read_expect(LNL_REG_IRQ_STATUS, 32'h0);
+    end
+    check("irq after reset", irq, 1'b0);
+    if (irq_checks < 1000) begin
+      $display("ERROR interrupt model ran %0d cycles", irq_checks);
+      errors++;
+    end
 
     repeat (4) @(negedge clk);
     if (errors == 0) $display("TEST PASSED");

@@ -1,10 +1,13 @@
-// Unit testbench of the session controller
-module tb_session;
+// Unit testbench of the session controller, tester or in-field start
+module tb_session #(
+    parameter bit INFIELD = 1'b0
+);
   import lnl_pkg::*;
 
   logic                           clk;
   logic                           rst;
   logic                           start_req;
+  logic                           start_pulse;
   logic                           abort_req;
   logic                           clear_req;
   lnl_cfg_t                       cfg;
@@ -12,15 +15,18 @@ module tb_session;
   logic                           sync_hit;
   logic                           error_valid;
   lnl_error_e                     error_code;
+  logic                           stream_error_valid;
+  lnl_error_e                     stream_error_code;
+  logic                           reader_draining;
   logic                           shift_tick;
   logic                           stall_tick;
   logic                           pattern_end;
   logic          [LNL_LFSR_W-1:0] misr;
   logic                           response_fail;
-  logic                           reader_idle;
 
   logic                           armed;
   logic                           running;
+  logic                           busy;
   logic                           done;
   logic                           pass;
   logic                           fail;
@@ -36,42 +42,50 @@ module tb_session;
   int unsigned                    cycle;
   int unsigned                    errors;
   int unsigned                    sessions;
+  // Phase of cycle n is (n - origin) mod 4; the tester origin is cycle 1
+  int unsigned                    origin;
 
   lnl_session_if session ();
   lnl_resp_if resp ();
 
-  lnl_session_controller dut (
-      .clk            (clk),
-      .rst            (rst),
-      .session        (session),
-      .start_req      (start_req),
-      .abort_req      (abort_req),
-      .clear_req      (clear_req),
-      .cfg            (cfg),
-      .active_geometry(active_geometry),
-      .sync_hit       (sync_hit),
-      .error_valid    (error_valid),
-      .error_code     (error_code),
-      .reader_idle    (reader_idle),
-      .shift_tick     (shift_tick),
-      .stall_tick     (stall_tick),
-      .pattern_end    (pattern_end),
-      .resp           (resp),
-      .misr           (misr),
-      .response_fail  (response_fail),
-      .armed          (armed),
-      .running        (running),
-      .done           (done),
-      .pass           (pass),
-      .fail           (fail),
-      .error          (error),
-      .lbist_match    (lbist_match),
-      .final_match    (final_match),
-      .cycles         (cycles),
-      .patterns       (patterns),
-      .stalls         (stalls),
-      .shifts         (shifts),
-      .lbist_misr     (lbist_misr)
+  lnl_session_controller #(
+      .INFIELD(INFIELD)
+  ) dut (
+      .clk               (clk),
+      .rst               (rst),
+      .session           (session),
+      .start_req         (start_req),
+      .start_pulse       (start_pulse),
+      .abort_req         (abort_req),
+      .clear_req         (clear_req),
+      .cfg               (cfg),
+      .active_geometry   (active_geometry),
+      .sync_hit          (sync_hit),
+      .error_valid       (error_valid),
+      .error_code        (error_code),
+      .stream_error_valid(stream_error_valid),
+      .stream_error_code (stream_error_code),
+      .reader_draining   (reader_draining),
+      .shift_tick        (shift_tick),
+      .stall_tick        (stall_tick),
+      .pattern_end       (pattern_end),
+      .resp              (resp),
+      .misr              (misr),
+      .response_fail     (response_fail),
+      .armed             (armed),
+      .running           (running),
+      .busy              (busy),
+      .done              (done),
+      .pass              (pass),
+      .fail              (fail),
+      .error             (error),
+      .lbist_match       (lbist_match),
+      .final_match       (final_match),
+      .cycles            (cycles),
+      .patterns          (patterns),
+      .stalls            (stalls),
+      .shifts            (shifts),
+      .lbist_misr        (lbist_misr)
   );
 
   initial begin
@@ -86,11 +100,24 @@ module tb_session;
     end
   end
 
-  // Phase of cycle n is (n - 1) mod 4
+  function automatic int unsigned phase_of(int unsigned n);
+    return (n + 4 - (origin % 4)) % 4;
+  endfunction
+
   always @(posedge clk) begin
     #0.1;
-    if (!rst && cycle >= 1 && session.phase != 2'((cycle - 1) % 4)) begin
-      report_error($sformatf("phase %0d in cycle %0d", session.phase, cycle));
+    if (!rst && cycle >= 1 && session.phase != 2'(phase_of(cycle))) begin
+      report_error($sformatf("phase %0d, expected %0d", session.phase, phase_of(cycle)));
+    end
+  end
+
+  // Busy is high from S until done, and whenever the reader drains
+  logic in_session_model;
+  always @(posedge clk) begin
+    #0.1;
+    if (!rst && cycle >= 1 && busy !== (in_session_model || reader_draining)) begin
+      report_error($sformatf(
+                   "busy %b, session %b, draining %b", busy, in_session_model, reader_draining));
     end
   end
 
@@ -116,19 +143,22 @@ module tb_session;
   task automatic step();
     @(posedge clk);
     #0.2;
-    start_req        = 1'b0;
-    abort_req        = 1'b0;
-    clear_req        = 1'b0;
-    sync_hit         = 1'b0;
-    error_valid      = 1'b0;
-    error_code       = LNL_ERR_NONE;
-    shift_tick       = 1'b0;
-    stall_tick       = 1'b0;
-    pattern_end      = 1'b0;
-    resp.valid       = 1'b0;
-    resp.lbist_end   = 1'($urandom);
-    resp.final_shift = 1'($urandom);
-    misr             = random64();
+    start_req          = 1'b0;
+    start_pulse        = 1'b0;
+    abort_req          = 1'b0;
+    clear_req          = 1'b0;
+    sync_hit           = INFIELD ? 1'($urandom) : 1'b0;
+    error_valid        = 1'b0;
+    error_code         = LNL_ERR_NONE;
+    stream_error_valid = 1'b0;
+    stream_error_code  = LNL_ERR_NONE;
+    shift_tick         = 1'b0;
+    stall_tick         = 1'b0;
+    pattern_end        = 1'b0;
+    resp.valid         = 1'b0;
+    resp.lbist_end     = 1'($urandom);
+    resp.final_shift   = 1'($urandom);
+    misr               = random64();
   endtask
 
   task automatic go_to(int unsigned n);
@@ -143,49 +173,46 @@ module tb_session;
   function automatic int unsigned next_phase(int unsigned from, int unsigned phase);
     int unsigned n;
     n = from;
-    while ((n - 1) % 4 != phase) begin
+    while (phase_of(
+        n
+    ) != phase) begin
       n++;
     end
     return n;
   endfunction
 
+  task automatic step_inputs_idle();
+    start_req          = 1'b0;
+    start_pulse        = 1'b0;
+    abort_req          = 1'b0;
+    clear_req          = 1'b0;
+    sync_hit           = 1'b0;
+    error_valid        = 1'b0;
+    error_code         = LNL_ERR_NONE;
+    stream_error_valid = 1'b0;
+    stream_error_code  = LNL_ERR_NONE;
+    shift_tick         = 1'b0;
+    stall_tick         = 1'b0;
+    pattern_end        = 1'b0;
+    resp.valid         = 1'b0;
+    response_fail      = 1'b0;
+  endtask
+
   task automatic apply_reset(int unsigned length);
     rst = 1'b1;
+    in_session_model = 1'b0;
     repeat (length) step();
     @(posedge clk);
     #0.2;
-    rst   = 1'b0;
-    cycle = 1;
+    rst    = 1'b0;
+    cycle  = 1;
+    origin = 1;
     step_inputs_idle();
   endtask
 
-  task automatic step_inputs_idle();
-    start_req     = 1'b0;
-    abort_req     = 1'b0;
-    clear_req     = 1'b0;
-    sync_hit      = 1'b0;
-    error_valid   = 1'b0;
-    error_code    = LNL_ERR_NONE;
-    shift_tick    = 1'b0;
-    stall_tick    = 1'b0;
-    pattern_end   = 1'b0;
-    resp.valid    = 1'b0;
-    response_fail = 1'b0;
-  endtask
-
-  // Request a start now and sync on the first phase-2 cycle at or after
-  // sync_from; returns S
-  task automatic start_session(int unsigned sync_from, output int unsigned start_cycle);
-    int unsigned   hit;
+  // Checks in S and S + 1, shared by both builds
+  task automatic check_start(output int unsigned start_cycle, input logic only);
     lnl_geometry_t geometry;
-    start_req = 1'b1;
-    step();
-    expect_bit("armed after request", armed, 1'b1);
-    hit = next_phase((sync_from > cycle) ? sync_from : cycle, 2);
-    go_to(hit);
-    expect_bit("start before sync", session.start, 1'b0);
-    sync_hit = 1'b1;
-    step();
     start_cycle = cycle;
     geometry = '{
         chain_count: 9'($urandom_range(1, 256)),
@@ -195,18 +222,60 @@ module tb_session;
     expect_bit("start in S", session.start, 1'b1);
     expect_bit("armed in S", armed, 1'b1);
     expect_bit("running in S", running, 1'b0);
+    expect_bit("ended in S", session.ended, 1'b0);
+    if (session.phase !== LNL_PHASE_START) report_error("S is not a phase-3 cycle");
     step();
     active_geometry = '{chain_count: 9'($urandom), chain_length: 11'($urandom)};
     expect_bit("start after S", session.start, 1'b0);
     expect_bit("running in S+1", running, 1'b1);
     expect_bit("armed in S+1", armed, 1'b0);
     expect_bit("done in S+1", done, 1'b0);
+    expect_bit("stop in S+1", session.stop, 1'b0);
+    expect_bit("LBIST only latched", session.lbist_only, only);
     if (session.lbist_geometry !== geometry) report_error("LBIST geometry not latched in S");
     if (session.lbist_patterns !== cfg.lbist_patterns) report_error("LBIST pattern count");
+    expect_bit("lbist_active", session.lbist_active, cfg.lbist_patterns != 0);
     if (cycles !== 64'd1 || patterns !== 0 || stalls !== 0 || shifts !== 0) begin
       report_error("counters not cleared at S");
     end
     sessions++;
+  endtask
+
+  // Tester build: request a start now and sync on the first phase-2 cycle at
+  // or after sync_from. In-field build: start in cycle sync_from by CTRL.start,
+  // start_pulse or both. Returns S.
+  task automatic start_session(int unsigned sync_from, output int unsigned start_cycle);
+    int unsigned hit;
+    logic        only;
+    only = cfg.lbist_only;
+    if (INFIELD) begin
+      go_to(sync_from);
+      unique case ($urandom_range(
+          0, 2
+      ))
+        0: start_req = 1'b1;
+        1: start_pulse = 1'b1;
+        default: begin
+          start_req   = 1'b1;
+          start_pulse = 1'b1;
+        end
+      endcase
+      origin = cycle + 2;
+      in_session_model = 1'b1;
+      step();
+    end else begin
+      start_req = 1'b1;
+      step();
+      expect_bit("armed after request", armed, 1'b1);
+      hit = next_phase((sync_from > cycle) ? sync_from : cycle, 2);
+      go_to(hit);
+      expect_bit("start before sync", session.start, 1'b0);
+      sync_hit = 1'b1;
+      in_session_model = 1'b1;
+      step();
+    end
+    cfg.lbist_only = 1'($urandom);
+    check_start(start_cycle, only);
   endtask
 
   int unsigned tally_shifts;
@@ -216,10 +285,10 @@ module tb_session;
   // Random shift, stall and pattern-end events up to cycle last
   task automatic traffic(int unsigned last);
     while (cycle < last) begin
-      if ((cycle - 1) % 4 == 2 && $urandom_range(0, 3) != 0) begin
+      if (phase_of(cycle) == 2 && $urandom_range(0, 3) != 0) begin
         shift_tick = 1'b1;
         tally_shifts++;
-      end else if ((cycle - 1) % 4 == 0 && $urandom_range(0, 4) == 0) begin
+      end else if (phase_of(cycle) == 0 && $urandom_range(0, 4) == 0) begin
         stall_tick = 1'b1;
         tally_stalls++;
       end
@@ -240,6 +309,26 @@ module tb_session;
     resp.final_shift = final_shift;
   endtask
 
+  // Done, outcome, counters and end broadcast from F + 1 on
+  task automatic check_final(int unsigned s, int unsigned f, bit expect_pass, bit final_good);
+    expect_bit("done in F + 1", done, 1'b1);
+    expect_bit("pass", pass, expect_pass);
+    expect_bit("fail", fail, !expect_pass);
+    expect_bit("final_match", final_match, final_good);
+    expect_bit("running after F", running, 1'b0);
+    expect_bit("ended after F", session.ended, 1'b1);
+    if (error !== LNL_ERR_NONE) report_error("error code after a normal end");
+    if (cycles !== 64'(f - s))
+      report_error($sformatf("cycles %0d, expected F - S = %0d", cycles, f - s));
+    if (shifts !== tally_shifts)
+      report_error($sformatf("shifts %0d, expected %0d", shifts, tally_shifts));
+    if (stalls !== tally_stalls)
+      report_error($sformatf("stalls %0d, expected %0d", stalls, tally_stalls));
+    if (patterns !== tally_patterns) begin
+      report_error($sformatf("patterns %0d, expected %0d", patterns, tally_patterns));
+    end
+  endtask
+
   // A full session with LBIST and final golden compares
   task automatic normal_session(int unsigned lbist_patterns, bit lbist_good, bit final_good,
                                 bit response_bad);
@@ -253,6 +342,7 @@ module tb_session;
     cfg.golden_lbist   = random64();
     cfg.golden_final   = random64();
     cfg.watchdog       = '0;
+    cfg.lbist_only     = 1'b0;
     tally_shifts       = 0;
     tally_stalls       = 0;
     tally_patterns     = 0;
@@ -269,6 +359,7 @@ module tb_session;
     if (lbist_patterns != 0) begin
       if (lbist_misr !== lbist_value) report_error("LBIST signature not read in k + 2");
       expect_bit("lbist_match", lbist_match, lbist_good);
+      expect_bit("lbist_active after compare", session.lbist_active, 1'b0);
     end
 
     // Final compare
@@ -284,23 +375,11 @@ module tb_session;
     misr = final_value;
     expect_bit("done before F + 1", done, 1'b0);
     expect_bit("running in F", running, 1'b1);
+    expect_bit("ended in F", session.ended, 1'b0);
+    in_session_model = 1'b0;
     step();
     expect_pass = final_good && (lbist_good || lbist_patterns == 0) && !response_bad;
-    expect_bit("done in F + 1", done, 1'b1);
-    expect_bit("pass", pass, expect_pass);
-    expect_bit("fail", fail, !expect_pass);
-    expect_bit("final_match", final_match, final_good);
-    expect_bit("running after F", running, 1'b0);
-    if (error !== LNL_ERR_NONE) report_error("error code after a normal end");
-    if (cycles !== 64'(f - s))
-      report_error($sformatf("cycles %0d, expected F - S = %0d", cycles, f - s));
-    if (shifts !== tally_shifts)
-      report_error($sformatf("shifts %0d, expected %0d", shifts, tally_shifts));
-    if (stalls !== tally_stalls)
-      report_error($sformatf("stalls %0d, expected %0d", stalls, tally_stalls));
-    if (patterns !== tally_patterns) begin
-      report_error($sformatf("patterns %0d, expected %0d", patterns, tally_patterns));
-    end
+    check_final(s, f, expect_pass, final_good);
 
     // Nothing counts once the session has ended
     response_fail = 1'b0;
@@ -312,19 +391,133 @@ module tb_session;
     end
     if (shifts !== tally_shifts || cycles !== 64'(f - s)) report_error("counters moved after done");
     expect_bit("done held", done, 1'b1);
+    expect_bit("ended held", session.ended, 1'b1);
+  endtask
+
+  // LBIST only: the LBIST and final compares read the MISR in the same cycle
+  task automatic lbist_only_session(bit lbist_good, bit final_good);
+    int unsigned s;
+    int unsigned k;
+    int unsigned f;
+    logic [63:0] value;
+    bit expect_pass;
+    cfg.lbist_patterns = 16'($urandom_range(1, 9));
+    cfg.lbist_only     = 1'b1;
+    cfg.watchdog       = '0;
+    tally_shifts       = 0;
+    tally_stalls       = 0;
+    tally_patterns     = 0;
+    start_session(cycle + $urandom_range(0, 9), s);
+    cfg.lbist_only = 1'b0;
+    k = next_phase(cycle + $urandom_range(10, 60), 2);
+    traffic(k + 1);
+    unload_response(k, 1'b1, 1'b1);
+    step();
+    f = cycle;
+    value = random64();
+    cfg.golden_lbist = lbist_good ? value : random64();
+    cfg.golden_final = final_good ? value : random64();
+    misr = value;
+    in_session_model = 1'b0;
+    step();
+    expect_pass = lbist_good && final_good;
+    check_final(s, f, expect_pass, final_good);
+    if (lbist_misr !== value) report_error("LBIST signature of an LBIST only session");
+    expect_bit("lbist_match of an LBIST only session", lbist_match, lbist_good);
   endtask
 
   // A session stopped by an error in cycle e
   task automatic check_stop(int unsigned e, lnl_error_e code);
     go_to(e + 1);
     expect_bit("stop in e + 1", session.stop, 1'b1);
+    expect_bit("ended in e + 1", session.ended, 1'b1);
     expect_bit("done in e + 1", done, 1'b0);
+    in_session_model = 1'b0;
     step();
     expect_bit("done in e + 2", done, 1'b1);
     expect_bit("running in e + 2", running, 1'b0);
     expect_bit("pass after error", pass, 1'b0);
     expect_bit("fail after error", fail, 1'b0);
     if (error !== code) report_error($sformatf("error code %0d, expected %0d", error, code));
+  endtask
+
+  // Two errors of a kind in one cycle; lower ones lose
+  typedef enum int {
+    RAISE_DECODE,
+    RAISE_STREAM,
+    RAISE_TIMEOUT,
+    RAISE_ABORT
+  } raise_e;
+
+  task automatic raise(raise_e kind, lnl_error_e code);
+    unique case (kind)
+      RAISE_DECODE: begin
+        error_valid = 1'b1;
+        error_code  = code;
+      end
+      RAISE_STREAM: begin
+        stream_error_valid = 1'b1;
+        stream_error_code  = code;
+      end
+      RAISE_ABORT: abort_req = 1'b1;
+      default: ;
+    endcase
+  endtask
+
+  task automatic priority_case(raise_e first, raise_e second, lnl_error_e code);
+    int unsigned s;
+    int unsigned e;
+    lnl_error_e  first_code;
+    lnl_error_e  second_code;
+    first_code = ((first == RAISE_DECODE) || (first == RAISE_STREAM)) ? code :
+        (first == RAISE_TIMEOUT) ? LNL_ERR_TIMEOUT : LNL_ERR_ABORT;
+    second_code = (second == RAISE_STREAM) ? ((code == LNL_ERR_BUS) ? LNL_ERR_UNDERRUN : LNL_ERR_BUS)
+        : LNL_ERR_FRAMING;
+    cfg.watchdog = ((first == RAISE_TIMEOUT) || (second == RAISE_TIMEOUT)) ?
+        32'($urandom_range(5, 40)) : '0;
+    start_session(cycle + $urandom_range(0, 3), s);
+    e = (cfg.watchdog != 0) ? s + cfg.watchdog : cycle + $urandom_range(1, 40);
+    traffic(e);
+    raise(first, first_code);
+    raise(second, second_code);
+    step();
+    // Errors after the first are ignored
+    error_valid = 1'b1;
+    error_code = LNL_ERR_PROFILE;
+    stream_error_valid = 1'b1;
+    stream_error_code = LNL_ERR_BUS;
+    abort_req = 1'b1;
+    check_stop(e, first_code);
+    if (cycles !== 64'(e - s)) report_error("cycle count after an error is not e - S");
+    repeat (3) step();
+    if (error !== first_code) report_error("a later error changed the code");
+    cfg.watchdog = '0;
+  endtask
+
+  // The cycle counter crosses the 32-bit boundary with an exact read in every
+  // cycle. The low half is preset through the hierarchy to get there.
+  task automatic counter_wrap(logic [31:0] high_start);
+    int unsigned s;
+    logic [63:0] expected;
+    cfg.watchdog = '0;
+    start_session(cycle, s);
+    traffic(cycle + 5);
+    dut.cycles_low  = 32'hFFFF_FFF0;
+    dut.cycles_high = high_start;
+    step();
+    expected = {high_start, 32'hFFFF_FFF1};
+    for (int n = 0; n < 40; n++) begin
+      if (cycles !== expected) begin
+        report_error($sformatf("cycles 0x%016h, expected 0x%016h", cycles, expected));
+      end
+      step();
+      expected++;
+    end
+    abort_req = 1'b1;
+    check_stop(cycle, LNL_ERR_ABORT);
+    if (cycles !== expected) report_error("cycle count after the abort past the wrap");
+    clear_req = 1'b1;
+    step();
   endtask
 
   int unsigned s;
@@ -335,10 +528,12 @@ module tb_session;
     errors           = 0;
     sessions         = 0;
     cycle            = 0;
+    origin           = 1;
+    in_session_model = 1'b0;
     cfg              = '0;
     active_geometry  = '0;
     misr             = '0;
-    reader_idle      = 1'b1;
+    reader_draining  = 1'b0;
     resp.compare     = 1'b0;
     resp.data        = '0;
     resp.expected    = '0;
@@ -359,6 +554,7 @@ module tb_session;
     expect_bit("armed after reset", armed, 1'b0);
     expect_bit("running after reset", running, 1'b0);
     expect_bit("done after reset", done, 1'b0);
+    expect_bit("ended after reset", session.ended, 1'b0);
 
     // Sync hits with no start request
     repeat (5) begin
@@ -369,25 +565,37 @@ module tb_session;
       expect_bit("armed without request", armed, 1'b0);
     end
 
-    // Sync hit outside phase 2 while armed
-    start_req = 1'b1;
-    step();
-    go_to(next_phase(cycle, 1));
-    sync_hit = 1'b1;
-    step();
-    expect_bit("start on a phase-1 hit", session.start, 1'b0);
-    step();
-    expect_bit("start on a phase-1 hit", session.start, 1'b0);
-    expect_bit("still armed", armed, 1'b1);
-    // Disarm by abort, which ends with the abort code
-    abort_req = 1'b1;
-    e = cycle;
-    check_stop(e, LNL_ERR_ABORT);
-    expect_bit("armed after abort", armed, 1'b0);
-    clear_req = 1'b1;
-    step();
-    expect_bit("done after clear", done, 1'b0);
-    if (error !== LNL_ERR_NONE) report_error("error after clear");
+    if (!INFIELD) begin
+      // Sync hit outside phase 2 while armed
+      start_req = 1'b1;
+      step();
+      go_to(next_phase(cycle, 1));
+      sync_hit = 1'b1;
+      step();
+      expect_bit("start on a phase-1 hit", session.start, 1'b0);
+      step();
+      expect_bit("start on a phase-1 hit", session.start, 1'b0);
+      expect_bit("still armed", armed, 1'b1);
+      // Disarm by abort, which ends with the abort code. The stop cycle counts
+      // as running.
+      abort_req = 1'b1;
+      in_session_model = 1'b1;
+      e = cycle;
+      check_stop(e, LNL_ERR_ABORT);
+      expect_bit("armed after abort", armed, 1'b0);
+      clear_req = 1'b1;
+      step();
+      expect_bit("done after clear", done, 1'b0);
+      if (error !== LNL_ERR_NONE) report_error("error after clear");
+    end else begin
+      // Abort with no session does nothing
+      abort_req = 1'b1;
+      step();
+      step();
+      step();
+      expect_bit("done after an idle abort", done, 1'b0);
+      expect_bit("ended after an idle abort", session.ended, 1'b0);
+    end
 
     // Sessions with every outcome
     normal_session(3, 1, 1, 0);
@@ -400,6 +608,12 @@ module tb_session;
                      ) == 0));
     end
 
+    // LBIST only sessions, both compares in one cycle
+    lbist_only_session(1, 1);
+    lbist_only_session(0, 1);
+    lbist_only_session(1, 0);
+    lbist_only_session(0, 0);
+
     // Clear while running has no effect, after the session it clears
     cfg.watchdog = '0;
     start_session(cycle, s);
@@ -407,9 +621,11 @@ module tb_session;
     clear_req = 1'b1;
     step();
     if (cycles !== 64'(cycle - s)) report_error("clear while running changed cycles");
-    start_req = 1'b1;
-    step();
-    expect_bit("start while running re-arms", armed, 1'b0);
+    if (!INFIELD) begin
+      start_req = 1'b1;
+      step();
+      expect_bit("start while running re-arms", armed, 1'b0);
+    end
     abort_req = 1'b1;
     check_stop(cycle, LNL_ERR_ABORT);
     clear_req = 1'b1;
@@ -457,6 +673,19 @@ module tb_session;
       if (error !== code) report_error("a later error changed the code");
     end
 
+    // Error priority: decode, stream, timeout, abort
+    priority_case(RAISE_DECODE, RAISE_TIMEOUT, LNL_ERR_FRAMING);
+    priority_case(RAISE_DECODE, RAISE_ABORT, LNL_ERR_PROFILE);
+    priority_case(RAISE_TIMEOUT, RAISE_ABORT, LNL_ERR_TIMEOUT);
+    if (INFIELD) begin
+      priority_case(RAISE_DECODE, RAISE_STREAM, LNL_ERR_FRAMING);
+      priority_case(RAISE_DECODE, RAISE_STREAM, LNL_ERR_PROFILE);
+      priority_case(RAISE_STREAM, RAISE_TIMEOUT, LNL_ERR_BUS);
+      priority_case(RAISE_STREAM, RAISE_TIMEOUT, LNL_ERR_UNDERRUN);
+      priority_case(RAISE_STREAM, RAISE_ABORT, LNL_ERR_UNDERRUN);
+      priority_case(RAISE_STREAM, RAISE_ABORT, LNL_ERR_BUS);
+    end
+
     // Error in the final compare cycle wins over the compare
     cfg.lbist_patterns = '0;
     start_session(cycle, s);
@@ -467,71 +696,98 @@ module tb_session;
     abort_req = 1'b1;
     check_stop(cycle, LNL_ERR_ABORT);
 
-    // Decode errors are ignored while only armed, abort in cycle S stops
-    clear_req = 1'b1;
-    step();
-    start_req = 1'b1;
-    step();
-    repeat (6) begin
-      error_valid = 1'b1;
-      error_code  = LNL_ERR_FRAMING;
+    if (!INFIELD) begin
+      // Decode errors are ignored while only armed, abort in cycle S stops
+      clear_req = 1'b1;
       step();
-    end
-    expect_bit("armed after a decode error", armed, 1'b1);
-    expect_bit("done after a decode error", done, 1'b0);
-    go_to(next_phase(cycle, 2));
-    sync_hit = 1'b1;
-    step();
-    expect_bit("start", session.start, 1'b1);
-    abort_req = 1'b1;
-    check_stop(cycle, LNL_ERR_ABORT);
+      start_req = 1'b1;
+      step();
+      repeat (6) begin
+        error_valid = 1'b1;
+        error_code  = LNL_ERR_FRAMING;
+        step();
+      end
+      expect_bit("armed after a decode error", armed, 1'b1);
+      expect_bit("done after a decode error", done, 1'b0);
+      go_to(next_phase(cycle, 2));
+      sync_hit = 1'b1;
+      in_session_model = 1'b1;
+      step();
+      expect_bit("start", session.start, 1'b1);
+      abort_req = 1'b1;
+      check_stop(cycle, LNL_ERR_ABORT);
+      if (cycles !== 64'd0) report_error("cycle count after an error in S");
+    end else begin
+      // Start in each phase of the free-running counter, abort in cycle S
+      for (int p = 0; p < 4; p++) begin
+        go_to(next_phase(cycle + 3, p));
+        start_session(cycle, s);
+        abort_req = 1'b1;
+        check_stop(cycle, LNL_ERR_ABORT);
+        go_to(next_phase(cycle + 1, p));
+        start_pulse = 1'b1;
+        origin = cycle + 2;
+        in_session_model = 1'b1;
+        step();
+        expect_bit("start after an abort", session.start, 1'b1);
+        abort_req = 1'b1;
+        check_stop(cycle, LNL_ERR_ABORT);
+        if (cycles !== 64'd0) report_error("cycle count after an error in S");
+      end
 
-    // Done waits for the reader to drain after an error
+      // Decode and stream errors are ignored with no session
+      repeat (6) begin
+        error_valid = 1'b1;
+        error_code = LNL_ERR_FRAMING;
+        stream_error_valid = 1'b1;
+        stream_error_code = LNL_ERR_BUS;
+        step();
+      end
+      expect_bit("stop after idle errors", session.stop, 1'b1);
+      if (error !== LNL_ERR_ABORT) report_error("idle errors changed the error code");
+    end
+
+    // Done never waits for the reader; busy stays high while it drains
     start_session(cycle, s);
     traffic(cycle + 15);
-    reader_idle = 1'b0;
     abort_req = 1'b1;
     e = cycle;
     step();
-    expect_bit("stop in e + 1", session.stop, 1'b1);
+    reader_draining = 1'b1;
+    check_stop(e, LNL_ERR_ABORT);
     repeat ($urandom_range(
         3, 30
     )) begin
       step();
-      expect_bit("done while draining", done, 1'b0);
-      expect_bit("running while draining", running, 1'b1);
+      expect_bit("done while draining", done, 1'b1);
     end
-    reader_idle = 1'b1;
+    reader_draining = 1'b0;
     step();
-    expect_bit("done after drain", done, 1'b1);
-    if (error !== LNL_ERR_ABORT) report_error("error code after drain");
 
-    // Done and the verdict wait for the drain after the final compare
     cfg.lbist_patterns = '0;
     cfg.golden_final   = random64();
+    tally_shifts       = 0;
+    tally_stalls       = 0;
+    tally_patterns     = 0;
     start_session(cycle, s);
     e = next_phase(cycle + 20, 2);
     traffic(e + 1);
-    reader_idle = 1'b0;
     unload_response(e, 1'b0, 1'b1);
     step();
+    reader_draining = 1'b1;
     misr = cfg.golden_final;
     w = cycle;
-    repeat ($urandom_range(
-        3, 30
-    )) begin
-      step();
-      abort_req = 1'b1;
-      expect_bit("done while draining", done, 1'b0);
-    end
+    in_session_model = 1'b0;
     step();
-    reader_idle = 1'b1;
+    check_final(s, w, 1'b1, 1'b1);
+    repeat ($urandom_range(3, 30)) step();
+    reader_draining = 1'b0;
     step();
-    expect_bit("done after drain", done, 1'b1);
-    expect_bit("pass after drain", pass, 1'b1);
-    expect_bit("fail after drain", fail, 1'b0);
-    if (error !== LNL_ERR_NONE) report_error("abort while draining raised an error");
-    if (cycles !== 64'(w - s)) report_error("cycle count after drain");
+
+    // Cycle counter across the 32-bit boundary
+    counter_wrap(32'h0);
+    counter_wrap(32'h7FFF_FFFF);
+    counter_wrap(32'hFFFF_FFFE);
 
     // Reset in mid-session, then a start request in the first cycle after it
     start_session(cycle, s);
@@ -540,16 +796,24 @@ module tb_session;
     expect_bit("armed after mid-session reset", armed, 1'b0);
     expect_bit("running after mid-session reset", running, 1'b0);
     expect_bit("done after mid-session reset", done, 1'b0);
+    expect_bit("ended after mid-session reset", session.ended, 1'b0);
     if (cycles !== 0 || shifts !== 0 || error !== LNL_ERR_NONE)
       report_error("status survived reset");
     if (session.phase !== 2'd0) report_error("phase not 0 in cycle 1");
     normal_session(1, 1, 1, 0);
 
-    // Reset while armed and a start in cycle 1 after it
-    start_req = 1'b1;
+    // Reset while armed or starting, and a start in cycle 1 after it
+    if (INFIELD) begin
+      start_pulse = 1'b1;
+      origin = cycle + 2;
+      in_session_model = 1'b1;
+    end else begin
+      start_req = 1'b1;
+    end
     step();
     apply_reset(2);
     expect_bit("armed after reset", armed, 1'b0);
+    expect_bit("start after reset", session.start, 1'b0);
     normal_session(0, 1, 1, 0);
 
     step();

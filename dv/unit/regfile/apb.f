@@ -1,0 +1,9 @@
+rtl/lnl_pkg.sv
+rtl/lnl_reg_if.sv
+rtl/lnl_profile_cfg_if.sv
+rtl/lnl_reset_sync.sv
+rtl/lnl_apb_slave.sv
+rtl/lnl_regfile.sv
+rtl/chk/lnl_apb_slave_chk.sv
+rtl/chk/lnl_regfile_chk.sv
+dv/unit/regfile/tb_apb.sv

@@ -1,0 +1,14 @@
+# Elaboration checks of the in-field build, as for the tester build
+read_slang -f rtl/lnl_infield.f --top lnl_top_infield
+hierarchy -check -top lnl_top_infield
+proc
+flatten
+opt_clean
+
+# Latches only inside the clock-gate wrapper
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$_DLATCH_* t:$_DLATCH?_* t:$_DLATCHSR_* %u %u %u %u %u a:src=*lnl_clock_gate.sv* %d
+
+# Combinational loops, multiply driven and undriven nets
+check -assert
+
+tee -q -o build/elab/stat_infield.txt stat

@@ -931,7 +931,10 @@ cycles, the start delay and the delivery points all count from S. A start is
 refused while a session runs, while the reader drains (STREAM_STATUS.draining)
 and while the active bank holds no committed profile. A refused sm_start has
 no effect, and a refused CTRL.start write gets PSLVERR. An sm_start in the same
-cycle as an accepted CTRL.start is ignored.
+cycle as an accepted CTRL.start is ignored. A configuration or
+PROFILE_CTRL.activate write performed in cycle a (an accepted sm_start, or
+the pready cycle of an accepted CTRL.start) is refused, because the lock runs
+from the start. STATUS.armed is high in cycle S only.
 
 Stream words and the reader
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1034,7 +1037,8 @@ Every transfer has one wait state. A transfer whose access phase begins in
 cycle a - 1 (psel and penable high) has pready high in cycle a, and completes
 there. The core performs it in cycle a - 1: a read returns the register value
 seen in that cycle, and a write takes effect at its end. So a CTRL.abort write
-with pready in cycle a is an abort error in cycle a (see Errors). pslverr is high in that cycle for an unmapped address, a write to a
+with pready in cycle a is an abort error in cycle a (see Errors). Writes to
+IRQ_ENABLE and IRQ_STATUS take effect at the end of cycle a instead. pslverr is high in that cycle for an unmapped address, a write to a
 read-only register, a refused write, or a write whose pstrb is not 0xF, and
 the transfer then has no effect. prdata holds the read data in that cycle and
 zero on an error. pprot is not checked. While the core is in reset pready is

@@ -2,7 +2,8 @@ Lunel-LBIST architecture
 ========================
 
 Lunel-LBIST drives one scan partition of up to 256 chains of up to 1,024
-cells. It takes a compressed stream from 16 tester channels, decodes it into
+cells. It takes a compressed stream from 16 tester channels (tester build) or
+from memory over AXI4 (in-field build), decodes it into
 256-bit slices, shifts each slice in while the previous response shifts out,
 pulses the capture clocks, and compacts every unloaded slice to 16 bits. The
 same datapath runs pseudorandom LBIST patterns from its LFSR before the stream
@@ -11,8 +12,8 @@ fixed queue depths, so the reference model can predict every cycle.
 
 There is one clock, clk, at 333 MHz. A two-bit phase counter splits it into
 ticks of four cycles. Tester channels, shift and scan-out move on ticks, while
-capture pulses are single clk pulses passed by clock gates. The TAP runs on
-tck, the only other clock.
+capture pulses are single clk pulses passed by clock gates. The TAP of the
+tester build runs on tck, the only other clock.
 
 Block diagram
 -------------
@@ -65,12 +66,15 @@ Units
      - Modules
      - Job
    * - Stream ingress
-     - lnl_tester_ingress, lnl_bit_window
-     - Wait for the sync word, bank stream words in a 128-word FIFO, keep a
-       128-bit window and show its next 64 bits
+     - lnl_tester_ingress, lnl_axi_reader, lnl_bit_window
+     - Wait for the sync word and bank stream words in a 128-word FIFO
+       (tester), or fetch them over AXI4 into a 32-word prefetch FIFO and
+       deliver one every P cycles (in-field). Keep a 128-bit window and show
+       its next 64 bits
    * - Huffman decoder
      - lnl_huffman_decoder
-     - Decode one canonical codeword or read one raw field per cycle
+     - Decode one row of up to five codewords (a whole step) or read one raw
+       field per cycle
    * - Profile tables
      - lnl_profile_tables
      - Hold the active and shadow profiles, derive decode tables on commit,
@@ -100,12 +104,15 @@ Units
      - lnl_misr, lnl_session_controller, lnl_response_checker, lnl_fail_log
      - Session phases, MISR, golden compares, expect-word compares
    * - Access
-     - lnl_jtag_tap, lnl_regfile
-     - TAP with a register-access data register, register file
+     - lnl_jtag_tap, lnl_apb_slave, lnl_regfile
+     - TAP with a register-access data register (tester), APB4 slave with
+       interrupt (in-field), register file
 
-lnl_core holds every unit that a later in-field build will share.
-lnl_top_tester adds the reset synchronizer, the TAP and the tester ingress, and
-has the flat ports of the interface specification.
+lnl_core holds every unit that both builds share. lnl_top_tester adds the
+reset synchronizer, the TAP and the tester ingress. lnl_top_infield adds the
+reset synchronizer, the APB4 slave and the AXI4 reader, and brings the
+session state out to the safety manager. Both tops have the flat ports of the
+interface specification.
 
 How a pattern flows
 -------------------
@@ -116,8 +123,13 @@ a record (capture code, mask, flags, geometry) into the record queue. It then
 decodes Cell codewords. A normal cell is followed by a Length codeword, and
 the pair becomes one group command such as "512 clusters with tap 17
 inverted". A failed cluster is followed by eight Block codewords, which the
-controller assembles into a 64-bit literal. So a group costs the decoder two
-cycles and a failed cluster nine.
+controller assembles into a 64-bit literal. The decoder takes a whole row of
+codewords a cycle: a Cell and its Length, or a fail-cluster codeword with up to
+four Block codewords, or up to four Block codewords of the cluster in
+progress. So a group costs one cycle and a full-width failed cluster two,
+whenever the window holds their bits. The controller registers the row and,
+one cycle later, looks up the cell entry and the dictionary bytes and pushes
+the command.
 
 The slice assembler pops commands and places one cluster per cycle. A group
 cluster is the phase-shifter output for the current LFSR state with the
@@ -135,12 +147,25 @@ bits and drives chan_out a cycle later. The MISR takes the same bits.
 Timing closure
 --------------
 
-The critical loop is the window read pointer, the 64-bit view, the sixteen
-limit compares with the two fail-codeword equalities, the length select and
-the pointer add. The index add and the table lookups sit after it, and the
-decode mode register depends only on the fail equalities and the current mode.
-A fail-block codeword and its 8 raw bits are taken in the same cycle, so a
-failed cluster always costs nine decoder cycles.
+The critical loop runs from the window's flops through the decoder and back.
+The window keeps its 128 bits in a register with the next stream bit at bit 0,
+so the decoder's 64-bit view needs no rotate. The decoder compares the 16 bits
+at each of the 65 view offsets with the sixteen length limits, and checks the
+fail-block codeword there, all in parallel. Each offset's length, plus 8
+after a fail-block codeword, becomes a one-hot next offset. The slots of the
+row are then walked as one-hot vectors: the start of slot k + 1 at position p
+is an AND-OR over the at most 24 offsets that can reach p. The consumed count
+leaves the decoder one-hot and drives only the window's final shift and its
+count subtract. Index, log2 length and raw block are formed at every offset
+beside the walk and picked by each slot's one-hot offset.
+
+The Length codeword's log2 value goes into the controller's mode, position
+and placed-cluster registers in the same cycle, choosing among outcomes
+precomputed from registered state, because the next row's block count and the
+pattern end depend on it. Everything else of the row waits one stage. The
+decoder is large (about 42,000 cells alone after synthesis, against 1,460 for
+the one-codeword decoder), almost all of it the per-offset compares and index
+adders.
 
 The compactor registers scan_out with the mask applied and XORs 48 chains per
 output in the next cycle, about six levels of XOR.
@@ -150,7 +175,30 @@ Storage
 
 Every FIFO is lnl_fifo on an lnl_storage flop array. No array exceeds 4,096
 bits: the command FIFO keeps its 64 literal words in a separate 64 by 64
-array beside it, and the stream FIFO is 128 by 16.
+array beside it, the tester stream FIFO is four interleaved banks of 32 by 16
+so that the window can take four words a cycle, and the prefetch FIFO is 32
+by 65 (a word and its bad flag).
+
+In-field build
+--------------
+
+The AXI reader requests the stream words in INCR bursts that never cross a
+4 KB boundary, with several bursts outstanding, and only while the prefetch
+FIFO has room for every beat already requested. Each beat carries a bad flag
+(SLVERR, DECERR or a misplaced RLAST) through the FIFO. The window takes a
+word only at delivery points, every P cycles from a start delay after the
+session start, so memory latency never enters the schedule. An empty FIFO at
+a needed delivery point is an underrun, and a bad word raises a bus error only
+where it is needed. The read ID carries a session tag, so beats of an earlier
+session that return late are dropped. Done never waits for the bus: a
+separate draining status refuses a new start until the beats owed have
+returned or the drain limit has passed.
+
+A start from the safety manager or from CTRL.start restarts the tick phase
+counter, so the session length does not depend on when it was started. The
+safety manager reads busy, done, pass, fail, the error code and the 64-bit
+session cycle count straight from the core, and the interrupt has five
+sources with enables and write-one-to-clear status.
 
 Verification
 ------------
@@ -158,6 +206,8 @@ Verification
 The reference model in dv/model is Python with NumPy. It holds the encoder,
 decoder, compactor, MISR and the cycle predictor, written from the interface
 specification without reading the RTL. Unit testbenches in dv/unit check the
-hardest units against models written from the same document, and the top-level
+hardest units against models written from the same document. The top-level
 testbench in dv/top drives the tester build through its ports with a tester
-model, a partition model and a JTAG driver.
+model, a partition model and a JTAG driver, and dv/top_infield drives the
+in-field build with an AXI memory model, an APB driver and a safety-manager
+driver.

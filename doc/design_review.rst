@@ -52,7 +52,9 @@ First review
      - Serious
      - A programmed start delay before the first delivery point. A delivery
        point is needed only while stream words remain.
-     - Not built: the in-field build is not in this release
+     - test_top_infield.py::test_infield_error[underrun_point] and
+       [underrun_end], and every in-field session case, whose first delivery
+       point comes after the start delay with no underrun
    * - 5
      - A compare pattern with an X chain hidden by the compare enables still
        fed all 16 outputs to the MISR.
@@ -69,15 +71,17 @@ First review
      - Serious
      - Each word carries its response through the prefetch FIFO, and the error
        is raised where the word is needed.
-     - Not built: the in-field build is not in this release
+     - test_top_infield.py::test_infield_bus_error_timing_independent_of_latency
+       (SLVERR under fast and slow memory, identical stop cycle and status),
+       test_axi_reader.py (SLVERR, DECERR and RLAST faults under two latencies)
    * - 7
      - After a framing error with bursts outstanding, a retried session took
        stale beats as its first words.
      - Serious
      - Start clears every stream queue. Reworked by second-review case 1
        below for the in-field reader.
-     - test_top_sessions.py::test_top_abort_then_clean_session; the in-field
-       part is not built
+     - test_top_sessions.py::test_top_abort_then_clean_session,
+       test_top_infield.py::test_infield_start_refused_while_draining_then_stale_beats_dropped
    * - 8
      - A single LBIST-to-stream switch reseeded the LFSR while LBIST clusters
        were still being placed.
@@ -87,7 +91,8 @@ First review
        golden compare when the N-th unload ends.
      - test_slice_assembler.py::test_slice_assembler (LBIST hand-over),
        test_top_sessions.py::test_top_session[top_c193_l24_compare_lbist]
-       (both golden compares and the exact cycle count)
+       (both golden compares and the exact cycle count),
+       test_top_infield.py::test_infield_lbist_to_stream_handover
    * - 9
      - A fail-block codeword decided whether the next cycle read raw bits,
        with the index add in the loop (about 3.2 ns), or a bubble the model
@@ -96,16 +101,19 @@ First review
      - Commit derives both fail codewords. Masked equalities beside the limit
        compares spot them, and a raw block is taken in the same cycle as its
        codeword.
-     - test_window_decoder.py::test_raw_block_straddles_words, and make
-       synth: the window loop has 1,411 ps of setup slack at the ASAP7 slow
-       corner after synthesis (no placement or routing)
+     - test_window_decoder.py (raw blocks straddling stream words in every
+       row shape), and make synth-decoder: the window loop through the row
+       decoder has 977 ps of setup slack at the ASAP7 slow corner after
+       synthesis (no placement or routing)
    * - 10
      - A burst of failed clusters stalled 60 % while per-pattern averages
        passed, and a 128-bit window refused ticks during long groups.
      - Serious
      - Budgets over every stretch, a 128-word stream FIFO and a 64-entry
-       command FIFO. Both 2 % cube sets are expected to miss the 20 % target.
-     - make stall (figures in the README, both sets miss the target)
+       command FIFO. The first build missed the 20 % target on both sets with
+       a one-codeword decoder, and the decoder change below withdrew the
+       expectation of a miss.
+     - make stall (uniform 8.4 %, cone 1.5 %, figures in the README)
 
 Second review
 -------------
@@ -126,9 +134,9 @@ Second review
      - Serious
      - Done and the error code rise a fixed 2 cycles after the error. A
        separate draining status refuses a new start, and RLAST ends its burst.
-       Written into the specification (In-field build rules).
-     - Not built yet: planned as an in-field test with a memory model that
-       drops beats
+       Written into the specification (In-field build).
+     - test_top_infield.py::test_infield_lost_beat_never_holds_done,
+       test_infield_error[early_rlast] and [missing_rlast]
    * - 2
      - The in-field start can arrive in any tick phase, so the same stream
        gave session lengths that differ by up to three cycles or a whole
@@ -138,7 +146,9 @@ Second review
        from the same phase. The tester build starts on the sync word and is
        already aligned.
      - Tester: test_session_controller.py::test_session_controller (start
-       cycle after the sync word). In-field: not built yet
+       cycle after the sync word). In-field:
+       test_top_infield.py::test_infield_start_phase (the same session
+       started in each of the four phases)
    * - 3
      - LBIST started before its profile could be activated, and a work-ahead
        swap then changed the geometry of a pattern in mid-load.
@@ -148,7 +158,8 @@ Second review
        whenever the next pattern's chain length differs.
      - test_profile_tables.py::test_profile_tables (activate),
        test_scan_sequencer.py::test_different_chain_lengths and
-       ::test_lbist_to_stream_length_change
+       ::test_lbist_to_stream_length_change,
+       test_top_infield.py::test_infield_lbist_refused_until_activate
    * - 4
      - TRST_N a few nanoseconds after a register request cleared the address
        and data while the core was taking them, or looked like a new request.
@@ -158,3 +169,61 @@ Second review
        Both sides of the handshake reset from rst_n.
      - test_tap.py::test_tap (TRST_N and Test-Logic-Reset in mid-request),
        test_top_sessions.py::test_top_tap_reset_while_request_in_flight
+
+Review of the decoder change
+----------------------------
+
+The first build decoded one codeword a cycle and missed the stall target by
+far. The plan changed to a whole decode step per cycle, and one reviewer read
+the changed plan against the requirements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A full-width failed cluster takes its fail-cluster codeword and four
+       Block codewords in one cycle. Built as a chain of added offsets with a
+       64-to-1 select per codeword, the loop needs several times the period,
+       and two codewords a cycle would leave the uniform set at about 140 % of
+       the decoder's capacity.
+     - Serious
+     - The window keeps its next bits in a register shifted by the one-hot
+       consumed count. The decoder finds the code length and fail flags at
+       every offset, turns them into one-hot next offsets and chains one-hot
+       offsets, each step an AND-OR over at most 24 predecessors. The
+       fallback of three codewords a cycle was not needed.
+     - make synth-decoder (977 ps of loop slack alone), make synth (loop
+       slack in the whole build), make stall
+   * - 2
+     - At 256 chains with two clusters left, a Cell and Length pair of log2
+       value 1 ends the pattern, but a later log2 lookup let the next cycle
+       read the next header's bits as codewords. At 200 chains the same delay
+       hid the slice position, so a failed cluster after a group took four
+       Block codewords where the short last cluster has one.
+     - Serious
+     - The Length codeword's log2 comes out of the decoder in the row's
+       cycle and selects one of the outcomes precomputed from registered
+       state, straight into the mode, position and placed-cluster registers.
+       Only cell entries, dictionary bytes and command formation sit in the
+       following stage, and command room counts the command in flight.
+     - test_decode_chain.py (exact_end_256, exact_end_255, exact_end_200,
+       short_fail_after_group_200), test_top_sessions.py::test_top_session
+       [top_c256_l16_groups_end_patterns], [top_c255_l16_groups_end_patterns],
+       [top_c200_l32_groups_end_patterns] and
+       [top_c197_l24_short_failed_after_group]
+   * - 3
+     - A group split at a pattern boundary needs a push for its rest after
+       the next header, but the row table gave it no cycle, so the design
+       and the model could each pick a different one.
+     - Minor
+     - The continuation has its own row: one cycle, no codeword, one group
+       command, with command room.
+     - test_decode_chain.py and test_decode_controller.py
+       (split_group_then_swap),
+       test_top_sessions.py::test_top_session[top_c256_l16_group_across_swap]

@@ -24,7 +24,7 @@ INDEX_MOD = 32
 
 OP_NONE, OP_STEP, OP_RAW32, OP_RAW64 = 0, 1, 2, 3
 MODE_CELL, MODE_LENGTH, MODE_BLOCK = 0, 1, 2
-CTL_RESET, CTL_START, CTL_BANK, CTL_LOAD = 1, 2, 4, 8
+CTL_RESET, CTL_START, CTL_BANK, CTL_LOAD, CTL_JUNK = 1, 2, 4, 8, 16
 CHECK_LOG2, CHECK_RAW, CHECK_COUNT = 1, 2, 4
 
 SOURCES = [
@@ -233,7 +233,8 @@ class Case:
 
     def __init__(self, name, seed, word_w=16, lanes=4, count=400, symbols=None, complete=None,
                  deep=0.3, fail_share=0.4, raw_share=0.1, invalid_share=0.0, go_low=0.1,
-                 room_low=0.1, none_share=0.03, supply=(0, 4), swaps=0, restart=None):
+                 room_low=0.1, none_share=0.03, supply=(0, 4), swaps=0, restart=None,
+                 junk_in_reset=False):
         self.name = name
         self.rng = rng = random.Random(seed)
         self.word_w = word_w
@@ -243,6 +244,7 @@ class Case:
         self.none_share = none_share
         self.supply = supply
         self.restart = restart
+        self.junk_in_reset = junk_in_reset
         if invalid_share:
             complete = False
         elif complete is None:
@@ -318,7 +320,7 @@ class Case:
         front = 0
         window = []
         count_known = False
-        reset_left = 2
+        reset_left = 4 if self.junk_in_reset else 2
 
         while True:
             ctl = CTL_RESET if reset_left else 0
@@ -336,6 +338,9 @@ class Case:
             if bank:
                 ctl |= CTL_BANK
             quiet = bool(ctl & (CTL_RESET | CTL_START))
+            junk = self.junk_in_reset and bool(ctl & CTL_RESET)
+            if junk:
+                ctl |= CTL_JUNK
             item = None if quiet else items[item_ptr]
             profile = self.profiles[bank]
 
@@ -343,11 +348,16 @@ class Case:
             avail = 0 if ctl & CTL_RESET else min(rng.randint(*self.supply), self.lanes,
                                                   src_end - src)
             op, mode, blocks_left, go, room = self.request(item, sub)
+            if junk:
+                # The testbench drives random tables in this cycle and checks only word room
+                op, go = rng.randrange(4), 1
 
             exp = {"take": 0, "taken": 0, "invalid": 0, "complete": 0, "fc": 0, "log2": 0,
                    "bt": 0, "consume": 0, "starved": 0, "index": [0] * SLOTS, "fb": 0,
                    "raw_block": [0] * SLOTS, "raw": 0, "check": CHECK_COUNT if count_known else 0}
-            if go and op in (OP_RAW32, OP_RAW64):
+            if junk:
+                pass
+            elif go and op in (OP_RAW32, OP_RAW64):
                 width = 32 if op == OP_RAW32 else 64
                 exp["raw"] = field(window[:width])
                 exp["check"] |= CHECK_RAW
@@ -585,3 +595,10 @@ def test_session_start_clears_window(tb16):
 def test_reset_mid_stream(tb16):
     case = Case("restart_reset", 73, restart="reset")
     run_case(tb16, case, 73)
+
+
+@pytest.mark.parametrize("seed", [74, 75, 76])
+def test_checkers_quiet_in_reset(tb16, seed):
+    # Random tables and requests while in reset, at the start and in mid-stream
+    case = Case(f"junk_in_reset_{seed}", seed, restart="reset", junk_in_reset=True)
+    run_case(tb16, case, seed)

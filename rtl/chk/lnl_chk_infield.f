@@ -7,6 +7,7 @@ rtl/chk/lnl_session_controller_chk.sv
 rtl/chk/lnl_axi_reader_chk.sv
 rtl/chk/lnl_bit_window_chk.sv
 rtl/chk/lnl_huffman_decoder_chk.sv
+rtl/chk/lnl_huffman_decoder_bind.sv
 rtl/chk/lnl_profile_tables_chk.sv
 rtl/chk/lnl_prpg_chk.sv
 rtl/chk/lnl_misr_chk.sv

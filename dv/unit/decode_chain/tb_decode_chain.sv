@@ -57,6 +57,37 @@ module tb_decode_chain;
       .profile(prof)
   );
 
+  // The decoder has no clock, so its checker runs on ours
+  lnl_huffman_decoder_chk u_decoder_chk (
+      .clk           (clk),
+      .rst           (rst),
+      .op            (dec.op),
+      .go            (dec.go),
+      .mode          (dec.mode),
+      .room          (dec.room),
+      .take          (dec.take),
+      .taken         (dec.taken),
+      .invalid       (dec.invalid),
+      .complete      (dec.complete),
+      .fail_cluster  (dec.fail_cluster),
+      .blocks_taken  (dec.blocks_taken),
+      .fail_block    (dec.fail_block),
+      .count         (window.count),
+      .consume       (window.consume),
+      .consume_sel   (window.consume_sel),
+      .starved       (window.starved),
+      .slot_block    (u_decoder.slot_block),
+      .slot_completes(u_decoder.slot_completes),
+      .slot_reached  (u_decoder.slot_reached),
+      .slot_allowed  (u_decoder.slot_allowed),
+      .slot_exists   (u_decoder.slot_exists),
+      .slot_valid    (u_decoder.slot_valid),
+      .slot_invalid  (u_decoder.slot_invalid),
+      .slot_at       (u_decoder.slot_at),
+      .length_match  (u_decoder.length_match),
+      .block_raw     (u_decoder.block_raw)
+  );
+
   lnl_profile_tables u_tables (
       .clk    (clk),
       .rst    (rst),

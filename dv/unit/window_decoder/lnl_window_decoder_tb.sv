@@ -16,6 +16,7 @@ module lnl_window_decoder_tb;
   localparam int unsigned CTL_START = 1;
   localparam int unsigned CTL_BANK = 2;
   localparam int unsigned CTL_LOAD = 3;
+  localparam int unsigned CTL_JUNK = 4;
 
   // Vector check bits
   localparam int unsigned CHECK_LOG2 = 0;
@@ -49,6 +50,37 @@ module lnl_window_decoder_tb;
       .window (window),
       .dec    (dec),
       .profile(profile)
+  );
+
+  // The decoder has no clock, so its checker runs on ours
+  lnl_huffman_decoder_chk u_decoder_chk (
+      .clk           (clk),
+      .rst           (rst),
+      .op            (dec.op),
+      .go            (dec.go),
+      .mode          (dec.mode),
+      .room          (dec.room),
+      .take          (dec.take),
+      .taken         (dec.taken),
+      .invalid       (dec.invalid),
+      .complete      (dec.complete),
+      .fail_cluster  (dec.fail_cluster),
+      .blocks_taken  (dec.blocks_taken),
+      .fail_block    (dec.fail_block),
+      .count         (window.count),
+      .consume       (window.consume),
+      .consume_sel   (window.consume_sel),
+      .starved       (window.starved),
+      .slot_block    (u_decoder.slot_block),
+      .slot_completes(u_decoder.slot_completes),
+      .slot_reached  (u_decoder.slot_reached),
+      .slot_allowed  (u_decoder.slot_allowed),
+      .slot_exists   (u_decoder.slot_exists),
+      .slot_valid    (u_decoder.slot_valid),
+      .slot_invalid  (u_decoder.slot_invalid),
+      .slot_at       (u_decoder.slot_at),
+      .length_match  (u_decoder.length_match),
+      .block_raw     (u_decoder.block_raw)
   );
 
   always #5 clk = !clk;
@@ -112,11 +144,35 @@ module lnl_window_decoder_tb;
     end
   endtask
 
+  // Random tables and a request, as the decoder sees them before the first edge
+  function automatic lnl_dec_table_t junk_table();
+    logic [$bits(lnl_dec_table_t)-1:0] value;
+    for (int i = 0; i < $bits(lnl_dec_table_t); i++) begin
+      value[i] = 1'($urandom);
+    end
+    return value;
+  endfunction
+
+  // The length counts stay out of range so that the formal checker ignores the row
+  function automatic lnl_profile_t junk_profile();
+    lnl_profile_t value;
+    for (int i = 0; i < $bits(lnl_profile_t); i++) begin
+      value[i] = 1'($urandom);
+    end
+    value.len_count = '1;
+    return value;
+  endfunction
+
   task automatic drive(input int unsigned bank);
     rst = v_ctl[CTL_RESET];
     session.start = v_ctl[CTL_START];
-    profile.table_active = tables[bank];
-    profile.active = profiles[bank];
+    if (v_ctl[CTL_JUNK]) begin
+      profile.table_active = junk_table();
+      profile.active = junk_profile();
+    end else begin
+      profile.table_active = tables[bank];
+      profile.active = profiles[bank];
+    end
     words.avail = LNL_LANE_CNT_W'(v_avail);
     for (int n = 0; n < WORD_LANES; n++) begin
       // Lanes past avail carry junk, which the window must ignore
@@ -132,6 +188,9 @@ module lnl_window_decoder_tb;
   task automatic check(input int unsigned cycle);
     int unsigned taken_slots;
     expect_equal(cycle, "word room", 64'(words.room), v_word_room);
+    if (v_ctl[CTL_JUNK]) begin
+      return;
+    end
     if (v_check[CHECK_COUNT]) begin
       expect_equal(cycle, "count", 64'(window.count), v_count);
     end

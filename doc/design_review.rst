@@ -227,3 +227,64 @@ the changed plan against the requirements.
      - test_decode_chain.py and test_decode_controller.py
        (split_group_then_swap),
        test_top_sessions.py::test_top_session[top_c256_l16_group_across_swap]
+
+Review of the tester build's code
+---------------------------------
+
+The tester build's RTL and testbench were read once more after they first ran
+end to end. Each finding got its change and a test that fails without it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - lnl_core took the session interface without a modport, so the stock
+       flow's synthesis could not read it with its hierarchy kept.
+     - Minor
+     - Every interface port has a modport. The core drives its units from an
+       internal broadcast interface and passes the session state out on the
+       control modport.
+     - make lint (both builds), make synth-hier (per-unit cells and slack
+       with the hierarchy kept)
+   * - 2
+     - After a trial placement the tightest path (+155 ps) ended on the enable
+       of the 64-bit session cycle counter.
+     - Minor
+     - The counter is two halves with a registered carry, and the count read
+       is exact.
+     - test_session_controller.py (counter wrap across the halves), make synth
+   * - 3
+     - The cycle predictor did not model errors, abort, the watchdog or a
+       core reset, so those top-level tests checked only end state.
+     - Serious
+     - The predictor gives the error cycle, the last shift and capture
+       pulse, the scan-enable fall, the return of the domain clocks, the
+       cycle done is seen and the counters read afterwards. The testbench
+       checks them cycle by cycle, and a core reset is checked every cycle
+       against the specification's reset rules.
+     - test_top_sessions.py::test_top_watchdog_stop,
+       ::test_top_abort_then_clean_session, ::test_top_abort_crossing,
+       ::test_top_session[top_c200_l40_framing_error] and
+       [top_c193_l24_profile_error], ::test_top_core_reset_during_capture
+       and ::test_top_core_reset_during_shift, test_model_errors.py
+   * - 4
+     - Cover points existed only in the decode controller's checker.
+     - Minor
+     - Every bound checker has the cover points its unit needs, and make
+       coverage requires each to be hit.
+     - make coverage
+   * - 5
+     - Unit testbenches repeated clock, reset and drive code, and the decode
+       controller's testbench read internal signals by name, so a renamed
+       signal could blind it.
+     - Minor
+     - A common testbench package in dv/unit/common. The decode controller's
+       testbench drives and checks its ports and checker outputs only.
+     - test_decode_controller.py, and the unit tests that use the common
+       package (capture, sequencer, compactor, failure log)

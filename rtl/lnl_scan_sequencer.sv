@@ -54,6 +54,7 @@ module lnl_scan_sequencer
 
   // Pattern context
   logic        [                  15:0] lbist_index;
+  logic                                 lbist_final;
   logic        [        LNL_CHAINS-1:0] lbist_mask;
   lnl_record_t                          lbist_record;
   logic                                 load_started;
@@ -105,10 +106,14 @@ module lnl_scan_sequencer
     end
   end
 
+  // In an LBIST-only session the last LBIST pattern is also the flush
+  assign lbist_final = (lbist_index + 1'b1 == session.lbist_patterns);
+
   always_comb begin
     lbist_record              = '0;
     lbist_record.pattern      = lbist_index;
     lbist_record.capture_code = cfg.lbist_capture_code;
+    lbist_record.last         = session.lbist_only && lbist_final;
     lbist_record.lbist        = 1'b1;
     lbist_record.geometry     = session.lbist_geometry;
     lbist_record.mask         = lbist_mask;
@@ -313,7 +318,7 @@ module lnl_scan_sequencer
       load_started <= !load_last;
       load_count   <= load_last ? '0 : load_count + 1'b1;
       if (!load_started) begin
-        load_lbist_end <= next_lbist && (lbist_index + 1'b1 == session.lbist_patterns);
+        load_lbist_end <= next_lbist && lbist_final;
         if (next_lbist) begin
           lbist_index <= lbist_index + 1'b1;
         end

@@ -1,5 +1,13 @@
-# Setup timing of the synthesized tester build at the ASAP7 slow corner
-set out build/synth
+# Setup timing of a flat synthesized build at the ASAP7 slow corner
+if { ![info exists top] } {
+  set top lnl_top_tester
+}
+if { ![info exists sdc] } {
+  set sdc syn/lnl.sdc
+}
+if { ![info exists out] } {
+  set out build/synth
+}
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 foreach lib {
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
@@ -10,9 +18,9 @@ foreach lib {
 } {
   read_liberty $lib_dir/$lib
 }
-read_verilog $out/lnl_top_tester.v
-link_design lnl_top_tester
-read_sdc syn/lnl.sdc
+read_verilog $out/$top.v
+link_design $top
+read_sdc $sdc
 
 proc worst_setup {args} {
   set ends [find_timing_paths -path_delay max -group_path_count 1 {*}$args]
@@ -48,17 +56,29 @@ foreach cell [get_cells *] {
 }
 lappend lines [format "cell area: %.0f um2" $area]
 
-foreach clock {clk tck} {
-  lappend lines "worst setup slack $clock: [worst_setup -path_group $clock] ps"
+foreach clock [get_clocks *] {
+  set name [get_name $clock]
+  lappend lines "worst setup slack $name: [worst_setup -path_group $name] ps"
 }
 lappend lines "worst recovery slack: [worst_setup -path_group asynchronous] ps"
 
-set window_regs [get_cells -quiet {u_core.u_bit_window.read_ptr* u_core.u_bit_window.count*}]
+# Decoder loop. The decoder holds no state, so every path from the window's
+# flops back to them runs through it.
+set register_names {}
+foreach cell [all_registers -cells] {
+  dict set register_names [get_full_name $cell] 1
+}
+set window_regs {}
+foreach cell [get_cells -quiet u_core.u_bit_window.*] {
+  if { [dict exists $register_names [get_full_name $cell]] } {
+    lappend window_regs $cell
+  }
+}
 if { [llength $window_regs] == 0 } {
-  error "window pointer and count flops not found"
+  error "bit window flops not found"
 }
 set controller_regs [get_cells -quiet u_core.u_decode_controller.*]
-lappend lines "decoder loop, window pointer and count to themselves:\
+lappend lines "decoder loop, window flops through the decoder to themselves:\
   [worst_setup -from $window_regs -to $window_regs] ps"
 lappend lines "decoder loop, window to decode controller:\
   [worst_setup -from $window_regs -to $controller_regs] ps"
@@ -68,19 +88,24 @@ report_checks -path_delay max -from $window_regs -to $controller_regs \
   -fields {slew cap fanout} -digits 1 >> $out/decoder_loop.txt
 lappend lines "scan_enable port: [worst_setup -to [get_ports scan_enable]] ps"
 
-foreach unit {
-  u_tester_ingress u_jtag_tap u_core.u_bit_window
-  u_core.u_profile_tables u_core.u_decode_controller u_core.u_slice_assembler
-  u_core.u_scan_sequencer u_core.u_capture_clock u_core.u_xmask_compactor
-  u_core.u_misr u_core.u_response_checker u_core.u_fail_log
-  u_core.u_session_controller u_core.u_regfile
-} {
-  set regs [get_cells -quiet $unit.*]
-  if { [llength $regs] == 0 } {
-    error "no cells of $unit found"
+# Units named from their flops: instances of the top and of u_core. Flops
+# named after an interface signal (reg_bus, u_core.unload) are left out here.
+set units {}
+foreach name [dict keys $register_names] {
+  set parts [split $name .]
+  if { [llength $parts] > 2 && [lindex $parts 0] eq "u_core" } {
+    set unit [join [lrange $parts 0 1] .]
+  } elseif { [llength $parts] > 1 && [lindex $parts 0] ne "u_core" } {
+    set unit [lindex $parts 0]
   } else {
-    lappend lines "  endpoints in $unit: [worst_setup -to $regs] ps"
+    continue
   }
+  if { [string match u_* [lindex [split $unit .] end]] } {
+    dict set units $unit 1
+  }
+}
+foreach unit [lsort [dict keys $units]] {
+  lappend lines "  endpoints in $unit: [worst_setup -to [get_cells $unit.*]] ps"
 }
 
 set summary [open $out/summary.txt w]

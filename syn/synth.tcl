@@ -1,7 +1,17 @@
-# Flat synthesis of the tester build onto the ASAP7 slow-corner cells
+# Flat synthesis onto the ASAP7 slow-corner cells, of the tester build unless
+# a caller sets top, file_list and out first
 yosys -import
 
-set out build/synth
+if { ![info exists top] } {
+  set top lnl_top_tester
+}
+if { ![info exists file_list] } {
+  set file_list rtl/lnl_tester.f
+}
+if { ![info exists out] } {
+  set out build/synth
+}
+file mkdir $out
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 set libs [list \
@@ -22,11 +32,11 @@ foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
 
 # Cells as black boxes, then the design
 read_liberty -overwrite -setattr liberty_cell -lib {*}$libs
-read_slang -D SYNTHESIS --ignore-assertions -f rtl/lnl_tester.f --top lnl_top_tester
-hierarchy -check -top lnl_top_tester
+read_slang -D SYNTHESIS --ignore-assertions -f $file_list --top $top
+hierarchy -check -top $top
 
 # Generic synthesis, with Kogge-Stone carry for the adders
-synth -flatten -noabc -top lnl_top_tester \
+synth -flatten -noabc -top $top \
   -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 chformal -remove
 yosys rename -wire
@@ -52,4 +62,4 @@ insbuf -buf BUFx2_ASAP7_75t_R A Y
 
 tee -o $out/check.txt check -assert -mapped
 tee -q -o $out/cells.txt stat {*}$lib_args
-write_verilog -noattr -noexpr -nohex -nodec $out/lnl_top_tester.v
+write_verilog -noattr -noexpr -nohex -nodec $out/$top.v

@@ -10,21 +10,47 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 GOAL = 90.0
 ARMS = ("if", "else", "elsif", "case", "cond_then", "cond_else")
+CHECKERS = ROOT / "rtl" / "chk"
+COVER = re.compile(r"(?:\b(\w+)\s*:\s*)?\bcover\s+property\b")
 
 
 def read_exclusions(path):
+    """Line ranges of rtl files, and cover points of checkers, each with a reason."""
     excluded = []
+    covers = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
         fields = line.split(maxsplit=2)
-        match = re.fullmatch(r"(\d+)(?:-(\d+))?", fields[1]) if len(fields) > 1 else None
-        if len(fields) < 3 or not match or not (ROOT / fields[0]).is_file():
-            sys.exit(f"{path.name}:{number}: need an rtl file, a line range and a reason")
-        first = int(match.group(1))
-        excluded.append((fields[0], set(range(first, int(match.group(2) or first) + 1))))
-    return excluded
+        if len(fields) < 3 or not (ROOT / fields[0]).is_file():
+            sys.exit(f"{path.name}:{number}: need an rtl file, a line range or label and a reason")
+        match = re.fullmatch(r"(\d+)(?:-(\d+))?", fields[1])
+        if match:
+            first = int(match.group(1))
+            excluded.append((fields[0], set(range(first, int(match.group(2) or first) + 1))))
+        elif re.fullmatch(r"[A-Za-z_]\w*", fields[1]) and fields[0].startswith("rtl/chk/"):
+            covers.append((pathlib.Path(fields[0]).name, fields[1]))
+        else:
+            sys.exit(f"{path.name}:{number}: need an rtl file, a line range or label and a reason")
+    return excluded, covers
+
+
+def scan_covers():
+    """Every cover property of the bound checkers, by file and label."""
+    found = {}
+    unnamed = []
+    for path in sorted(CHECKERS.glob("*.sv")):
+        text = re.sub(r"/\*.*?\*/", lambda m: "\n" * m.group(0).count("\n"), path.read_text(),
+                      flags=re.S)
+        text = re.sub(r"//[^\n]*", "", text)
+        for match in COVER.finditer(text):
+            line = text.count("\n", 0, match.start()) + 1
+            if match.group(1) is None:
+                unnamed.append(f"{path.relative_to(ROOT).as_posix()}:{line}")
+            else:
+                found[(path.name, match.group(1))] = line
+    return found, unnamed
 
 
 def relative(path):
@@ -46,7 +72,7 @@ def read_lines(info):
 
 
 def read_points(merged):
-    """Branch and user points, summed over instances."""
+    """Branch points and cover points, summed over instances."""
     branches = collections.defaultdict(dict)
     points = {}
     for line in merged.read_text(errors="replace").splitlines():
@@ -61,8 +87,8 @@ def read_points(merged):
             key = (int(fields["l"]), fields.get("n"), fields.get("o"))
             branches[source][key] = branches[source].get(key, 0) + count
         elif fields.get("t") == "user":
-            name = f"{pathlib.Path(source).name}:{fields['l']} {fields.get('o', '')}"
-            points[name] = points.get(name, 0) + count
+            key = (pathlib.Path(source).name, fields.get("o", ""))
+            points[key] = points.get(key, 0) + count
     return branches, points
 
 
@@ -92,7 +118,8 @@ def main():
     branches, points = read_points(merged)
     excluded = collections.defaultdict(set)
     failures = []
-    for source, numbers in read_exclusions(args.exclusions):
+    line_exclusions, cover_exclusions = read_exclusions(args.exclusions)
+    for source, numbers in line_exclusions:
         excluded[source] |= numbers
         counts = [count for number, count in lines.get(source, {}).items() if number in numbers]
         if not counts or any(counts):
@@ -124,10 +151,24 @@ def main():
           f" {totals[2]:5}/{totals[3]:<5} {branch_pct:5.1f}%")
 
     (args.out / "uncovered.txt").write_text("".join(f"{item}\n" for item in sorted(uncovered)))
-    unhit = sorted(name for name, count in points.items() if not count)
-    print(f"Cover points: {len(points) - len(unhit)} of {len(points)} hit")
-    for name, count in sorted(points.items()):
-        print(f"  {name:50} {count}")
+    # Cover points come from the checker sources, so a checker that no test
+    # compiles shows up as missed instead of vanishing from the count
+    declared, unnamed = scan_covers()
+    for key in cover_exclusions:
+        if key not in declared:
+            failures.append(f"cover exclusion {key[0]} {key[1]} names no cover point")
+        elif points.get(key, 0):
+            failures.append(f"cover exclusion {key[0]} {key[1]} was hit")
+    required = sorted(key for key in declared if key not in cover_exclusions)
+    unhit = [key for key in required if not points.get(key, 0)]
+    print(f"Cover points: {len(required) - len(unhit)} of {len(required)} hit,"
+          f" {len(cover_exclusions)} excluded")
+    for key in required:
+        print(f"  {key[0] + ' ' + key[1]:60} {points.get(key, 0)}")
+    for key in unhit:
+        print(f"MISS: {key[0]}:{declared[key]} {key[1]}")
+    for place in unnamed:
+        failures.append(f"cover property without a label at {place}")
 
     if missing:
         failures.append("no coverage data for " + ", ".join(missing))
@@ -135,8 +176,10 @@ def main():
         failures.append(f"line coverage {line_pct:.1f}% is below {GOAL:.0f}%")
     if branch_pct < GOAL:
         failures.append(f"branch coverage {branch_pct:.1f}% is below {GOAL:.0f}%")
-    if not points or unhit:
-        failures.append("cover points not hit")
+    if not required:
+        failures.append("no cover points found in rtl/chk")
+    if unhit:
+        failures.append(f"{len(unhit)} cover points not hit")
     for failure in failures:
         print(f"FAIL: {failure}")
     return 1 if failures else 0

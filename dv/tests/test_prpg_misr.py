@@ -14,6 +14,7 @@ SOURCES = [
     "rtl/lnl_misr.sv",
     "rtl/chk/lnl_prpg_chk.sv",
     "rtl/chk/lnl_misr_chk.sv",
+    "dv/unit/common/lnl_unit_clock.sv",
     "dv/unit/prpg/tb_prpg_misr.sv",
 ]
 

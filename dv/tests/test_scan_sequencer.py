@@ -85,6 +85,15 @@ def test_lbist_to_stream_length_change(binary):
 
 
 @pytest.mark.parametrize("seed", [1, 2, 3, 4])
+def test_lbist_only_last_pattern_is_the_flush(binary, seed):
+    result = run(binary, "lbist_only", seed=seed, repeats=6)
+    # Every session ends with its last LBIST pattern unloaded alone
+    assert result["alone"] == 6
+    assert result["patterns"] >= 6
+    assert result["overlaps"] == result["patterns"] - 6
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3, 4])
 def test_error_stop_no_pulse_after_next_cycle(binary, seed):
     run(binary, "error_stop", seed=seed, repeats=15)
 

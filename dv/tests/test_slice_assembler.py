@@ -16,6 +16,7 @@ SOURCES = [
     "rtl/lnl_slice_assembler.sv",
     "rtl/chk/lnl_prpg_chk.sv",
     "rtl/chk/lnl_slice_assembler_chk.sv",
+    "dv/unit/common/lnl_unit_clock.sv",
     "dv/unit/assembler/tb_slice_assembler.sv",
 ]
 

@@ -22,6 +22,11 @@ module lnl_capture_clock_chk
   lnl_desc_t                        burst_desc;
   logic      [LNL_DOMAINS-1:0][2:0] burst_pulses;
   logic      [LNL_DOMAINS-1:0]      count_ok;
+  logic      [LNL_DOMAINS-1:0]      last_pulsed;
+  logic      [            4:1]      count_seen;
+  logic                             staggered;
+  logic      [LNL_DOMAINS-1:0]      first_domain;
+  logic      [LNL_DOMAINS-1:0]      last_domain;
 
   // Pulse count per domain over one burst
   always_ff @(posedge clk) begin
@@ -48,6 +53,28 @@ module lnl_capture_clock_chk
     end
   end
 
+  // Domain that pulsed last in the burst
+  always_ff @(posedge clk) begin
+    if (rst || halt || !gated || (burst_start && state == IDLE)) begin
+      last_pulsed <= '0;
+    end else if (capture_en != '0) begin
+      last_pulsed <= capture_en;
+    end
+  end
+
+  always_comb begin
+    for (int n = 1; n <= 4; n++) begin
+      count_seen[n] = 1'b0;
+      for (int d = 0; d < LNL_DOMAINS; d++) begin
+        count_seen[n] |= burst_desc.domain_en[d] && (burst_pulses[d] == 3'(n));
+      end
+    end
+  end
+
+  assign staggered = (burst_desc.mode == LNL_CAPTURE_LOC) && ($countones(burst_desc.domain_en) > 1);
+  assign first_domain = (staggered && burst_pulses == '0) ? capture_en : '0;
+  assign last_domain = (staggered && burst_done) ? last_pulsed : '0;
+
   a_burst_count :
   assert property (@(posedge clk) disable iff (rst || halt) burst_done |-> (count_ok == '1));
 
@@ -72,6 +99,74 @@ module lnl_capture_clock_chk
 
   a_open_outside_session :
   assert property (@(posedge clk) (rst || !gated) |-> (gate_enable == '1));
+
+  // Coverage
+  c_loc_pulses_1 :
+  cover property (@(posedge clk) disable iff (rst || halt)
+      burst_done && burst_desc.mode == LNL_CAPTURE_LOC && count_seen[1]);
+
+  c_loc_pulses_2 :
+  cover property (@(posedge clk) disable iff (rst || halt)
+      burst_done && burst_desc.mode == LNL_CAPTURE_LOC && count_seen[2]);
+
+  c_loc_pulses_3 :
+  cover property (@(posedge clk) disable iff (rst || halt)
+      burst_done && burst_desc.mode == LNL_CAPTURE_LOC && count_seen[3]);
+
+  c_loc_pulses_4 :
+  cover property (@(posedge clk) disable iff (rst || halt)
+      burst_done && burst_desc.mode == LNL_CAPTURE_LOC && count_seen[4]);
+
+  c_los_pulses_1 :
+  cover property (@(posedge clk) disable iff (rst || halt)
+      burst_done && burst_desc.mode == LNL_CAPTURE_LOS && count_seen[1]);
+
+  c_los_pulses_2 :
+  cover property (@(posedge clk) disable iff (rst || halt)
+      burst_done && burst_desc.mode == LNL_CAPTURE_LOS && count_seen[2]);
+
+  c_los_pulses_3 :
+  cover property (@(posedge clk) disable iff (rst || halt)
+      burst_done && burst_desc.mode == LNL_CAPTURE_LOS && count_seen[3]);
+
+  c_los_pulses_4 :
+  cover property (@(posedge clk) disable iff (rst || halt)
+      burst_done && burst_desc.mode == LNL_CAPTURE_LOS && count_seen[4]);
+
+  c_gap :
+  cover property (@(posedge clk) disable iff (rst || halt) state == GAP && burst_desc.gap != '0);
+
+  // Each domain first and last in a staggered burst
+  c_first_domain_0 :
+  cover property (@(posedge clk) disable iff (rst || halt) first_domain[0]);
+
+  c_first_domain_1 :
+  cover property (@(posedge clk) disable iff (rst || halt) first_domain[1]);
+
+  c_first_domain_2 :
+  cover property (@(posedge clk) disable iff (rst || halt) first_domain[2]);
+
+  c_first_domain_3 :
+  cover property (@(posedge clk) disable iff (rst || halt) first_domain[3]);
+
+  c_last_domain_0 :
+  cover property (@(posedge clk) disable iff (rst || halt) last_domain[0]);
+
+  c_last_domain_1 :
+  cover property (@(posedge clk) disable iff (rst || halt) last_domain[1]);
+
+  c_last_domain_2 :
+  cover property (@(posedge clk) disable iff (rst || halt) last_domain[2]);
+
+  c_last_domain_3 :
+  cover property (@(posedge clk) disable iff (rst || halt) last_domain[3]);
+
+  // Bursts cut short
+  c_halt_in_burst :
+  cover property (@(posedge clk) disable iff (rst) halt && state != IDLE);
+
+  c_reset_in_burst :
+  cover property (@(posedge clk) rst && state != IDLE);
 
 endmodule
 

@@ -36,6 +36,19 @@ module lnl_fail_log_chk
   assert property (@(posedge clk) disable iff (rst)
     clear |=> empty && !overflow && (dropped == '0));
 
+  // Coverage
+  c_full :
+  cover property (@(posedge clk) disable iff (rst) full);
+
+  c_dropped :
+  cover property (@(posedge clk) disable iff (rst) push && full && !clear);
+
+  c_push_and_pop :
+  cover property (@(posedge clk) disable iff (rst) fifo_push && fifo_pop);
+
+  c_clear_with_entries :
+  cover property (@(posedge clk) disable iff (rst) clear && !empty);
+
 endmodule
 
 bind lnl_fail_log lnl_fail_log_chk u_lnl_fail_log_chk (

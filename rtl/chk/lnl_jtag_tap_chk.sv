@@ -11,7 +11,10 @@ module lnl_jtag_tap_chk
     input logic                      hold_write,
     input logic [LNL_REG_ADDR_W-1:0] hold_addr,
     input logic [LNL_REG_DATA_W-1:0] hold_wdata,
-    input logic                      ack_sync
+    input logic                      ack_sync,
+    input logic [      LNL_IR_W-1:0] ir,
+    input logic                      busy,
+    input logic                      access_refuse
 );
 
   // Synchronizer outputs are random until the first reset reaches them, and
@@ -118,17 +121,94 @@ module lnl_jtag_tap_chk
       {hold_write, hold_addr, hold_wdata}
   ));
 
+  // Every controller state
+  c_state_reset :
+  cover property (@(posedge tck) disable iff (!trst_n) state == RESET);
+
+  c_state_idle :
+  cover property (@(posedge tck) disable iff (!trst_n) state == IDLE);
+
+  c_state_select_dr :
+  cover property (@(posedge tck) disable iff (!trst_n) state == SELECT_DR);
+
+  c_state_capture_dr :
+  cover property (@(posedge tck) disable iff (!trst_n) state == CAPTURE_DR);
+
+  c_state_shift_dr :
+  cover property (@(posedge tck) disable iff (!trst_n) state == SHIFT_DR);
+
+  c_state_exit1_dr :
+  cover property (@(posedge tck) disable iff (!trst_n) state == EXIT1_DR);
+
+  c_state_pause_dr :
+  cover property (@(posedge tck) disable iff (!trst_n) state == PAUSE_DR);
+
+  c_state_exit2_dr :
+  cover property (@(posedge tck) disable iff (!trst_n) state == EXIT2_DR);
+
+  c_state_update_dr :
+  cover property (@(posedge tck) disable iff (!trst_n) state == UPDATE_DR);
+
+  c_state_select_ir :
+  cover property (@(posedge tck) disable iff (!trst_n) state == SELECT_IR);
+
+  c_state_capture_ir :
+  cover property (@(posedge tck) disable iff (!trst_n) state == CAPTURE_IR);
+
+  c_state_shift_ir :
+  cover property (@(posedge tck) disable iff (!trst_n) state == SHIFT_IR);
+
+  c_state_exit1_ir :
+  cover property (@(posedge tck) disable iff (!trst_n) state == EXIT1_IR);
+
+  c_state_pause_ir :
+  cover property (@(posedge tck) disable iff (!trst_n) state == PAUSE_IR);
+
+  c_state_exit2_ir :
+  cover property (@(posedge tck) disable iff (!trst_n) state == EXIT2_IR);
+
+  c_state_update_ir :
+  cover property (@(posedge tck) disable iff (!trst_n) state == UPDATE_IR);
+
+  // Instructions in force while a data register shifts
+  c_ir_idcode :
+  cover property (@(posedge tck) disable iff (!trst_n) state == SHIFT_DR && ir == LNL_IR_IDCODE);
+
+  c_ir_reg_access :
+  cover property (@(posedge tck) disable iff (!trst_n)
+      state == SHIFT_DR && ir == LNL_IR_REG_ACCESS);
+
+  c_ir_bypass :
+  cover property (@(posedge tck) disable iff (!trst_n) state == SHIFT_DR && ir == LNL_IR_BYPASS);
+
+  c_ir_unassigned :
+  cover property (@(posedge tck) disable iff (!trst_n)
+      state == SHIFT_DR && !(ir inside {LNL_IR_IDCODE, LNL_IR_REG_ACCESS, LNL_IR_BYPASS}));
+
+  // Refusals and resets in mid-request
+  c_refused_busy :
+  cover property (@(posedge tck) disable iff (!trst_n) access_refuse && busy && !tck_rst);
+
+  c_refused_core_reset :
+  cover property (@(posedge tck) disable iff (!trst_n) access_refuse && tck_rst);
+
+  c_tap_reset_in_request :
+  cover property (@(posedge tck) disable iff (inactive) state == RESET && hold_req);
+
 endmodule
 
 bind lnl_jtag_tap lnl_jtag_tap_chk u_lnl_jtag_tap_chk (
-    .tck       (tck),
-    .trst_n    (trst_n),
-    .tck_rst   (tck_rst),
-    .tms       (tms),
-    .state     (state),
-    .hold_req  (hold_req),
-    .hold_write(hold_write),
-    .hold_addr (hold_addr),
-    .hold_wdata(hold_wdata),
-    .ack_sync  (ack_sync)
+    .tck          (tck),
+    .trst_n       (trst_n),
+    .tck_rst      (tck_rst),
+    .tms          (tms),
+    .state        (state),
+    .hold_req     (hold_req),
+    .hold_write   (hold_write),
+    .hold_addr    (hold_addr),
+    .hold_wdata   (hold_wdata),
+    .ack_sync     (ack_sync),
+    .ir           (ir),
+    .busy         (busy),
+    .access_refuse(access_refuse)
 );

@@ -2,11 +2,14 @@
 module lnl_misr_chk
   import lnl_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst,
-    input logic                  clear,
-    input logic                  valid,
-    input logic [LNL_LFSR_W-1:0] signature
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   clear,
+    input logic                   valid,
+    input logic                   compare,
+    input logic [LNL_OUTPUTS-1:0] data,
+    input logic [LNL_OUTPUTS-1:0] enable,
+    input logic [ LNL_LFSR_W-1:0] signature
 );
 
   a_clear :
@@ -17,6 +20,13 @@ module lnl_misr_chk
       signature
   )));
 
+  // Coverage
+  c_compare_gated :
+  cover property (@(posedge clk) disable iff (rst) valid && compare && (data & ~enable) != '0);
+
+  c_clear_and_valid :
+  cover property (@(posedge clk) disable iff (rst) clear && valid);
+
 endmodule
 
 bind lnl_misr lnl_misr_chk u_chk (
@@ -24,5 +34,8 @@ bind lnl_misr lnl_misr_chk u_chk (
     .rst      (rst),
     .clear    (clear),
     .valid    (resp.valid),
+    .compare  (resp.compare),
+    .data     (resp.data),
+    .enable   (resp.enable),
     .signature(signature)
 );

@@ -50,6 +50,22 @@ module lnl_profile_tables_chk
   a_activate_idle :
   assert property (@(posedge clk) disable iff (rst) activate_fire |-> (!armed && !running));
 
+  // Coverage
+  c_commit :
+  cover property (@(posedge clk) disable iff (rst) commit_fire);
+
+  c_swap :
+  cover property (@(posedge clk) disable iff (rst) swap_req && swap_ok);
+
+  c_swap_not_ready :
+  cover property (@(posedge clk) disable iff (rst) swap_req && !swap_ok);
+
+  c_activate :
+  cover property (@(posedge clk) disable iff (rst) activate_fire);
+
+  c_reset_in_commit :
+  cover property (@(posedge clk) rst && shadow_state == LNL_SHADOW_COMMITTING);
+
 endmodule
 
 bind lnl_profile_tables lnl_profile_tables_chk u_chk (

@@ -2,12 +2,13 @@
 module lnl_prpg_chk
   import lnl_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst,
-    input logic                  load,
-    input logic [LNL_LFSR_W-1:0] seed,
-    input logic                  step,
-    input logic [LNL_LFSR_W-1:0] state
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       load,
+    input logic      [LNL_LFSR_W-1:0] seed,
+    input logic                       step,
+    input lnl_cell_t                  cell_sel,
+    input logic      [LNL_LFSR_W-1:0] state
 );
 
   a_load :
@@ -20,13 +21,27 @@ module lnl_prpg_chk
   a_nonzero :
   assert property (@(posedge clk) disable iff (rst) (!load && (state != '0)) |=> (state != '0));
 
+  // Coverage
+  c_load :
+  cover property (@(posedge clk) disable iff (rst) load && seed != '0);
+
+  c_step :
+  cover property (@(posedge clk) disable iff (rst) step && !load);
+
+  c_inverted_cell :
+  cover property (@(posedge clk) disable iff (rst) step && cell_sel.inverted);
+
+  c_last_cell_inverted :
+  cover property (@(posedge clk) disable iff (rst) step && cell_sel.inverted && cell_sel.tap == '1);
+
 endmodule
 
 bind lnl_prpg lnl_prpg_chk u_chk (
-    .clk  (clk),
-    .rst  (rst),
-    .load (load),
-    .seed (seed),
-    .step (step),
-    .state(state)
+    .clk     (clk),
+    .rst     (rst),
+    .load    (load),
+    .seed    (seed),
+    .step    (step),
+    .cell_sel(cell_sel),
+    .state   (state)
 );

@@ -4,6 +4,11 @@ module lnl_response_checker_chk
 (
     input logic                   clk,
     input logic                   rst,
+    input logic                   resp_valid,
+    input logic                   resp_compare,
+    input logic [LNL_OUTPUTS-1:0] resp_data,
+    input logic [LNL_OUTPUTS-1:0] resp_expected,
+    input logic [LNL_OUTPUTS-1:0] resp_enable,
     input logic                   mismatch_seen,
     input logic                   start,
     input logic                   log_push,
@@ -21,11 +26,31 @@ module lnl_response_checker_chk
   a_fail_cleared_at_start :
   assert property (@(posedge clk) disable iff (rst) start |=> !response_fail);
 
+  // Coverage
+  c_mismatch :
+  cover property (@(posedge clk) disable iff (rst) log_push);
+
+  c_mismatch_many_outputs :
+  cover property (@(posedge clk) disable iff (rst) log_push && !$onehot(log_mismatch));
+
+  c_difference_not_enabled :
+  cover property (@(posedge clk) disable iff (rst)
+      resp_valid && resp_compare && ((resp_data ^ resp_expected) & ~resp_enable) != '0);
+
+  c_compare_match :
+  cover property (@(posedge clk) disable iff (rst)
+      resp_valid && resp_compare && resp_enable != '0 && !mismatch_seen);
+
 endmodule
 
 bind lnl_response_checker lnl_response_checker_chk u_lnl_response_checker_chk (
     .clk          (clk),
     .rst          (rst),
+    .resp_valid   (resp.valid),
+    .resp_compare (resp.compare),
+    .resp_data    (resp.data),
+    .resp_expected(resp.expected),
+    .resp_enable  (resp.enable),
     .mismatch_seen(mismatch_seen),
     .start        (session.start),
     .log_push     (log_push),

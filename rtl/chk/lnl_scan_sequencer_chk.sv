@@ -23,7 +23,17 @@ module lnl_scan_sequencer_chk
     input logic                                expect_valid,
     input logic                                sample,
     input logic                                shift_tick,
-    input logic                                stall_tick
+    input logic                                stall_tick,
+    input logic                                shift_now,
+    input logic                                stall_now,
+    input logic                                do_load,
+    input logic                                do_unload,
+    input logic                                load_started,
+    input logic                                next_valid,
+    input logic                                unload_compare,
+    input logic                                unload_final,
+    input logic                                unload_lbist,
+    input logic                                unload_last
 );
 
   localparam logic [3:0] LAST_STATE = 4'd8;
@@ -105,7 +115,7 @@ module lnl_scan_sequencer_chk
   a_capture_setup :
   assert property (@(posedge clk) disable iff (rst)
       (burst_start && burst_mode == LNL_CAPTURE_LOC) |-> !scan_enable
-      && (enable_since >= se_setup - 2'd2));
+      && (enable_since >= se_setup - LNL_SE_W'(2)));
 
   a_los_with_launch :
   assert property (@(posedge clk) disable iff (rst)
@@ -116,29 +126,98 @@ module lnl_scan_sequencer_chk
   assert property (@(posedge clk) disable iff (rst)
       enable_changed |-> (pulse_since >= se_hold) || (!scan_enable && pulse && launch_before));
 
+  // Stall causes
+  c_stall_slice :
+  cover property (@(posedge clk) disable iff (rst) stall_now && do_load && !slice_valid);
+
+  c_stall_record :
+  cover property (@(posedge clk) disable iff (rst)
+      stall_now && !load_started && !next_valid && !(do_unload && !do_load));
+
+  c_stall_expect :
+  cover property (@(posedge clk) disable iff (rst)
+      stall_now && do_unload && !do_load && unload_compare && !expect_valid);
+
+  // Shift kinds
+  c_overlap :
+  cover property (@(posedge clk) disable iff (rst) shift_now && do_load && do_unload);
+
+  c_unload_alone :
+  cover property (@(posedge clk) disable iff (rst)
+      shift_now && do_unload && !do_load && !unload_compare);
+
+  c_compare_unload :
+  cover property (@(posedge clk) disable iff (rst)
+      shift_now && do_unload && !do_load && unload_compare);
+
+  c_flush_end :
+  cover property (@(posedge clk) disable iff (rst)
+      shift_now && do_unload && unload_last && unload_final && !unload_lbist);
+
+  c_lbist_only_end :
+  cover property (@(posedge clk) disable iff (rst)
+      shift_now && do_unload && unload_last && unload_final && unload_lbist);
+
+  // Scan-enable setup and hold met exactly at both limits
+  c_setup_4 :
+  cover property (@(posedge clk) disable iff (rst)
+      shift && se_setup == LNL_SE_W'(LNL_SE_MIN) && enable_since == se_setup - 1'b1);
+
+  c_setup_64 :
+  cover property (@(posedge clk) disable iff (rst)
+      shift && se_setup == LNL_SE_W'(LNL_SE_MAX) && enable_since == se_setup - 1'b1);
+
+  c_hold_4 :
+  cover property (@(posedge clk) disable iff (rst)
+      enable_changed && se_hold == LNL_SE_W'(LNL_SE_MIN) && pulse_since == se_hold);
+
+  c_hold_64 :
+  cover property (@(posedge clk) disable iff (rst)
+      enable_changed && se_hold == LNL_SE_W'(LNL_SE_MAX) && pulse_since == se_hold);
+
+  c_los_launch :
+  cover property (@(posedge clk) disable iff (rst) burst_start && burst_mode == LNL_CAPTURE_LOS);
+
+  // Stops
+  c_error_stop :
+  cover property (@(posedge clk) disable iff (rst) stop && !$past(stop) && state != '0);
+
+  c_reset_mid_pattern :
+  cover property (@(posedge clk) rst && state != '0);
+
 endmodule
 
 bind lnl_scan_sequencer lnl_scan_sequencer_chk u_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .state       (state),
-    .phase       (session.phase),
-    .start       (session.start),
-    .stop        (session.stop),
-    .se_setup    (cfg.se_setup),
-    .se_hold     (cfg.se_hold),
-    .scan_enable (scan_enable),
-    .shift       (cap.shift),
-    .burst_start (cap.burst_start),
-    .burst_mode  (cap.desc.mode),
-    .pulse       (cap.pulse),
-    .slice_take  (slice.take),
-    .slice_valid (slice.valid),
-    .record_pop  (rec.pop),
-    .record_valid(rec.valid),
-    .expect_pop  (expect_q.pop),
-    .expect_valid(expect_q.valid),
-    .sample      (unload.sample),
-    .shift_tick  (shift_tick),
-    .stall_tick  (stall_tick)
+    .clk           (clk),
+    .rst           (rst),
+    .state         (state),
+    .phase         (session.phase),
+    .start         (session.start),
+    .stop          (session.stop),
+    .se_setup      (cfg.se_setup),
+    .se_hold       (cfg.se_hold),
+    .scan_enable   (scan_enable),
+    .shift         (cap.shift),
+    .burst_start   (cap.burst_start),
+    .burst_mode    (cap.desc.mode),
+    .pulse         (cap.pulse),
+    .slice_take    (slice.take),
+    .slice_valid   (slice.valid),
+    .record_pop    (rec.pop),
+    .record_valid  (rec.valid),
+    .expect_pop    (expect_q.pop),
+    .expect_valid  (expect_q.valid),
+    .sample        (unload.sample),
+    .shift_tick    (shift_tick),
+    .stall_tick    (stall_tick),
+    .shift_now     (shift_now),
+    .stall_now     (stall_now),
+    .do_load       (do_load),
+    .do_unload     (do_unload),
+    .load_started  (load_started),
+    .next_valid    (next_valid),
+    .unload_compare(unload_record.compare),
+    .unload_final  (unload_record.last),
+    .unload_lbist  (unload_record.lbist),
+    .unload_last   (unload_last)
 );

@@ -6,7 +6,9 @@ module lnl_slice_assembler_chk
     input logic                                  rst,
     input logic                                  start,
     input logic                                  place,
+    input logic                                  lbist_work,
     input logic                                  slot_last,
+    input logic                                  short_last,
     input logic                                  lbist_final,
     input logic                                  prpg_load,
     input logic          [       LNL_LFSR_W-1:0] prpg_state,
@@ -17,6 +19,7 @@ module lnl_slice_assembler_chk
     input logic                                  slice_take,
     input logic                                  cmd_valid,
     input logic                                  cmd_pop,
+    input logic                                  stream_work,
     input lnl_cmd_kind_e                         cmd_kind,
     input logic          [      LNL_GROUP_W-1:0] cmd_count,
     input logic          [LNL_CHAIN_COUNT_W-1:0] cmd_chain_count
@@ -73,6 +76,31 @@ module lnl_slice_assembler_chk
       |-> ((cmd_chain_count != '0)
       && (cmd_chain_count <= LNL_CHAIN_COUNT_W'(LNL_CHAINS))));
 
+  // Coverage
+  c_both_full :
+  cover property (@(posedge clk) disable iff (rst) full == '1);
+
+  c_take_while_placing :
+  cover property (@(posedge clk) disable iff (rst) place && slice_take);
+
+  c_lbist_reseed :
+  cover property (@(posedge clk) disable iff (rst) lbist_final);
+
+  c_short_last_lbist :
+  cover property (@(posedge clk) disable iff (rst) place && lbist_work && slot_last && short_last);
+
+  c_short_last_group :
+  cover property (@(posedge clk) disable iff (rst)
+      place && !lbist_work && cmd_kind == LNL_CMD_GROUP && slot_last && short_last);
+
+  c_short_last_literal :
+  cover property (@(posedge clk) disable iff (rst)
+      place && !lbist_work && cmd_kind == LNL_CMD_LITERAL && slot_last && short_last);
+
+  c_pattern_command :
+  cover property (@(posedge clk) disable iff (rst)
+      stream_work && cmd_pop && cmd_kind == LNL_CMD_PATTERN);
+
 endmodule
 
 bind lnl_slice_assembler lnl_slice_assembler_chk u_chk (
@@ -80,7 +108,9 @@ bind lnl_slice_assembler lnl_slice_assembler_chk u_chk (
     .rst            (rst),
     .start          (session.start),
     .place          (place),
+    .lbist_work     (lbist_work),
     .slot_last      (slot_last),
+    .short_last     (!last_mask[lnl_pkg::LNL_CLUSTER_BITS-1]),
     .lbist_final    (lbist_final),
     .prpg_load      (prpg_load),
     .prpg_state     (prpg_state),
@@ -91,6 +121,7 @@ bind lnl_slice_assembler lnl_slice_assembler_chk u_chk (
     .slice_take     (slice.take),
     .cmd_valid      (cmd.valid),
     .cmd_pop        (cmd.pop),
+    .stream_work    (stream_work),
     .cmd_kind       (cmd.cmd.kind),
     .cmd_count      (cmd.cmd.count),
     .cmd_chain_count(cmd.cmd.geometry.chain_count)

@@ -5,7 +5,8 @@ module lnl_tap_bridge_chk (
     input logic request_sync,
     input logic acknowledge,
     input logic bus_req,
-    input logic bus_ack
+    input logic bus_ack,
+    input logic bus_error
 );
 
   // Synchronizer outputs are random until the first reset reaches them, and
@@ -58,6 +59,19 @@ module lnl_tap_bridge_chk (
   a_no_request_while_ack :
   assert property (@(posedge clk) disable iff (inactive) acknowledge |-> !bus_req && !outstanding);
 
+  // Coverage
+  c_refused :
+  cover property (@(posedge clk) disable iff (inactive) bus_ack && bus_error);
+
+  c_accepted :
+  cover property (@(posedge clk) disable iff (inactive) bus_ack && !bus_error);
+
+  c_ack_waits_for_release :
+  cover property (@(posedge clk) disable iff (inactive) acknowledge && request_sync);
+
+  c_reset_in_request :
+  cover property (@(posedge clk) rst && reset_seen && (outstanding || acknowledge));
+
 endmodule
 
 bind lnl_tap_bridge lnl_tap_bridge_chk u_lnl_tap_bridge_chk (
@@ -66,5 +80,6 @@ bind lnl_tap_bridge lnl_tap_bridge_chk u_lnl_tap_bridge_chk (
     .request_sync(request_sync),
     .acknowledge (acknowledge),
     .bus_req     (bus.req),
-    .bus_ack     (bus.ack)
+    .bus_ack     (bus.ack),
+    .bus_error   (bus.error)
 );

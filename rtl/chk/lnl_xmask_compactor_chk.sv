@@ -60,6 +60,16 @@ module lnl_xmask_compactor_chk
       chan_out
   ));
 
+  // Coverage
+  c_masked_one :
+  cover property (@(posedge clk) disable iff (rst) sample && (scan_out & mask) != '0);
+
+  c_all_masked :
+  cover property (@(posedge clk) disable iff (rst) sample && mask == '1);
+
+  c_none_masked :
+  cover property (@(posedge clk) disable iff (rst) sample && mask == '0);
+
 endmodule
 
 bind lnl_xmask_compactor lnl_xmask_compactor_chk u_lnl_xmask_compactor_chk (

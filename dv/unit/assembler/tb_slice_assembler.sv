@@ -36,8 +36,7 @@ module tb_slice_assembler;
       .slice  (slice.producer)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  lnl_unit_clock #(.PERIOD(10.0)) u_clock (.clk(clk));
 
   // Session description
   logic [63:0] h_patterns;

@@ -1,6 +1,8 @@
 // Unit testbench of the capture clock controller
 module tb_capture_clock;
   import lnl_pkg::*;
+  import lnl_unit_pkg::order_word;
+  import lnl_unit_pkg::random_order;
 
   localparam realtime PERIOD = 10.0;
   localparam realtime HALF = PERIOD / 2;
@@ -9,11 +11,19 @@ module tb_capture_clock;
   logic                          clk;
   logic                          rst;
   logic        [LNL_DOMAINS-1:0] domain_clk;
-  int unsigned                   errors;
   int unsigned                   bursts;
   int unsigned                   pulses_seen;
 
   lnl_capture_if cap ();
+
+  lnl_unit_clock #(.PERIOD(PERIOD)) u_clock (.clk(clk));
+
+  lnl_unit_domain_monitor #(
+      .PERIOD    (PERIOD),
+      .MAX_CYCLES(MAX_CYCLES)
+  ) u_monitor (
+      .domain_clk(domain_clk)
+  );
 
   lnl_capture_clock dut (
       .clk       (clk),
@@ -24,7 +34,6 @@ module tb_capture_clock;
 
   // Drive log and expectations, indexed by cycle
   logic [LNL_DOMAINS-1:0] expected_burst[MAX_CYCLES];
-  logic [LNL_DOMAINS-1:0] observed      [MAX_CYCLES];
   logic                   drove_rst     [MAX_CYCLES];
   logic                   drove_gated   [MAX_CYCLES];
   logic                   drove_halt    [MAX_CYCLES];
@@ -32,11 +41,6 @@ module tb_capture_clock;
   logic                   seen_done     [MAX_CYCLES];
   logic                   seen_pulse    [MAX_CYCLES];
   int                     done_due      [         $];
-
-  initial begin
-    clk = 1'b0;
-    forever #(HALF) clk = ~clk;
-  end
 
   function automatic int unsigned cycle_at(realtime t);
     return $rtoi((t - HALF) / PERIOD + 0.001);
@@ -47,30 +51,8 @@ module tb_capture_clock;
   endfunction
 
   task automatic fail(string why);
-    errors++;
-    if (errors < 20) begin
-      $display("TEST FAILED: %s at cycle %0d", why, now_cycle());
-    end
+    lnl_unit_pkg::fail($sformatf("%s at cycle %0d", why, now_cycle()));
   endtask
-
-  // Domain clock monitor: every pulse must start on a clk edge and last a full high phase
-  for (genvar d = 0; d < LNL_DOMAINS; d++) begin : g_monitor
-    realtime rise_time = -1.0;
-
-    always @(posedge domain_clk[d]) begin
-      rise_time = $realtime;
-      if ((rise_time - HALF) - PERIOD * real'(cycle_at(rise_time)) != 0.0) begin
-        fail($sformatf("domain %0d rose off a clk edge", d));
-      end
-      observed[cycle_at(rise_time)][d] = 1'b1;
-    end
-
-    always @(negedge domain_clk[d]) begin
-      if (rise_time >= 0.0 && $realtime - rise_time != HALF) begin
-        fail($sformatf("domain %0d pulse of %0t, not a full high phase", d, $realtime - rise_time));
-      end
-    end
-  end
 
   // Status strobes sampled mid-cycle
   always @(negedge clk) begin
@@ -111,41 +93,10 @@ module tb_capture_clock;
 
   // Reference schedule of a burst requested in cycle x, from the descriptor rules
   task automatic schedule_burst(lnl_desc_t desc, int unsigned x);
-    int unsigned next;
-    int unsigned last;
-    int unsigned domain;
-    int unsigned count;
-    logic        any;
-    next = x + 2;
-    last = 0;
-    any  = 1'b0;
-    if (desc.mode == LNL_CAPTURE_LOS) begin
-      for (int d = 0; d < LNL_DOMAINS; d++) begin
-        if (desc.domain_en[d]) begin
-          count = desc.pulses_m1[2*d+:2] + 1;
-          for (int unsigned p = 0; p < count; p++) begin
-            expected_burst[next+p][d] = 1'b1;
-          end
-          if (next + count - 1 > last) last = next + count - 1;
-        end
-      end
-    end else begin
-      for (int i = 0; i < LNL_DOMAINS; i++) begin
-        domain = desc.order[2*i+:2];
-        if (desc.domain_en[domain]) begin
-          if (any) begin
-            next = last + desc.gap + 1;
-          end
-          count = desc.pulses_m1[2*domain+:2] + 1;
-          for (int unsigned p = 0; p < count; p++) begin
-            expected_burst[next+p][domain] = 1'b1;
-          end
-          last = next + count - 1;
-          any  = 1'b1;
-        end
-      end
-    end
-    done_due.push_back(last);
+    lnl_unit_pkg::pulse_list_t pulses;
+    pulses = lnl_unit_pkg::capture_pulses(desc);
+    foreach (pulses[i]) expected_burst[x+2+i] |= pulses[i];
+    done_due.push_back(x + 2 + pulses.size() - 1);
   endtask
 
   // One burst, optionally with the launch shift in the same request cycle
@@ -182,25 +133,6 @@ module tb_capture_clock;
     return desc;
   endfunction
 
-  function automatic logic [7:0] order_word(int unsigned a, int unsigned b, int unsigned c,
-                                            int unsigned d);
-    return {2'(d), 2'(c), 2'(b), 2'(a)};
-  endfunction
-
-  function automatic logic [7:0] random_order();
-    int unsigned slots[4];
-    int unsigned j;
-    int unsigned t;
-    for (int i = 0; i < 4; i++) slots[i] = i;
-    for (int i = 3; i > 0; i--) begin
-      j        = $urandom_range(i, 0);
-      t        = slots[i];
-      slots[i] = slots[j];
-      slots[j] = t;
-    end
-    return order_word(slots[0], slots[1], slots[2], slots[3]);
-  endfunction
-
   // Compare the observed pulses with the model over a range of cycles
   task automatic check_range(int unsigned first, int unsigned last);
     logic [LNL_DOMAINS-1:0] want;
@@ -214,16 +146,12 @@ module tb_capture_clock;
           fail($sformatf("model overlap of shift and burst in cycle %0d", n));
         end
       end
-      if (observed[n] !== want) begin
-        errors++;
-        if (errors < 20) begin
-          $display("TEST FAILED: cycle %0d pulses %b, expected %b", n, observed[n], want);
-        end
+      if (u_monitor.observed[n] !== want) begin
+        fail($sformatf("cycle %0d pulses %b, expected %b", n, u_monitor.observed[n], want));
       end
       if (!drove_rst[n-1] && drove_gated[n-1]) begin
         if (seen_pulse[n] !== (want != '0)) begin
-          errors++;
-          if (errors < 20) $display("TEST FAILED: cycle %0d pulse report %b", n, seen_pulse[n]);
+          fail($sformatf("cycle %0d pulse report %b", n, seen_pulse[n]));
         end
         if (want != '0) pulses_seen++;
       end
@@ -234,8 +162,7 @@ module tb_capture_clock;
   task automatic check_done(int unsigned first, int unsigned last, int unsigned due);
     for (int unsigned n = first; n <= last; n++) begin
       if (seen_done[n] !== (n == due)) begin
-        errors++;
-        if (errors < 20) $display("TEST FAILED: cycle %0d done %b, due %0d", n, seen_done[n], due);
+        fail($sformatf("cycle %0d done %b, due %0d", n, seen_done[n], due));
       end
     end
   endtask
@@ -256,7 +183,6 @@ module tb_capture_clock;
     int unsigned reset_cycle;
     int unsigned halt_cycle;
 
-    errors          = 0;
     bursts          = 0;
     pulses_seen     = 0;
     rst             = 1'b1;
@@ -267,7 +193,6 @@ module tb_capture_clock;
     cap.desc        = LNL_DESC_W'(0);
     for (int n = 0; n < MAX_CYCLES; n++) begin
       expected_burst[n] = '0;
-      observed[n]       = '0;
       drove_rst[n]      = 1'b1;
       drove_gated[n]    = 1'b0;
       drove_halt[n]     = 1'b0;
@@ -362,7 +287,7 @@ module tb_capture_clock;
       idle_cycles(4);
       check_range(mark + 1, now_cycle());
       for (int unsigned n = halt_cycle + 2; n < halt_cycle + 6; n++) begin
-        if (observed[n] != '0) fail("pulse after a halt");
+        if (u_monitor.observed[n] != '0) fail("pulse after a halt");
       end
       done_due.delete();
       next_cycle();
@@ -410,7 +335,7 @@ module tb_capture_clock;
       end
       check_range(mark + 1, now_cycle());
       check_done(reset_cycle + 1, now_cycle(), done_due.pop_front());
-      if (observed[reset_cycle+1] != '1) fail("gates not open right after reset");
+      if (u_monitor.observed[reset_cycle+1] != '1) fail("gates not open right after reset");
     end
 
     // Back to pass-through
@@ -425,11 +350,7 @@ module tb_capture_clock;
     if (bursts < 400 || pulses_seen < 1000) begin
       fail("too little traffic");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
+    lnl_unit_pkg::verdict();
     $finish;
   end
 

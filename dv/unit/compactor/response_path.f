@@ -10,4 +10,6 @@ rtl/lnl_fail_log.sv
 rtl/chk/lnl_xmask_compactor_chk.sv
 rtl/chk/lnl_response_checker_chk.sv
 rtl/chk/lnl_fail_log_chk.sv
+dv/unit/common/lnl_unit_pkg.sv
+dv/unit/common/lnl_unit_clock.sv
 dv/unit/compactor/tb_response_path.sv

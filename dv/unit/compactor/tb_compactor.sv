@@ -1,13 +1,14 @@
 // Unit testbench of the X-masking compactor
 module tb_compactor;
   import lnl_pkg::*;
+  import lnl_unit_pkg::compact;
+  import lnl_unit_pkg::random_chains;
 
   logic                          clk;
   logic                          rst;
   logic        [ LNL_CHAINS-1:0] scan_out;
   logic        [LNL_OUTPUTS-1:0] chan_out;
   int unsigned                   cycle;
-  int unsigned                   errors;
   int unsigned                   responses;
 
   lnl_unload_if unload ();
@@ -34,63 +35,14 @@ module tb_compactor;
     logic                   final_shift;
   } response_t;
 
+  lnl_unit_clock #(.PERIOD(2.0)) u_clock (.clk(clk));
+
   response_t pending[$];
   logic [LNL_OUTPUTS-1:0] model_chan_out;
 
-  // Spec model: chain 16q + r feeds r, r + d1(q) and r + d2(q), modulo 16
-  function automatic logic [15:0] model_column(int unsigned chain);
-    int unsigned q;
-    int unsigned r;
-    int unsigned d1;
-    int unsigned d2;
-    logic [15:0] column;
-    q = chain / 16;
-    r = chain % 16;
-    if (q <= 12) begin
-      d1 = 1;
-      d2 = q + 2;
-    end else begin
-      d1 = 2;
-      d2 = (q == 13) ? 4 : ((q == 14) ? 5 : 6);
-    end
-    column = '0;
-    column[r] = 1'b1;
-    column[(r+d1)%16] = 1'b1;
-    column[(r+d2)%16] = 1'b1;
-    return column;
-  endfunction
-
-  function automatic logic [15:0] model_compact(logic [255:0] chains, logic [255:0] mask);
-    logic [15:0] outputs;
-    outputs = '0;
-    for (int unsigned c = 0; c < 256; c++) begin
-      if (chains[c] && !mask[c]) begin
-        outputs ^= model_column(c);
-      end
-    end
-    return outputs;
-  endfunction
-
-  function automatic logic [255:0] random_vector();
-    logic [255:0] v;
-    for (int i = 0; i < 8; i++) begin
-      v[32*i+:32] = $urandom;
-    end
-    return v;
-  endfunction
-
   task automatic fail(string reason);
-    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
-    errors++;
-    if (errors > 10) begin
-      $fatal(1, "too many errors");
-    end
+    lnl_unit_pkg::fail($sformatf("%s (cycle %0d)", reason, cycle));
   endtask
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
 
   // Cycle n starts at edge n, counted from the first cycle out of reset
   always @(posedge clk) begin
@@ -149,7 +101,7 @@ module tb_compactor;
     unload.lbist_end   = random_context ? 1'($urandom) : 1'b0;
     unload.final_shift = random_context ? 1'($urandom) : 1'b0;
     r.due              = cycle + 2;
-    r.data             = model_compact(chains, mask);
+    r.data             = compact(chains, mask);
     r.compare          = unload.compare;
     r.expect_word      = unload.expect_word;
     r.pattern          = unload.pattern;
@@ -161,16 +113,16 @@ module tb_compactor;
     @(posedge clk);
     #0.2;
     unload.sample = 1'b0;
-    scan_out      = random_vector();
-    unload.mask   = random_vector();
+    scan_out      = random_chains();
+    unload.mask   = random_chains();
   endtask
 
   task automatic idle(int unsigned cycles);
     repeat (cycles) begin
       @(posedge clk);
       #0.2;
-      scan_out    = random_vector();
-      unload.mask = random_vector();
+      scan_out    = random_chains();
+      unload.mask = random_chains();
     end
   endtask
 
@@ -185,7 +137,6 @@ module tb_compactor;
   int unsigned b;
 
   initial begin
-    errors             = 0;
     responses          = 0;
     model_chan_out     = '0;
     rst                = 1'b1;
@@ -226,7 +177,7 @@ module tb_compactor;
 
     // Random chains and masks, random spacing with back-to-back shifts
     for (int n = 0; n < 3000; n++) begin
-      shift(random_vector(), random_vector(), 1'b1);
+      shift(random_chains(), random_chains(), 1'b1);
       idle($urandom_range(0, 4));
     end
     drain();
@@ -236,7 +187,7 @@ module tb_compactor;
       chain_count = $urandom_range(1, 256);
       above_count = '1;
       above_count = (chain_count == 256) ? '0 : (above_count << chain_count);
-      shift(random_vector(), above_count | (random_vector() & random_vector()), 1'b1);
+      shift(random_chains(), above_count | (random_chains() & random_chains()), 1'b1);
       idle(3);
     end
     drain();
@@ -248,26 +199,24 @@ module tb_compactor;
         difference = (256'(1) << a) | (256'(1) << b);
         shift(difference, '0, 1'b0);
         #0.1;
-        if (a != b && model_compact(difference, '0) == '0) fail("pair unseen in model");
+        if (a != b && compact(difference, '0) == '0) fail("pair unseen in model");
       end
     end
     drain();
 
     // Reset with shifts in flight, then a shift in the first cycle after
-    shift(random_vector(), '0, 1'b1);
+    shift(random_chains(), '0, 1'b1);
     rst = 1'b1;
     pending.delete();
     model_chan_out = '0;
     idle(3);
     rst = 1'b0;
-    shift(random_vector(), random_vector(), 1'b1);
+    shift(random_chains(), random_chains(), 1'b1);
     drain();
 
     if (responses < 30000) fail("too few responses checked");
-    if (errors == 0) begin
-      $display("responses checked: %0d", responses);
-      $display("TEST PASSED");
-    end
+    $display("responses checked: %0d", responses);
+    lnl_unit_pkg::verdict();
     $finish;
   end
 

@@ -1,6 +1,7 @@
 // Compactor, response checker and failure log together on compare unloads
 module tb_response_path;
   import lnl_pkg::*;
+  import lnl_unit_pkg::random_chains;
 
   logic                                     clk;
   logic                                     rst;
@@ -16,7 +17,6 @@ module tb_response_path;
   logic                                     overflow;
   logic            [                  15:0] dropped;
 
-  int unsigned                              errors;
   int unsigned                              shifts;
   int unsigned                              entries_checked;
   int unsigned                              faults_injected;
@@ -60,42 +60,15 @@ module tb_response_path;
 
   lnl_fail_entry_t expected_entries[$];
 
-  // Chain 16q + r feeds r, r + d1(q) and r + d2(q), modulo 16
-  function automatic logic [15:0] model_compact(logic [255:0] chains);
-    int d1[16] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 2, 2};
-    int d2[16] = '{2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 4, 5, 6};
-    logic [15:0] outputs;
-    outputs = '0;
-    for (int c = 0; c < 256; c++) begin
-      if (chains[c]) begin
-        outputs[c%16] ^= 1'b1;
-        outputs[(c%16+d1[c/16])%16] ^= 1'b1;
-        outputs[(c%16+d2[c/16])%16] ^= 1'b1;
-      end
-    end
-    return outputs;
-  endfunction
+  lnl_unit_clock #(.PERIOD(2.0)) u_clock (.clk(clk));
 
-  function automatic logic [255:0] random_vector();
-    logic [255:0] v;
-    for (int i = 0; i < 8; i++) begin
-      v[32*i+:32] = $urandom;
-    end
-    return v;
+  function automatic logic [15:0] model_compact(logic [255:0] chains);
+    return lnl_unit_pkg::compact(chains, '0);
   endfunction
 
   task automatic report_error(string reason);
-    $display("TEST FAILED: %s", reason);
-    errors++;
-    if (errors > 10) begin
-      $fatal(1, "too many errors");
-    end
+    lnl_unit_pkg::fail(reason);
   endtask
-
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
 
   // Pop and compare every logged entry
   always @(posedge clk) begin
@@ -138,7 +111,7 @@ module tb_response_path;
     @(posedge clk);
     #0.2;
     unload.sample = 1'b0;
-    scan_out      = random_vector();
+    scan_out      = random_chains();
     repeat (3) @(posedge clk);
     #0.2;
     shifts++;
@@ -149,7 +122,6 @@ module tb_response_path;
   int unsigned b;
 
   initial begin
-    errors                 = 0;
     shifts                 = 0;
     entries_checked        = 0;
     faults_injected        = 0;
@@ -172,6 +144,8 @@ module tb_response_path;
     session.stop           = 1'b0;
     session.lbist_active   = 1'b0;
     session.lbist_patterns = '0;
+    session.lbist_only     = 1'b0;
+    session.ended          = 1'b0;
     session.lbist_geometry = '0;
     repeat (3) @(posedge clk);
     #0.2;
@@ -179,7 +153,7 @@ module tb_response_path;
 
     // Clean responses log nothing
     for (int n = 0; n < 200; n++) begin
-      unload_shift(random_vector(), '0, random_vector(), 16'($urandom), 16'(n), 10'(n));
+      unload_shift(random_chains(), '0, random_chains(), 16'($urandom), 16'(n), 10'(n));
     end
     if (response_fail) report_error("response_fail without a mismatch");
 
@@ -189,7 +163,7 @@ module tb_response_path;
       b = $urandom_range(0, 255);
       flips = (256'(1) << a) | ((n % 2 == 1) ? (256'(1) << b) : '0);
       if (model_compact(flips) == '0) report_error("model misses a one or two chain fault");
-      unload_shift(random_vector(), flips, random_vector() & ~flips, 16'hFFFF, 16'(n),
+      unload_shift(random_chains(), flips, random_chains() & ~flips, 16'hFFFF, 16'(n),
                    10'($urandom));
       faults_injected++;
     end
@@ -197,14 +171,14 @@ module tb_response_path;
 
     // Failing chains hidden by the mask never log
     for (int n = 0; n < 300; n++) begin
-      flips = random_vector() & random_vector();
-      unload_shift(random_vector(), flips, flips | random_vector(), 16'($urandom), 16'(n), 10'(n));
+      flips = random_chains() & random_chains();
+      unload_shift(random_chains(), flips, flips | random_chains(), 16'($urandom), 16'(n), 10'(n));
     end
 
     // Random faults, masks and enables
     for (int n = 0; n < 3000; n++) begin
-      flips = ($urandom_range(0, 2) == 0) ? random_vector() : (256'(1) << $urandom_range(0, 255));
-      unload_shift(random_vector(), flips, random_vector(), 16'($urandom), 16'($urandom),
+      flips = ($urandom_range(0, 2) == 0) ? random_chains() : (256'(1) << $urandom_range(0, 255));
+      unload_shift(random_chains(), flips, random_chains(), 16'($urandom), 16'($urandom),
                    10'($urandom));
     end
 
@@ -212,10 +186,8 @@ module tb_response_path;
     if (expected_entries.size() != 0) report_error("entries never logged");
     if (overflow) report_error("log overflowed");
     if (entries_checked < faults_injected) report_error("too few entries checked");
-    if (errors == 0) begin
-      $display("shifts: %0d, entries checked: %0d", shifts, entries_checked);
-      $display("TEST PASSED");
-    end
+    $display("shifts: %0d, entries checked: %0d", shifts, entries_checked);
+    lnl_unit_pkg::verdict();
     $finish;
   end
 

@@ -34,8 +34,7 @@ module tb_prpg_misr;
       .signature(signature)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  lnl_unit_clock #(.PERIOD(10.0)) u_clock (.clk(clk));
 
   // Vector fields
   logic [63:0] v_load;

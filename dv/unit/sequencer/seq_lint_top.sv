@@ -11,6 +11,7 @@ module seq_lint_top
     input  logic                                stop,
     input  logic                                lbist_active,
     input  logic          [               15:0] lbist_patterns,
+    input  logic                                lbist_only,
     input  lnl_geometry_t                       lbist_geometry,
     input  lnl_cfg_t                            cfg,
     input  logic                                slice_valid,
@@ -52,6 +53,8 @@ module seq_lint_top
   assign session.stop           = stop;
   assign session.lbist_active   = lbist_active;
   assign session.lbist_patterns = lbist_patterns;
+  assign session.lbist_only     = lbist_only;
+  assign session.ended          = 1'b0;
   assign session.lbist_geometry = lbist_geometry;
   assign slice.valid            = slice_valid;
   assign slice.data             = slice_data;

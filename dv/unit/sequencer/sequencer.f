@@ -10,4 +10,7 @@ rtl/lnl_capture_clock.sv
 rtl/lnl_scan_sequencer.sv
 rtl/chk/lnl_capture_clock_chk.sv
 rtl/chk/lnl_scan_sequencer_chk.sv
+dv/unit/common/lnl_unit_pkg.sv
+dv/unit/common/lnl_unit_clock.sv
+dv/unit/common/lnl_unit_domain_monitor.sv
 dv/unit/sequencer/tb_scan_sequencer.sv

@@ -27,6 +27,7 @@ module tb_scan_sequencer;
   int unsigned                     setup;
   int unsigned                     hold;
   int unsigned                     lbist_count;
+  logic                            lbist_only;
   lnl_geometry_t                   lbist_geometry;
   int unsigned                     slice_delay_max;
   int unsigned                     record_delay_max;
@@ -75,9 +76,17 @@ module tb_scan_sequencer;
       .domain_clk(domain_clk)
   );
 
+  lnl_unit_clock #(.PERIOD(PERIOD)) u_clock (.clk(clk));
+
+  lnl_unit_domain_monitor #(
+      .PERIOD    (PERIOD),
+      .MAX_CYCLES(MAX_CYCLES)
+  ) u_monitor (
+      .domain_clk(domain_clk)
+  );
+
   // Expected and observed events per cycle
   logic         [LNL_DOMAINS-1:0] exp_pulse       [MAX_CYCLES];
-  logic         [LNL_DOMAINS-1:0] obs_pulse       [MAX_CYCLES];
   logic                           exp_enable      [MAX_CYCLES];
   logic                           obs_enable      [MAX_CYCLES];
   logic                           exp_take        [MAX_CYCLES];
@@ -93,7 +102,6 @@ module tb_scan_sequencer;
   logic                           exp_stall       [MAX_CYCLES];
   logic                           obs_stall       [MAX_CYCLES];
 
-  int unsigned                    errors;
   int unsigned                    cycle;
   int unsigned                    shifts_total;
   int unsigned                    stalls_total;
@@ -112,20 +120,12 @@ module tb_scan_sequencer;
   int unsigned                    records_left;
   logic                           producing;
 
-  initial begin
-    clk = 1'b0;
-    forever #(HALF) clk = ~clk;
-  end
-
   function automatic int unsigned cycle_at(realtime t);
     return $rtoi((t - HALF) / PERIOD + 0.001);
   endfunction
 
   task automatic fail(string why);
-    errors++;
-    if (errors < 30) begin
-      $display("TEST FAILED: %s (cycle %0d)", why, cycle_at($realtime));
-    end
+    lnl_unit_pkg::fail($sformatf("%s (cycle %0d)", why, cycle_at($realtime)));
   endtask
 
   // Phase counter, phase 0 in the first cycle out of reset
@@ -193,25 +193,6 @@ module tb_scan_sequencer;
     rec.record     = record_queue.size() > 0 ? record_queue[0].record : '0;
     expect_q.valid = expect_queue.size() > 0 && expect_queue[0].ready <= now;
     expect_q.word  = expect_queue.size() > 0 ? expect_queue[0].word : '0;
-  end
-
-  // Domain clock monitor: pulses start on clk edges and last a full high phase
-  for (genvar d = 0; d < LNL_DOMAINS; d++) begin : g_monitor
-    realtime rise_time = -1.0;
-
-    always @(posedge domain_clk[d]) begin
-      rise_time = $realtime;
-      if ((rise_time - HALF) - PERIOD * real'(cycle_at(rise_time)) != 0.0) begin
-        fail($sformatf("domain %0d rose off a clk edge", d));
-      end
-      obs_pulse[cycle_at(rise_time)][d] = 1'b1;
-    end
-
-    always @(negedge domain_clk[d]) begin
-      if (rise_time >= 0.0 && $realtime - rise_time != HALF) begin
-        fail($sformatf("domain %0d pulse of %0t", d, $realtime - rise_time));
-      end
-    end
   end
 
   // Port sampling in the middle of each cycle
@@ -283,36 +264,12 @@ module tb_scan_sequencer;
 
   // Capture pulses of a descriptor after the launch pulse k; returns the last one
   function automatic int unsigned schedule_capture(lnl_desc_t desc, int unsigned k);
-    int unsigned next;
-    int unsigned last;
-    int unsigned domain;
-    int unsigned count;
-    logic        any;
-    last = 0;
-    any  = 1'b0;
-    if (desc.mode == LNL_CAPTURE_LOS) begin
-      next = k + 1;
-      for (int d = 0; d < LNL_DOMAINS; d++) begin
-        if (desc.domain_en[d]) begin
-          count = desc.pulses_m1[2*d+:2] + 1;
-          for (int unsigned p = 0; p < count; p++) exp_pulse[next+p][d] = 1'b1;
-          if (next + count - 1 > last) last = next + count - 1;
-        end
-      end
-    end else begin
-      next = k + hold + setup;
-      for (int i = 0; i < LNL_DOMAINS; i++) begin
-        domain = desc.order[2*i+:2];
-        if (desc.domain_en[domain]) begin
-          if (any) next = last + desc.gap + 1;
-          count = desc.pulses_m1[2*domain+:2] + 1;
-          for (int unsigned p = 0; p < count; p++) exp_pulse[next+p][domain] = 1'b1;
-          last = next + count - 1;
-          any  = 1'b1;
-        end
-      end
-    end
-    return last;
+    lnl_unit_pkg::pulse_list_t pulses;
+    int unsigned               first;
+    pulses = lnl_unit_pkg::capture_pulses(desc);
+    first  = (desc.mode == LNL_CAPTURE_LOS) ? k + 1 : k + hold + setup;
+    foreach (pulses[i]) exp_pulse[first+i] |= pulses[i];
+    return first + pulses.size() - 1;
   endfunction
 
   task automatic model_session();
@@ -384,6 +341,7 @@ module tb_scan_sequencer;
         next.record.geometry     = lbist_geometry;
         next.record.mask         = lbist_mask();
         next.lbist_final         = (lbist_issued + 1 == lbist_count);
+        next.record.last         = lbist_only && next.lbist_final;
       end else begin
         next.record      = rec.record;
         next.lbist_final = 1'b0;
@@ -571,8 +529,9 @@ module tb_scan_sequencer;
   // Compare every cycle of a range
   task automatic compare_range(int unsigned first, int unsigned last);
     for (int unsigned n = first; n <= last; n++) begin
-      if (obs_pulse[n] !== exp_pulse[n]) begin
-        fail($sformatf("cycle %0d: domain pulses %b, expected %b", n, obs_pulse[n], exp_pulse[n]));
+      if (u_monitor.observed[n] !== exp_pulse[n]) begin
+        fail($sformatf(
+             "cycle %0d: domain pulses %b, expected %b", n, u_monitor.observed[n], exp_pulse[n]));
       end
       if (obs_enable[n] !== exp_enable[n]) begin
         fail($sformatf("cycle %0d: scan_enable %b, expected %b", n, obs_enable[n], exp_enable[n]));
@@ -604,9 +563,9 @@ module tb_scan_sequencer;
   task automatic check_los_spacing(int unsigned first, int unsigned last);
     for (int unsigned n = first + 1; n < last; n++) begin
       // A launch is a shift pulse in all domains with scan enable falling at its edge
-      if (obs_pulse[n] == '1 && obs_enable[n-1] && !obs_enable[n] && n > session_start + 1
+      if (u_monitor.observed[n] == '1 && obs_enable[n-1] && !obs_enable[n] && n > session_start + 1
           && (stop_cycle == 0 || n <= stop_cycle)) begin
-        if (obs_pulse[n+1] == '0)
+        if (u_monitor.observed[n+1] == '0)
           fail($sformatf("LOS launch in cycle %0d without a capture next", n));
         los_checked++;
       end
@@ -615,21 +574,11 @@ module tb_scan_sequencer;
 
   // Scenario setup
   function automatic lnl_desc_t random_desc(int mode);
-    lnl_desc_t   desc;
-    int unsigned slots[4];
-    int unsigned j;
-    int unsigned t;
-    for (int i = 0; i < 4; i++) slots[i] = i;
-    for (int i = 3; i > 0; i--) begin
-      j        = $urandom_range(i, 0);
-      t        = slots[i];
-      slots[i] = slots[j];
-      slots[j] = t;
-    end
+    lnl_desc_t desc;
     desc.mode      = lnl_capture_mode_e'(mode < 0 ? $urandom_range(1, 0) : mode);
     desc.domain_en = 4'($urandom_range(15, 1));
     desc.pulses_m1 = 8'($urandom);
-    desc.order     = {2'(slots[3]), 2'(slots[2]), 2'(slots[1]), 2'(slots[0])};
+    desc.order     = lnl_unit_pkg::random_order();
     desc.gap       = 4'($urandom);
     return desc;
   endfunction
@@ -656,6 +605,7 @@ module tb_scan_sequencer;
     setup            = 4;
     hold             = 4;
     lbist_count      = 0;
+    lbist_only       = 1'b0;
     slice_delay_max  = 0;
     record_delay_max = 0;
     expect_delay_min = 0;
@@ -735,6 +685,19 @@ module tb_scan_sequencer;
         lbist_geometry = '{chain_count: 9'd1, chain_length: 11'd3};
         add_stream_pattern(0, 5, 1'b0, 1'b1);
       end
+      "lbist_only": begin
+        lbist_only = 1'b1;
+        lbist_count = $urandom_range(4, 1);
+        lbist_geometry = '{
+            chain_count: 9'($urandom_range(256, 1)),
+            chain_length: 11'($urandom_range(9, 1))
+        };
+        setup = $urandom_range(1, 0) ? 4 : $urandom_range(64, 4);
+        hold = $urandom_range(1, 0) ? 4 : $urandom_range(64, 4);
+        slice_delay_max = $urandom_range(6, 0);
+        // Stream records left in the queue must never be popped
+        if ($urandom_range(1, 0) == 1) add_stream_pattern(0, 4, 1'b0, 1'b1);
+      end
       "error_stop": begin
         slice_delay_max = 6;
         for (int i = 0; i < 6; i++) add_stream_pattern(i, 6, i == 3, i == 5);
@@ -783,6 +746,7 @@ module tb_scan_sequencer;
     cfg.se_setup           = LNL_SE_W'(setup);
     cfg.se_hold            = LNL_SE_W'(hold);
     session.lbist_patterns = 16'(lbist_count);
+    session.lbist_only     = lbist_only;
     session.lbist_geometry = lbist_geometry;
   endtask
 
@@ -899,7 +863,6 @@ module tb_scan_sequencer;
   initial begin
     int mode;
     int repeats;
-    errors                 = 0;
     shifts_total           = 0;
     stalls_total           = 0;
     samples_checked        = 0;
@@ -918,10 +881,10 @@ module tb_scan_sequencer;
     session.running        = 1'b0;
     session.lbist_active   = 1'b0;
     session.lbist_patterns = '0;
+    session.lbist_only     = 1'b0;
     session.lbist_geometry = '0;
     for (int n = 0; n < MAX_CYCLES; n++) begin
       exp_pulse[n]   = '1;
-      obs_pulse[n]   = '0;
       exp_enable[n]  = 1'b0;
       exp_take[n]    = 1'b0;
       exp_rec_pop[n] = 1'b0;
@@ -969,11 +932,7 @@ module tb_scan_sequencer;
              los_launches);
     $display("overlaps %0d alone %0d los_checked %0d", overlaps, alone_unloads, los_checked);
     if (shifts_total == 0) fail("no shift seen");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
+    lnl_unit_pkg::verdict();
     $finish;
   end
 

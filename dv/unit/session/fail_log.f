@@ -7,4 +7,6 @@ rtl/lnl_response_checker.sv
 rtl/lnl_fail_log.sv
 rtl/chk/lnl_response_checker_chk.sv
 rtl/chk/lnl_fail_log_chk.sv
+dv/unit/common/lnl_unit_pkg.sv
+dv/unit/common/lnl_unit_clock.sv
 dv/unit/session/tb_fail_log.sv

@@ -15,7 +15,6 @@ module tb_fail_log;
   logic            [                  15:0] dropped;
 
   int unsigned                              cycle;
-  int unsigned                              errors;
   int unsigned                              logged;
 
   lnl_session_if session ();
@@ -51,10 +50,7 @@ module tb_fail_log;
   int unsigned     model_dropped;
   bit              model_fail;
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
+  lnl_unit_clock #(.PERIOD(2.0)) u_clock (.clk(clk));
 
   always @(posedge clk) begin
     if (!rst) begin
@@ -63,11 +59,7 @@ module tb_fail_log;
   end
 
   task automatic report_error(string reason);
-    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
-    errors++;
-    if (errors > 10) begin
-      $fatal(1, "too many errors");
-    end
+    lnl_unit_pkg::fail($sformatf("%s (cycle %0d)", reason, cycle));
   endtask
 
   task automatic step();
@@ -161,7 +153,6 @@ module tb_fail_log;
   endtask
 
   initial begin
-    errors                 = 0;
     logged                 = 0;
     cycle                  = 0;
     rst                    = 1'b1;
@@ -173,6 +164,8 @@ module tb_fail_log;
     session.stop           = 1'b0;
     session.lbist_active   = 1'b0;
     session.lbist_patterns = '0;
+    session.lbist_only     = 1'b0;
+    session.ended          = 1'b0;
     session.lbist_geometry = '0;
     resp.valid             = 1'b0;
     resp.compare           = 1'b0;
@@ -227,6 +220,23 @@ module tb_fail_log;
     settle_and_check();
     if (count !== 0 || overflow || dropped !== 0 || response_fail) report_error("start clear");
 
+    // A pop in the cycle that writes the checker's entry
+    for (int n = 0; n < 3; n++) begin
+      response(1'b1, 100);
+      step();
+    end
+    settle_and_check();
+    for (int n = 0; n < 8; n++) begin
+      response(1'b1, 100);
+      step();
+      pop = 1'b1;
+      model.delete(0);
+      step();
+    end
+    settle_and_check();
+    start_session();
+    settle_and_check();
+
     // Random traffic with pops
     for (int n = 0; n < 3000; n++) begin
       response(1'($urandom_range(0, 3) != 0), 30);
@@ -271,10 +281,8 @@ module tb_fail_log;
     settle_and_check();
 
     if (logged < 1000) report_error("too few mismatches logged");
-    if (errors == 0) begin
-      $display("mismatches logged: %0d", logged);
-      $display("TEST PASSED");
-    end
+    $display("mismatches logged: %0d", logged);
+    lnl_unit_pkg::verdict();
     $finish;
   end
 

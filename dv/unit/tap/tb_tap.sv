@@ -506,6 +506,15 @@ module tb_tap;
     reg_expect(LNL_REG_PROF_GEOMETRY, 32'h0);
 `endif
 
+    // Core reset while the bridge holds its acknowledge, then a read
+    access_scan(access_word(1'b1, 1'b0, LNL_REG_ID, '0), captured);
+    move(1'b0);
+    rst_n = 1'b0;
+    repeat (4) move(1'b0);
+    release_rst_n = 1'b1;
+    repeat (5) move(1'b0);
+    reg_expect(LNL_REG_ID, 32'h4C4E_4C31);
+
     repeat (4) @(negedge tck);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

@@ -45,6 +45,42 @@ synth:
 	  { tail -n 40 build/synth/sta.log; exit 1; }
 	sed -n '/^corner:/,$$p' build/synth/sta.log
 
+.PHONY: synth-hier
+
+# Tester build with every unit kept, for per-unit cells and slack
+synth-hier:
+	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	rm -rf build/synth_hier
+	mkdir -p build/synth_hier
+	TMPDIR=/tmp yosys -q -l build/synth_hier/yosys.log -c syn/synth_hier.tcl
+	sta -no_init -no_splash -exit syn/sta_hier.tcl > build/synth_hier/sta.log || \
+	  { tail -n 40 build/synth_hier/sta.log; exit 1; }
+	sed -n '/^corner:/,$$p' build/synth_hier/sta.log
+
+.PHONY: synth-infield
+
+# Flat synthesis and setup timing of the in-field build
+synth-infield:
+	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	rm -rf build/synth_infield
+	mkdir -p build/synth_infield
+	TMPDIR=/tmp yosys -q -l build/synth_infield/yosys.log -c syn/synth_infield.tcl
+	sta -no_init -no_splash -exit syn/sta_infield.tcl > build/synth_infield/sta.log || \
+	  { tail -n 40 build/synth_infield/sta.log; exit 1; }
+	sed -n '/^corner:/,$$p' build/synth_infield/sta.log
+
+.PHONY: synth-hier-infield
+
+# In-field build with every unit kept
+synth-hier-infield:
+	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	rm -rf build/synth_hier_infield
+	mkdir -p build/synth_hier_infield
+	TMPDIR=/tmp yosys -q -l build/synth_hier_infield/yosys.log -c syn/synth_hier_infield.tcl
+	sta -no_init -no_splash -exit syn/sta_hier_infield.tcl > build/synth_hier_infield/sta.log || \
+	  { tail -n 40 build/synth_hier_infield/sta.log; exit 1; }
+	sed -n '/^corner:/,$$p' build/synth_hier_infield/sta.log
+
 .PHONY: synth-decoder
 
 # Bit window and Huffman decoder alone, between registers, for the loop slack

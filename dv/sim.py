@@ -18,7 +18,7 @@ BUILD = RTL_ROOT / "sim" if "LNL_RTL_ROOT" in os.environ else BUILD_ROOT / "sim"
 # LNL_COVERAGE=1 builds with line and user coverage into build/coverage and
 # writes one data file per run for make coverage
 COVERAGE = os.environ.get("LNL_COVERAGE") == "1"
-COVERAGE_DIR = ROOT / "build" / "coverage"
+COVERAGE_DIR = BUILD_ROOT / "coverage"
 if COVERAGE:
     BUILD = COVERAGE_DIR / "sim"
 _runs = itertools.count()

@@ -7,7 +7,7 @@ TOP_INFIELD := lnl_top_infield
 F_INFIELD := rtl/lnl_infield.f
 SLANG_UNDRIVEN := -Wunassigned-variable -Wundriven-port -Werror
 
-.PHONY: all lint elab test ci
+.PHONY: all lint elab cloud test ci
 
 all: lint elab test
 
@@ -24,10 +24,18 @@ elab:
 	TMPDIR=/tmp yosys -q -l build/elab/elab.log -s syn/elab.ys
 	TMPDIR=/tmp yosys -q -l build/elab/elab_infield.log -s syn/elab_infield.ys
 
-test:
+# The logic cloud of the partition model, built once before test runs that
+# may go side by side
+cloud:
+	$(MAKE) -s -C dv/cloud
+
+test: cloud
 	$(PY) -m pytest -q dv/tests
 
-ci: lint elab test coverage formal mutants
+# Each of these keeps its own build folder, so they can run side by side
+ci:
+	$(MAKE) lint elab
+	$(MAKE) -j4 --output-sync=target test coverage formal mutants
 
 .PHONY: mutants
 
@@ -135,7 +143,7 @@ gate: $(NETLIST)
 
 .PHONY: coverage
 
-coverage:
-	rm -rf build/coverage/data
-	LNL_COVERAGE=1 $(PY) -m pytest -q dv/tests
-	$(PY) dv/coverage/report.py
+coverage: cloud
+	rm -rf build/cov
+	LNL_BUILD_DIR=$(CURDIR)/build/cov LNL_COVERAGE=1 $(PY) -m pytest -q dv/tests
+	$(PY) dv/coverage/report.py --data build/cov/coverage/data --out build/cov/coverage

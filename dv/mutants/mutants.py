@@ -12,7 +12,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-WORK = ROOT / "build" / "mutants"
+WORK = pathlib.Path(os.environ.get("LNL_BUILD_DIR", ROOT / "build")).resolve() / "mutants"
 TEST_TIMEOUT = 1800
 MAX_WAIVERS = 2
 
@@ -197,7 +197,7 @@ def apply(row, copy):
 
 
 def copy_rtl(name, row=None):
-    """A fresh copy of rtl/ under build/mutants/, with the row's fault if given."""
+    """A fresh copy of rtl/ under WORK, with the row's fault if given."""
     copy = WORK / name
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)

@@ -39,8 +39,8 @@ ci:
 
 .PHONY: mutants
 
-mutants:
-	$(PY) dv/mutants/mutants.py run
+mutants: cloud
+	LNL_BUILD_DIR=$(CURDIR)/build/mut $(PY) dv/mutants/mutants.py run
 
 .PHONY: synth
 

@@ -9,15 +9,9 @@ if { ![info exists out] } {
   set out build/synth_hier
 }
 
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-foreach lib {
-  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
-  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
-  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-} {
-  read_liberty $lib_dir/$lib
+source syn/asap7_libs.tcl
+foreach lib $libs {
+  read_liberty $lib
 }
 read_verilog $out/$top.v
 link_design $top

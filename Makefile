@@ -42,64 +42,37 @@ ci:
 mutants: cloud
 	LNL_BUILD_DIR=$(CURDIR)/build/mut $(PY) dv/mutants/mutants.py run
 
-.PHONY: synth
+# Synthesis onto ASAP7 and setup timing at the slow corner:
+# $(call synth_run,folder under build,synthesis script,timing script)
+define synth_run
+	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	rm -rf build/$(1)
+	mkdir -p build/$(1)
+	TMPDIR=/tmp yosys -q -l build/$(1)/yosys.log -c syn/$(2).tcl
+	sta -no_init -no_splash -exit syn/$(3).tcl > build/$(1)/sta.log || \
+	  { tail -n 40 build/$(1)/sta.log; exit 1; }
+	sed -n '/^corner:/,$$p' build/$(1)/sta.log
+endef
 
+.PHONY: synth synth-hier synth-infield synth-hier-infield synth-decoder
+
+# Flat builds
 synth:
-	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
-	rm -rf build/synth
-	mkdir -p build/synth
-	TMPDIR=/tmp yosys -q -l build/synth/yosys.log -c syn/synth.tcl
-	sta -no_init -no_splash -exit syn/sta.tcl > build/synth/sta.log || \
-	  { tail -n 40 build/synth/sta.log; exit 1; }
-	sed -n '/^corner:/,$$p' build/synth/sta.log
+	$(call synth_run,synth,synth,sta)
 
-.PHONY: synth-hier
-
-# Tester build with every unit kept, for per-unit cells and slack
-synth-hier:
-	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
-	rm -rf build/synth_hier
-	mkdir -p build/synth_hier
-	TMPDIR=/tmp yosys -q -l build/synth_hier/yosys.log -c syn/synth_hier.tcl
-	sta -no_init -no_splash -exit syn/sta_hier.tcl > build/synth_hier/sta.log || \
-	  { tail -n 40 build/synth_hier/sta.log; exit 1; }
-	sed -n '/^corner:/,$$p' build/synth_hier/sta.log
-
-.PHONY: synth-infield
-
-# Flat synthesis and setup timing of the in-field build
 synth-infield:
-	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
-	rm -rf build/synth_infield
-	mkdir -p build/synth_infield
-	TMPDIR=/tmp yosys -q -l build/synth_infield/yosys.log -c syn/synth_infield.tcl
-	sta -no_init -no_splash -exit syn/sta_infield.tcl > build/synth_infield/sta.log || \
-	  { tail -n 40 build/synth_infield/sta.log; exit 1; }
-	sed -n '/^corner:/,$$p' build/synth_infield/sta.log
+	$(call synth_run,synth_infield,synth_infield,sta_infield)
 
-.PHONY: synth-hier-infield
+# Every unit kept, for per-unit cells and slack
+synth-hier:
+	$(call synth_run,synth_hier,synth_hier,sta_hier)
 
-# In-field build with every unit kept
 synth-hier-infield:
-	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
-	rm -rf build/synth_hier_infield
-	mkdir -p build/synth_hier_infield
-	TMPDIR=/tmp yosys -q -l build/synth_hier_infield/yosys.log -c syn/synth_hier_infield.tcl
-	sta -no_init -no_splash -exit syn/sta_hier_infield.tcl > build/synth_hier_infield/sta.log || \
-	  { tail -n 40 build/synth_hier_infield/sta.log; exit 1; }
-	sed -n '/^corner:/,$$p' build/synth_hier_infield/sta.log
-
-.PHONY: synth-decoder
+	$(call synth_run,synth_hier_infield,synth_hier_infield,sta_hier_infield)
 
 # Bit window and Huffman decoder alone, between registers, for the loop slack
 synth-decoder:
-	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
-	rm -rf build/synth_decoder
-	mkdir -p build/synth_decoder
-	TMPDIR=/tmp yosys -q -l build/synth_decoder/yosys.log -c syn/synth_decoder.tcl
-	sta -no_init -no_splash -exit syn/sta_decoder.tcl > build/synth_decoder/sta.log || \
-	  { tail -n 40 build/synth_decoder/sta.log; exit 1; }
-	sed -n '/^corner:/,$$p' build/synth_decoder/sta.log
+	$(call synth_run,synth_decoder,synth_decoder,sta_decoder)
 
 .PHONY: formal
 

@@ -1,6 +1,6 @@
 // Codeword conservation from the Huffman decoder through the decode
-// controller and its queues into the slice assembler, for any window and any
-// accepted profile with codewords of at most MAX_LENGTH bits
+// controller, command formation and queues into the slice assembler, for any
+// window and any accepted profile with codewords of at most MAX_LENGTH bits
 module lnl_decode_chain_formal
   import lnl_pkg::*;
 #(
@@ -153,18 +153,78 @@ module lnl_decode_chain_formal
       .profile(prof.observer)
   );
 
+  // Controller, command formation and queues, connected as in the core
+  lnl_stage_t                         stage;
+  logic                               rec_push;
+  lnl_record_t                        rec_data;
+  logic                               header_accept;
+  logic                               expect_push;
+  logic        [ LNL_EXPECT_BITS-1:0] expect_data;
+  logic        [   LNL_CMD_CNT_W-1:0] cmd_count;
+  logic        [   LNL_REC_CNT_W-1:0] rec_count;
+  logic        [LNL_EXPECT_CNT_W-1:0] expect_count;
+  logic        [   LNL_CMD_CNT_W-1:0] queue_cmd_count;
+  logic        [   LNL_REC_CNT_W-1:0] queue_rec_count;
+  logic        [LNL_EXPECT_CNT_W-1:0] queue_expect_count;
+  logic                               cmd_push;
+  lnl_cmd_t                           cmd_data;
+  logic                               literal_push;
+  logic        [LNL_CLUSTER_BITS-1:0] literal_data;
+
   lnl_decode_controller u_controller (
-      .clk        (clk),
-      .rst        (rst),
-      .session    (session.unit),
-      .cfg        (cfg),
-      .dec        (dec.controller),
-      .prof       (prof.user),
-      .cmd        (cmd.producer),
-      .rec        (rec.producer),
-      .expect_q   (expect_q.producer),
-      .error_valid(error_valid),
-      .error_code (error_code)
+      .clk          (clk),
+      .rst          (rst),
+      .session      (session.unit),
+      .static_mask  (cfg.static_mask),
+      .dec          (dec.controller),
+      .prof         (prof.user),
+      .stage        (stage),
+      .rec_push     (rec_push),
+      .rec_data     (rec_data),
+      .header_accept(header_accept),
+      .expect_push  (expect_push),
+      .expect_data  (expect_data),
+      .cmd_pop      (cmd.pop),
+      .rec_pop      (rec.pop),
+      .expect_pop   (expect_q.pop),
+      .cmd_count    (cmd_count),
+      .rec_count    (rec_count),
+      .expect_count (expect_count),
+      .error_valid  (error_valid),
+      .error_code   (error_code)
+  );
+
+  lnl_command_former u_former (
+      .clk         (clk),
+      .rst         (rst),
+      .stage       (stage),
+      .prof        (prof.observer),
+      .cmd_push    (cmd_push),
+      .cmd_data    (cmd_data),
+      .literal_push(literal_push),
+      .literal_data(literal_data)
+  );
+
+  lnl_decode_queues u_queues (
+      .clk            (clk),
+      .rst            (rst),
+      .clear          (session.start),
+      .cmd_push       (cmd_push),
+      .cmd_data       (cmd_data),
+      .literal_push   (literal_push),
+      .literal_data   (literal_data),
+      .cmd_count      (queue_cmd_count),
+      .rec_push       (rec_push),
+      .rec_data       (rec_data),
+      .rec_count      (queue_rec_count),
+      .expect_push    (expect_push),
+      .expect_data    (expect_data),
+      .expect_count   (queue_expect_count),
+      .header_accept  (header_accept),
+      .active_geometry(geometry),
+      .cmd            (cmd.producer),
+      .rec            (rec.producer),
+      .expect_q       (expect_q.producer)
   );
 
   lnl_slice_assembler u_assembler (
@@ -250,7 +310,7 @@ module lnl_decode_chain_formal
       blocks_taken <= blocks_taken + (step && dec.take ? TallyW'(dec.blocks_taken) : '0);
       // Each failed cluster owes the blocks of its width from its fail-cluster codeword
       blocks_owed <= blocks_owed + (fail_taken ? TallyW'(dec.blocks_left) : '0);
-      other_commands <= other_commands + TallyW'(u_controller.header_accept) +
+      other_commands <= other_commands + TallyW'(header_accept) +
           TallyW'(u_controller.fire_continue);
       completed_q <= completed;
       popped <= popped + TallyW'(cmd.pop);
@@ -283,7 +343,7 @@ module lnl_decode_chain_formal
     if (rst || session.start) begin
       placed  <= '0;
       carried <= '0;
-    end else if (u_controller.header_accept) begin
+    end else if (header_accept) begin
       placed <= '0;
     end else if (u_controller.fire_continue) begin
       placed  <= (carried < pattern_total) ? carried : pattern_total;
@@ -315,13 +375,17 @@ module lnl_decode_chain_formal
       // A failed cluster is owed the blocks of its own width
       a_cluster_width : assert (!fail_taken || (dec.blocks_left == width_blocks));
       // Every completed command is in the command FIFO two cycles later, or popped
-      a_commands : assert (TallyW'(u_controller.cmd_count) + popped == completed_q);
+      a_commands : assert (TallyW'(queue_cmd_count) + popped == completed_q);
+      // The controller's own room counts equal the queues' counts
+      a_room_counts :
+      assert ((cmd_count == queue_cmd_count) && (rec_count == queue_rec_count)
+          && (expect_count == queue_expect_count));
 
       // The depth reaches groups, failed clusters over two rows, and pops
       c_group : cover (length_taken && (dec.mode == LNL_MODE_CELL));
       c_literal_one_row : cover (literal_done && fail_taken);
       c_literal_two_rows : cover (literal_done && (dec.mode == LNL_MODE_BLOCK));
-      c_second_pattern : cover (u_controller.header_accept && (other_commands != '0));
+      c_second_pattern : cover (header_accept && (other_commands != '0));
       c_popped : cover ((popped > TallyW'(2)) && (literals_done != '0));
     end
   end

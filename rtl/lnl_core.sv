@@ -1,8 +1,9 @@
-// Core shared by both builds: bit window, decoder, profile tables, decode
-// controller, slice assembler, scan sequencer, capture clocks, compactor, MISR,
-// response checker, failure log, session controller and register file. Stream
-// words come in from the build's own ingress, and configuration comes in on the
-// register bus from the build's own access bridge.
+// Core shared by both builds: the pointer loop block (bit window, decoder and
+// decode controller), profile tables, command formation, decode queues, slice
+// assembler, scan sequencer, capture clocks, compactor, MISR, response checker,
+// failure log, session controller and register file. Stream words come in from
+// the build's own ingress, and configuration comes in on the register bus from
+// the build's own access bridge.
 module lnl_core
   import lnl_pkg::*;
 #(
@@ -47,8 +48,6 @@ module lnl_core
 );
 
   lnl_session_if broadcast ();
-  lnl_window_if window ();
-  lnl_dec_if dec ();
   lnl_profile_if prof ();
   lnl_profile_cfg_if prof_cfg ();
   lnl_cmd_if commands ();
@@ -79,25 +78,94 @@ module lnl_core
 
   logic            [LNL_LFSR_W-1:0] signature;
 
-  // Stream and decode
-  lnl_bit_window #(
-      .WORD_W    (WORD_W),
-      .WORD_LANES(WORD_LANES)
-  ) u_bit_window (
-      .clk    (clk),
-      .rst    (rst),
-      .session(broadcast),
-      .words  (words),
-      .window (window)
-  );
+  if ((INFIELD && (WORD_W != LNL_WINDOW_VIEW || WORD_LANES != 1)) ||
+      (!INFIELD && (WORD_W != LNL_CHANNELS || WORD_LANES != LNL_WORD_LANES_MAX)))
+      begin : g_word_check
+    $error(
+        "lnl_core: the tester build takes four 16-bit lanes, the in-field build one 64-bit lane"
+    );
+  end
 
-  lnl_huffman_decoder u_huffman_decoder (
-      .window (window),
-      .dec    (dec),
-      .profile(prof)
-  );
+  // Pointer loop, one block per build
+  logic        [ LNL_WINDOW_VIEW-1:0] word_data;
+  lnl_stage_t                         stage;
+  logic                               rec_push;
+  lnl_record_t                        rec_data;
+  logic                               header_accept;
+  logic                               expect_push;
+  logic        [ LNL_EXPECT_BITS-1:0] expect_data;
+  logic        [   LNL_CMD_CNT_W-1:0] loop_cmd_count;
+  logic        [   LNL_REC_CNT_W-1:0] loop_rec_count;
+  logic        [LNL_EXPECT_CNT_W-1:0] loop_expect_count;
+  logic        [     LNL_ERROR_W-1:0] loop_error_code;
 
-  assign decoder_starved = window.starved;
+  assign word_data = words.data;
+
+  if (INFIELD) begin : g_loop
+    lnl_decode_loop_infield u_decode_loop (
+        .clk              (clk),
+        .rst              (rst),
+        .start            (broadcast.start),
+        .stop             (broadcast.stop),
+        .lbist_patterns   (broadcast.lbist_patterns),
+        .static_mask      (cfg.static_mask),
+        .word_data        (word_data),
+        .word_avail       (words.avail),
+        .word_room        (words.room),
+        .starved          (decoder_starved),
+        .profile_source   (prof.loop_source),
+        .profile_activated(prof.activated),
+        .swap_ok          (prof.swap_ok),
+        .swap_req         (prof.swap_req),
+        .stage            (stage),
+        .rec_push         (rec_push),
+        .rec_data         (rec_data),
+        .header_accept    (header_accept),
+        .expect_push      (expect_push),
+        .expect_data      (expect_data),
+        .cmd_pop          (commands.pop),
+        .rec_pop          (rec.pop),
+        .expect_pop       (expect_q.pop),
+        .cmd_count        (loop_cmd_count),
+        .rec_count        (loop_rec_count),
+        .expect_count     (loop_expect_count),
+        .error_valid      (decode_error),
+        .error_code       (loop_error_code)
+    );
+  end else begin : g_loop
+    lnl_decode_loop_tester u_decode_loop (
+        .clk              (clk),
+        .rst              (rst),
+        .start            (broadcast.start),
+        .stop             (broadcast.stop),
+        .lbist_patterns   (broadcast.lbist_patterns),
+        .static_mask      (cfg.static_mask),
+        .word_data        (word_data),
+        .word_avail       (words.avail),
+        .word_room        (words.room),
+        .starved          (decoder_starved),
+        .profile_source   (prof.loop_source),
+        .profile_activated(prof.activated),
+        .swap_ok          (prof.swap_ok),
+        .swap_req         (prof.swap_req),
+        .stage            (stage),
+        .rec_push         (rec_push),
+        .rec_data         (rec_data),
+        .header_accept    (header_accept),
+        .expect_push      (expect_push),
+        .expect_data      (expect_data),
+        .cmd_pop          (commands.pop),
+        .rec_pop          (rec.pop),
+        .expect_pop       (expect_q.pop),
+        .cmd_count        (loop_cmd_count),
+        .rec_count        (loop_rec_count),
+        .expect_count     (loop_expect_count),
+        .error_valid      (decode_error),
+        .error_code       (loop_error_code)
+    );
+  end
+
+  assign decode_error_code = lnl_error_e'(loop_error_code);
 
   lnl_profile_tables u_profile_tables (
       .clk    (clk),
@@ -107,18 +175,46 @@ module lnl_core
       .prof   (prof)
   );
 
-  lnl_decode_controller u_decode_controller (
-      .clk        (clk),
-      .rst        (rst),
-      .session    (broadcast),
-      .cfg        (cfg),
-      .dec        (dec),
-      .prof       (prof),
-      .cmd        (commands),
-      .rec        (rec),
-      .expect_q   (expect_q),
-      .error_valid(decode_error),
-      .error_code (decode_error_code)
+  // Command formation and the decode queues
+  logic                            cmd_push;
+  lnl_cmd_t                        cmd_data;
+  logic                            literal_push;
+  logic     [LNL_CLUSTER_BITS-1:0] literal_data;
+  logic     [   LNL_CMD_CNT_W-1:0] queue_cmd_count;
+  logic     [   LNL_REC_CNT_W-1:0] queue_rec_count;
+  logic     [LNL_EXPECT_CNT_W-1:0] queue_expect_count;
+
+  lnl_command_former u_command_former (
+      .clk         (clk),
+      .rst         (rst),
+      .stage       (stage),
+      .prof        (prof),
+      .cmd_push    (cmd_push),
+      .cmd_data    (cmd_data),
+      .literal_push(literal_push),
+      .literal_data(literal_data)
+  );
+
+  lnl_decode_queues u_decode_queues (
+      .clk            (clk),
+      .rst            (rst),
+      .clear          (broadcast.start),
+      .cmd_push       (cmd_push),
+      .cmd_data       (cmd_data),
+      .literal_push   (literal_push),
+      .literal_data   (literal_data),
+      .cmd_count      (queue_cmd_count),
+      .rec_push       (rec_push),
+      .rec_data       (rec_data),
+      .rec_count      (queue_rec_count),
+      .expect_push    (expect_push),
+      .expect_data    (expect_data),
+      .expect_count   (queue_expect_count),
+      .header_accept  (header_accept),
+      .active_geometry(prof.active.geometry),
+      .cmd            (commands),
+      .rec            (rec),
+      .expect_q       (expect_q)
   );
 
   // Slices and scan

@@ -1,44 +1,54 @@
 // Decode controller: asks the Huffman decoder for one header, mask word, expect
-// word or codeword row a cycle and turns what it takes into pattern, group and
-// literal commands, pattern records and expect words. The decode mode, the
-// pattern position and the block count of the next failed cluster are updated
-// in the cycle of the row, with the Length outcome picked from precomputed
-// candidates, so the next row can start at once. Cell entries, dictionary
-// bytes and the command itself are formed one cycle later in a single stage.
+// word or codeword row a cycle and turns what it takes into command stage
+// entries, pattern records and expect words. The decode mode, the pattern
+// position and the block count of the next failed cluster are updated in the
+// cycle of the row, with the Length outcome picked from precomputed
+// candidates, so the next row can start at once. The row is held one cycle in
+// the command stage, whose registers face the queues, and we count queue room
+// from our own pushes and the queues' pops.
 module lnl_decode_controller
   import lnl_pkg::*;
 (
     input logic clk,
     input logic rst,
 
-    lnl_session_if.unit session,
-    // The configuration bus is shared, and we read only the static mask
-    /* verilator lint_off UNUSEDSIGNAL */
-    input lnl_cfg_t cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
+          lnl_session_if.unit                    session,
+    input logic                 [LNL_CHAINS-1:0] static_mask,
+          lnl_dec_if.controller                  dec,
+          lnl_profile_if.user                    prof,
 
-    lnl_dec_if.controller  dec,
-    lnl_profile_if.user    prof,
-    lnl_cmd_if.producer    cmd,
-    lnl_record_if.producer rec,
-    lnl_expect_if.producer expect_q,
+    // Toward the queues
+    output lnl_stage_t                        stage,
+    output logic                              rec_push,
+    output lnl_record_t                       rec_data,
+    output logic                              header_accept,
+    output logic                              expect_push,
+    output logic        [LNL_EXPECT_BITS-1:0] expect_data,
+
+    // Queue pops and the room counts kept from them
+    input  logic                        cmd_pop,
+    input  logic                        rec_pop,
+    input  logic                        expect_pop,
+    output logic [   LNL_CMD_CNT_W-1:0] cmd_count,
+    output logic [   LNL_REC_CNT_W-1:0] rec_count,
+    output logic [LNL_EXPECT_CNT_W-1:0] expect_count,
 
     output logic       error_valid,
     output lnl_error_e error_code
 );
 
-  localparam int unsigned ClustersW = LNL_PATTERN_CLUSTERS_W;
-  localparam int unsigned LengthsW = LNL_LOG2_LEN_MAX + 1;
-  localparam int unsigned Lengths = 1 << LNL_LOG2_W;
-  localparam int unsigned ClusterLsbW = $clog2(LNL_CLUSTER_BITS);
-  localparam int unsigned HeaderBodyW = LNL_HEADER_BITS - 4;
-  localparam int unsigned MaskHeldW = LNL_CHAINS - LNL_WINDOW_VIEW;
-  localparam int unsigned Slots = LNL_ROW_CODES;
-  localparam int unsigned PositionW = LNL_BLOCK_IDX_W;
-  localparam logic [LNL_CMD_CNT_W-1:0] CmdDepth = LNL_CMD_CNT_W'(LNL_CMD_DEPTH);
-  localparam logic [LNL_REC_CNT_W-1:0] RecDepth = LNL_REC_CNT_W'(LNL_REC_DEPTH);
-  localparam logic [LNL_EXPECT_CNT_W-1:0] ExpectDepth = LNL_EXPECT_CNT_W'(LNL_EXPECT_DEPTH);
-  localparam logic [LNL_BLOCK_CNT_W-1:0] FullBlocks = LNL_BLOCK_CNT_W'(LNL_BLOCKS_PER_CLUSTER);
+  localparam int unsigned CLUSTERS_W = LNL_PATTERN_CLUSTERS_W;
+  localparam int unsigned LENGTHS_W = LNL_LOG2_LEN_MAX + 1;
+  localparam int unsigned LENGTHS = 1 << LNL_LOG2_W;
+  localparam int unsigned CLUSTER_LSB_W = $clog2(LNL_CLUSTER_BITS);
+  localparam int unsigned HEADER_BODY_W = LNL_HEADER_BITS - 4;
+  localparam int unsigned MASK_HELD_W = LNL_CHAINS - LNL_WINDOW_VIEW;
+  localparam int unsigned SLOTS = LNL_ROW_CODES;
+  localparam int unsigned POSITION_W = LNL_BLOCK_IDX_W;
+  localparam logic [LNL_CMD_CNT_W-1:0] CMD_DEPTH = LNL_CMD_CNT_W'(LNL_CMD_DEPTH);
+  localparam logic [LNL_REC_CNT_W-1:0] REC_DEPTH = LNL_REC_CNT_W'(LNL_REC_DEPTH);
+  localparam logic [LNL_EXPECT_CNT_W-1:0] EXPECT_DEPTH = LNL_EXPECT_CNT_W'(LNL_EXPECT_DEPTH);
+  localparam logic [LNL_BLOCK_CNT_W-1:0] FULL_BLOCKS = LNL_BLOCK_CNT_W'(LNL_BLOCKS_PER_CLUSTER);
 
   typedef enum logic [2:0] {
     ST_IDLE     = 3'd0,
@@ -51,8 +61,8 @@ module lnl_decode_controller
 
   // Clusters of a slice, 1 to 4, and small modulo helpers
   function automatic logic [2:0] slice_clusters(logic [LNL_CHAIN_COUNT_W-1:0] chain_count);
-    return 3'(chain_count[LNL_CHAIN_COUNT_W-1:ClusterLsbW]) +
-        3'(chain_count[ClusterLsbW-1:0] != '0);
+    return 3'(chain_count[LNL_CHAIN_COUNT_W-1:CLUSTER_LSB_W]) +
+        3'(chain_count[CLUSTER_LSB_W-1:0] != '0);
   endfunction
 
   function automatic logic [1:0] mod3_small(logic [4:0] value);
@@ -66,7 +76,7 @@ module lnl_decode_controller
   endfunction
 
   // Four is one modulo three, so the base-4 digit sum keeps the residue
-  function automatic logic [1:0] mod3(logic [ClustersW-1:0] value);
+  function automatic logic [1:0] mod3(logic [CLUSTERS_W-1:0] value);
     logic [4:0] digits;
     digits = 5'(value[12]);
     for (int d = 0; d < 6; d++) begin
@@ -75,7 +85,7 @@ module lnl_decode_controller
     return mod3_small(digits);
   endfunction
 
-  function automatic logic [1:0] mod_clusters(logic [ClustersW-1:0] value, logic [2:0] k);
+  function automatic logic [1:0] mod_clusters(logic [CLUSTERS_W-1:0] value, logic [2:0] k);
     case (k)
       3'd2: return {1'b0, value[0]};
       3'd3: return mod3(value);
@@ -133,24 +143,18 @@ module lnl_decode_controller
   lnl_header_t header_current;
   logic [LNL_CHAINS-1:0] new_mask;
   logic [1:0] mask_word;
-  logic [ClustersW-1:0] placed;
+  logic [CLUSTERS_W-1:0] placed;
   logic [1:0] slice_pos;
   logic [LNL_INDEX_W-1:0] cell_index;
-  lnl_cell_t group_cell;
   logic [LNL_GROUP_W-1:0] group_left;
-  logic [LNL_CLUSTER_BITS-1:0] literal_bits;
   logic [LNL_CHAIN_LEN_W-1:0] expect_left;
-
-  logic [LNL_CMD_CNT_W-1:0] cmd_count;
-  logic [LNL_REC_CNT_W-1:0] rec_count;
-  logic [LNL_EXPECT_CNT_W-1:0] expect_count;
 
   // Pattern geometry, valid from the cycle after the header
   lnl_geometry_t geometry;
   logic [2:0] clusters_per_slice;
   logic [1:0] last_pos;
-  logic [ClustersW-1:0] pattern_clusters;
-  logic [ClustersW-1:0] pattern_left;
+  logic [CLUSTERS_W-1:0] pattern_clusters;
+  logic [CLUSTERS_W-1:0] pattern_left;
   logic at_last_pos;
   logic [6:0] last_width;
   logic [LNL_BLOCK_CNT_W-1:0] last_blocks;
@@ -162,11 +166,11 @@ module lnl_decode_controller
 
   always_comb begin
     case (clusters_per_slice)
-      3'd2: pattern_clusters = ClustersW'({geometry.chain_length, 1'b0});
+      3'd2: pattern_clusters = CLUSTERS_W'({geometry.chain_length, 1'b0});
       3'd3:
-      pattern_clusters = ClustersW'({geometry.chain_length, 1'b0}) + ClustersW'(geometry.chain_length);
-      3'd4: pattern_clusters = ClustersW'({geometry.chain_length, 2'b00});
-      default: pattern_clusters = ClustersW'(geometry.chain_length);
+      pattern_clusters = CLUSTERS_W'({geometry.chain_length, 1'b0}) + CLUSTERS_W'(geometry.chain_length);
+      3'd4: pattern_clusters = CLUSTERS_W'({geometry.chain_length, 2'b00});
+      default: pattern_clusters = CLUSTERS_W'(geometry.chain_length);
     endcase
   end
 
@@ -175,26 +179,26 @@ module lnl_decode_controller
   // Width and block count of the next cluster
   assign at_last_pos = (slice_pos == last_pos);
   assign last_width = {
-    geometry.chain_count[ClusterLsbW-1:0] == '0, geometry.chain_count[ClusterLsbW-1:0]
+    geometry.chain_count[CLUSTER_LSB_W-1:0] == '0, geometry.chain_count[CLUSTER_LSB_W-1:0]
   };
   assign last_blocks = LNL_BLOCK_CNT_W'((last_width + 7'd7) >> 3);
-  assign cluster_blocks = at_last_pos ? last_blocks : FullBlocks;
+  assign cluster_blocks = at_last_pos ? last_blocks : FULL_BLOCKS;
 
   // Outcome of a Length codeword for every group length, from registered state
   // only. The log2 value arrives late in the cycle and just selects one.
-  logic [Lengths-1:0][ClustersW-1:0] run_clusters;
-  logic [Lengths-1:0][ClustersW-1:0] run_placed;
-  logic [Lengths-1:0][LNL_GROUP_W-1:0] run_left;
-  logic [Lengths-1:0][1:0] run_pos;
-  logic [Lengths-1:0] run_done;
-  logic [Lengths-1:0] run_overrun;
+  logic [LENGTHS-1:0][CLUSTERS_W-1:0] run_clusters;
+  logic [LENGTHS-1:0][CLUSTERS_W-1:0] run_placed;
+  logic [LENGTHS-1:0][LNL_GROUP_W-1:0] run_left;
+  logic [LENGTHS-1:0][1:0] run_pos;
+  logic [LENGTHS-1:0] run_done;
+  logic [LENGTHS-1:0] run_overrun;
 
   always_comb begin
-    for (int l = 0; l < Lengths; l++) begin
-      logic [ClustersW-1:0] size;
+    for (int l = 0; l < LENGTHS; l++) begin
+      logic [CLUSTERS_W-1:0] size;
       logic fits;
       logic fills;
-      size = ClustersW'(1) << ((l < LengthsW) ? l : LNL_LOG2_LEN_MAX);
+      size = CLUSTERS_W'(1) << ((l < LENGTHS_W) ? l : LNL_LOG2_LEN_MAX);
       fits = (pattern_left >= size);
       fills = (pattern_left == size);
       run_clusters[l] = fits ? size : pattern_left;
@@ -203,7 +207,7 @@ module lnl_decode_controller
       run_done[l] = !fits || fills;
       run_overrun[l] = !fits;
       run_pos[l] = run_done[l] ? 2'd0 : advance_group(
-          slice_pos, LNL_LOG2_W'((l < LengthsW) ? l : LNL_LOG2_LEN_MAX), clusters_per_slice);
+          slice_pos, LNL_LOG2_W'((l < LENGTHS_W) ? l : LNL_LOG2_LEN_MAX), clusters_per_slice);
     end
   end
 
@@ -213,7 +217,7 @@ module lnl_decode_controller
   logic can_act;
 
   assign cmd_room = ({1'b0, cmd_count} + (LNL_CMD_CNT_W + 1)'(stage_push)) <
-      (LNL_CMD_CNT_W + 1)'(CmdDepth);
+      (LNL_CMD_CNT_W + 1)'(CMD_DEPTH);
   assign can_act = !session.stop && !session.start;
 
   // Decoder request
@@ -223,7 +227,7 @@ module lnl_decode_controller
     case (state)
       ST_HEADER: begin
         dec.op = LNL_DEC_RAW32;
-        dec.go = can_act && (rec_count < RecDepth) && cmd_room;
+        dec.go = can_act && (rec_count < REC_DEPTH) && cmd_room;
       end
       ST_MASK: begin
         dec.op = LNL_DEC_RAW64;
@@ -235,7 +239,7 @@ module lnl_decode_controller
       end
       ST_EXPECT: begin
         dec.op = LNL_DEC_RAW32;
-        dec.go = can_act && (expect_count < ExpectDepth);
+        dec.go = can_act && (expect_count < EXPECT_DEPTH);
       end
       default: begin
         dec.op = LNL_DEC_NONE;
@@ -281,12 +285,11 @@ module lnl_decode_controller
   // Header check
   lnl_header_t header;
   logic header_valid;
-  logic header_accept;
   logic profile_fault;
 
   assign header = lnl_header_t'(dec.raw[LNL_HEADER_BITS-1:0]);
   assign header_valid = (header.check == lnl_header_check(
-      dec.raw[HeaderBodyW-1:0]
+      dec.raw[HEADER_BODY_W-1:0]
   )) && (header.reserved == '0) && (header.seq == seq_expected);
   assign profile_fault = header.swap && !prof.swap_ok;
   assign header_accept = fire_header && header_valid && !profile_fault;
@@ -318,19 +321,17 @@ module lnl_decode_controller
       group_overrun = run_overrun[dec.length_log2];
     end
     if (row_literal) begin
-      pattern_done = (pattern_left == ClustersW'(1));
+      pattern_done = (pattern_left == CLUSTERS_W'(1));
     end
   end
 
   // Records
-  logic rec_push;
-  lnl_record_t rec_data;
   logic [LNL_CHAINS-1:0] header_mask;
 
   always_comb begin
     case (header.mask_mode)
       LNL_MASK_REUSE: header_mask = new_mask;
-      LNL_MASK_STATIC: header_mask = cfg.static_mask;
+      LNL_MASK_STATIC: header_mask = static_mask;
       default: header_mask = '0;
     endcase
   end
@@ -340,7 +341,7 @@ module lnl_decode_controller
 
   always_comb begin
     if (fire_mask) begin
-      rec_data = make_record(header_current, pattern_current, {dec.raw, new_mask[MaskHeldW-1:0]});
+      rec_data = make_record(header_current, pattern_current, {dec.raw, new_mask[MASK_HELD_W-1:0]});
     end else begin
       rec_data = make_record(header, pattern_next, header_mask);
     end
@@ -431,7 +432,7 @@ module lnl_decode_controller
 
       if (fire_continue) begin
         group_left <= group_left - continue_count;
-        placed <= placed + ClustersW'(continue_count);
+        placed <= placed + CLUSTERS_W'(continue_count);
         slice_pos <= continue_fits ? mod_clusters(group_left, clusters_per_slice) : 2'd0;
         state <= continue_fits ? ST_STEP : after_pattern;
       end
@@ -460,7 +461,7 @@ module lnl_decode_controller
 
       if (row_literal) begin
         mode <= LNL_MODE_CELL;
-        placed <= placed + ClustersW'(1);
+        placed <= placed + CLUSTERS_W'(1);
         slice_pos <= at_last_pos ? 2'd0 : slice_pos + 2'd1;
         state <= pattern_done ? after_pattern : ST_STEP;
       end
@@ -485,26 +486,21 @@ module lnl_decode_controller
   end
 
   // Command stage. A row is held here for one cycle, and the cell entry,
-  // dictionary bytes and command are formed from it in the next.
-  typedef enum logic [1:0] {
-    STAGE_PATTERN  = 2'd0,
-    STAGE_GROUP    = 2'd1,
-    STAGE_CONTINUE = 2'd2,
-    STAGE_LITERAL  = 2'd3
-  } stage_e;
+  // dictionary bytes and command are formed from it in the next, outside the
+  // pointer loop.
 
-  logic                                         stage_blocks_valid;
-  stage_e                                       stage_kind;
-  logic   [LNL_GROUP_W-1:0]                     stage_count;
-  logic   [LNL_INDEX_W-1:0]                     stage_cell_index;
-  logic   [      Slots-1:0]                     stage_block_slot;
-  logic   [  PositionW-1:0]                     stage_block_base;
-  logic   [      Slots-1:0][   LNL_INDEX_W-1:0] stage_index;
-  logic   [      Slots-1:0]                     stage_fail_block;
-  logic   [      Slots-1:0][LNL_BLOCK_BITS-1:0] stage_raw_block;
-  logic                                         stage_short;
+  logic                                                  stage_blocks_valid;
+  lnl_stage_kind_e                                       stage_kind;
+  logic            [LNL_GROUP_W-1:0]                     stage_count;
+  logic            [LNL_INDEX_W-1:0]                     stage_cell_index;
+  logic            [      SLOTS-1:0]                     stage_block_slot;
+  logic            [ POSITION_W-1:0]                     stage_block_base;
+  logic            [      SLOTS-1:0][   LNL_INDEX_W-1:0] stage_index;
+  logic            [      SLOTS-1:0]                     stage_fail_block;
+  logic            [      SLOTS-1:0][LNL_BLOCK_BITS-1:0] stage_raw_block;
+  logic                                                  stage_short;
 
-  logic   [      Slots-1:0]                     row_block_slot;
+  logic            [      SLOTS-1:0]                     row_block_slot;
 
   always_comb begin
     row_block_slot = '0;
@@ -520,18 +516,18 @@ module lnl_decode_controller
     if (rst || session.start) begin
       stage_push <= 1'b0;
       stage_blocks_valid <= 1'b0;
-      stage_kind <= STAGE_PATTERN;
+      stage_kind <= LNL_STAGE_PATTERN;
     end else begin
       stage_push <= complete;
       stage_blocks_valid <= (row_block_slot != '0);
       if (header_accept) begin
-        stage_kind <= STAGE_PATTERN;
+        stage_kind <= LNL_STAGE_PATTERN;
       end else if (fire_continue) begin
-        stage_kind <= STAGE_CONTINUE;
+        stage_kind <= LNL_STAGE_CONTINUE;
       end else if (row_group) begin
-        stage_kind <= STAGE_GROUP;
+        stage_kind <= LNL_STAGE_GROUP;
       end else begin
-        stage_kind <= STAGE_LITERAL;
+        stage_kind <= LNL_STAGE_LITERAL;
       end
     end
   end
@@ -548,90 +544,48 @@ module lnl_decode_controller
     stage_short <= at_last_pos;
   end
 
-  // Cell entry of a new group, kept for a continuation in a later pattern
-  lnl_cell_t stage_cell;
+  assign stage.push = stage_push;
+  assign stage.blocks_valid = stage_blocks_valid;
+  assign stage.kind = stage_kind;
+  assign stage.count = stage_count;
+  assign stage.cell_index = stage_cell_index;
+  assign stage.block_slot = stage_block_slot;
+  assign stage.block_base = stage_block_base;
+  assign stage.index = stage_index;
+  assign stage.fail_block = stage_fail_block;
+  assign stage.raw_block = stage_raw_block;
+  assign stage.short_cluster = stage_short;
 
-  assign stage_cell = (stage_kind == STAGE_CONTINUE) ? group_cell :
-      prof.active.cells[stage_cell_index];
+  // Expect words go straight to their queue
+  assign expect_push = fire_expect;
+  assign expect_data = dec.raw[LNL_EXPECT_BITS-1:0];
+
+  // Queue room. The queues ignore a push when full and a pop when empty, and
+  // these counts follow the same rule, so they equal the queues' own counts.
+  logic cmd_in;
+  logic cmd_out;
+  logic rec_in;
+  logic rec_out;
+  logic expect_in;
+  logic expect_out;
+
+  assign cmd_in = stage_push && (cmd_count != CMD_DEPTH);
+  assign cmd_out = cmd_pop && (cmd_count != '0);
+  assign rec_in = rec_push && (rec_count != REC_DEPTH);
+  assign rec_out = rec_pop && (rec_count != '0);
+  assign expect_in = expect_push && (expect_count != EXPECT_DEPTH);
+  assign expect_out = expect_pop && (expect_count != '0);
 
   always_ff @(posedge clk) begin
-    if (rst) begin
-      group_cell <= '0;
-    end else if (stage_push && (stage_kind == STAGE_GROUP)) begin
-      group_cell <= stage_cell;
+    if (rst || session.start) begin
+      cmd_count <= '0;
+      rec_count <= '0;
+      expect_count <= '0;
+    end else begin
+      cmd_count <= cmd_count + LNL_CMD_CNT_W'(cmd_in) - LNL_CMD_CNT_W'(cmd_out);
+      rec_count <= rec_count + LNL_REC_CNT_W'(rec_in) - LNL_REC_CNT_W'(rec_out);
+      expect_count <= expect_count + LNL_EXPECT_CNT_W'(expect_in) - LNL_EXPECT_CNT_W'(expect_out);
     end
   end
-
-  // Literal bytes of the row, placed at their block positions
-  logic [LNL_CLUSTER_BITS-1:0] literal_merged;
-  logic [LNL_CLUSTER_BITS-1:0] keep_bits;
-
-  always_comb begin
-    literal_merged = literal_bits;
-    for (int s = 0; s < Slots; s++) begin
-      logic [LNL_BLOCK_BITS-1:0] block_byte;
-      logic [PositionW-1:0] position;
-      block_byte = stage_fail_block[s] ? stage_raw_block[s] : prof.active.dict[stage_index[s]];
-      position   = stage_block_base + PositionW'(s);
-      if (stage_block_slot[s]) begin
-        literal_merged[position*LNL_BLOCK_BITS+:LNL_BLOCK_BITS] = block_byte;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < LNL_CLUSTER_BITS; i++) begin
-      keep_bits[i] = !stage_short || (7'(i) < last_width);
-    end
-  end
-
-  // Literal assembly, data only
-  always_ff @(posedge clk) begin
-    if (stage_blocks_valid) begin
-      literal_bits <= literal_merged;
-    end
-  end
-
-  // Command push
-  lnl_cmd_t cmd_data;
-  logic     literal_push;
-
-  always_comb begin
-    cmd_data = '0;
-    cmd_data.geometry = geometry;
-    case (stage_kind)
-      STAGE_PATTERN: cmd_data.kind = LNL_CMD_PATTERN;
-      STAGE_LITERAL: cmd_data.kind = LNL_CMD_LITERAL;
-      default: begin
-        cmd_data.kind = LNL_CMD_GROUP;
-        cmd_data.count = stage_count;
-        cmd_data.cell_sel = stage_cell;
-      end
-    endcase
-  end
-
-  assign literal_push = stage_push && (stage_kind == STAGE_LITERAL);
-
-  lnl_decode_queues u_queues (
-      .clk            (clk),
-      .rst            (rst),
-      .clear          (session.start),
-      .cmd_push       (stage_push),
-      .cmd_data       (cmd_data),
-      .literal_push   (literal_push),
-      .literal_data   (literal_merged & keep_bits),
-      .cmd_count      (cmd_count),
-      .rec_push       (rec_push),
-      .rec_data       (rec_data),
-      .rec_count      (rec_count),
-      .expect_push    (fire_expect),
-      .expect_data    (dec.raw[LNL_EXPECT_BITS-1:0]),
-      .expect_count   (expect_count),
-      .header_accept  (header_accept),
-      .active_geometry(geometry),
-      .cmd            (cmd),
-      .rec            (rec),
-      .expect_q       (expect_q)
-  );
 
 endmodule

@@ -26,6 +26,9 @@ rtl/lnl_misr.sv
 rtl/lnl_slice_assembler.sv
 rtl/lnl_decode_queues.sv
 rtl/lnl_decode_controller.sv
+rtl/lnl_decode_loop.sv
+rtl/lnl_decode_loop_infield.sv
+rtl/lnl_command_former.sv
 rtl/lnl_scan_sequencer.sv
 rtl/lnl_capture_clock.sv
 rtl/lnl_xmask_compactor.sv

@@ -147,6 +147,8 @@ package lnl_pkg;
     LNL_ERR_ABORT    = 4'd6
   } lnl_error_e;
 
+  localparam int unsigned LNL_ERROR_W = $bits(lnl_error_e);
+
   typedef enum logic [1:0] {
     LNL_SHADOW_EMPTY      = 2'd0,
     LNL_SHADOW_COMMITTING = 2'd1,
@@ -236,6 +238,41 @@ package lnl_pkg;
     lnl_geometry_t          geometry;
   } lnl_cmd_t;
 
+  // Active decode state the pointer loop holds, reloaded at each swap
+  typedef struct packed {
+    lnl_dec_table_t                       codes;
+    logic [LNL_CODES-1:0][LNL_LOG2_W-1:0] log2_len;
+    lnl_geometry_t                        geometry;
+  } lnl_loop_profile_t;
+
+  localparam int unsigned LNL_LOOP_PROFILE_W = $bits(lnl_loop_profile_t);
+
+  // Command stage of the decode controller, the edge of the pointer loop
+  typedef enum logic [1:0] {
+    LNL_STAGE_PATTERN  = 2'd0,
+    LNL_STAGE_GROUP    = 2'd1,
+    LNL_STAGE_CONTINUE = 2'd2,
+    LNL_STAGE_LITERAL  = 2'd3
+  } lnl_stage_kind_e;
+
+  // Slot k of a block row holds block base + k, and a fail-cluster row has
+  // its first block in slot 1
+  typedef struct packed {
+    logic                                         push;
+    logic                                         blocks_valid;
+    lnl_stage_kind_e                              kind;
+    logic [LNL_GROUP_W-1:0]                       count;
+    logic [LNL_INDEX_W-1:0]                       cell_index;
+    logic [LNL_ROW_CODES-1:0]                     block_slot;
+    logic [LNL_BLOCK_IDX_W-1:0]                   block_base;
+    logic [LNL_ROW_CODES-1:0][LNL_INDEX_W-1:0]    index;
+    logic [LNL_ROW_CODES-1:0]                     fail_block;
+    logic [LNL_ROW_CODES-1:0][LNL_BLOCK_BITS-1:0] raw_block;
+    logic                                         short_cluster;
+  } lnl_stage_t;
+
+  localparam int unsigned LNL_STAGE_W = $bits(lnl_stage_t);
+
   typedef struct packed {
     logic [15:0]                  pattern;
     logic [7:0]                   seq;
@@ -246,6 +283,8 @@ package lnl_pkg;
     lnl_geometry_t                geometry;
     logic [LNL_CHAINS-1:0]        mask;
   } lnl_record_t;
+
+  localparam int unsigned LNL_RECORD_W = $bits(lnl_record_t);
 
   typedef struct packed {
     logic [3:0]        gap;

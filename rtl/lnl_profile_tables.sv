@@ -303,6 +303,32 @@ module lnl_profile_tables
     end
   end
 
+  // Reload source of the pointer loop. An activate is seen there one cycle
+  // late, from a flop, and no session can use the tables before then.
+  logic activated;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      activated <= 1'b0;
+    end else begin
+      activated <= activate_fire;
+    end
+  end
+
+  always_comb begin
+    if (activated) begin
+      prof.loop_source.codes    = active_table;
+      prof.loop_source.log2_len = active_profile.log2_len;
+      prof.loop_source.geometry = active_profile.geometry;
+    end else begin
+      prof.loop_source.codes    = shadow_table;
+      prof.loop_source.log2_len = shadow_profile.log2_len;
+      prof.loop_source.geometry = shadow_profile.geometry;
+    end
+  end
+
+  assign prof.activated    = activated;
+
   // Outputs
   assign prof.active       = active_profile;
   assign prof.table_active = active_table;

@@ -12,8 +12,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_profile_if.sv" -match "*'active'*"
 // unit of the tester build reads it
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_session_if.sv" -match "*'lbist_active'*"
 
-// The decode controller takes the whole configuration and reads a few fields
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_controller.sv" -match "*'cfg'*"
+// The loop block's room counts and the queues' counts are compared only by the
+// bound core checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_core.sv" -match "*'loop_*_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_core.sv" -match "*'queue_*_count'*"
 
 // Header decode reads the fields it checks here; the rest go into the record
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_controller.sv" -match "*'header'*"

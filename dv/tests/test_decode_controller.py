@@ -25,6 +25,7 @@ SOURCES = [
     "rtl/lnl_fifo.sv",
     "rtl/lnl_decode_queues.sv",
     "rtl/lnl_decode_controller.sv",
+    "rtl/lnl_command_former.sv",
     "rtl/chk/lnl_decode_queues_chk.sv",
     "rtl/chk/lnl_decode_controller_chk.sv",
     "rtl/chk/lnl_decode_queues_formal_chk.sv",

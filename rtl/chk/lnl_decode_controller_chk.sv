@@ -2,52 +2,53 @@
 module lnl_decode_controller_chk
   import lnl_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst,
-    input logic                                 start,
-    input logic          [                 2:0] state,
-    input lnl_dec_mode_e                        mode,
-    input logic                                 dec_go,
-    input lnl_dec_op_e                          dec_op,
-    input logic                                 dec_room,
-    input logic          [ LNL_BLOCK_CNT_W-1:0] dec_blocks_left,
-    input logic                                 dec_take,
-    input logic                                 dec_complete,
-    input logic                                 dec_fail_cluster,
-    input logic          [   LNL_ROW_CODES-1:0] dec_taken,
-    input logic          [   LNL_ROW_CNT_W-1:0] dec_blocks_taken,
-    input logic                                 fire_header,
-    input logic                                 fire_mask,
-    input logic                                 fire_continue,
-    input logic                                 fire_row,
-    input logic                                 fire_expect,
-    input logic                                 row_group,
-    input logic                                 row_literal,
-    input logic                                 short_cluster,
-    input logic                                 header_accept,
-    input logic                                 header_new_mask,
-    input logic                                 header_swap,
-    input logic                                 complete,
-    input logic                                 cmd_push,
-    input lnl_cmd_t                             cmd_data,
-    input logic          [   LNL_CMD_CNT_W-1:0] cmd_count,
-    input logic                                 cmd_pop,
-    input logic          [ LNL_BLOCK_CNT_W-1:0] blocks_left,
-    input logic                                 rec_push,
-    input logic          [   LNL_REC_CNT_W-1:0] rec_count,
-    input logic                                 expect_push,
-    input logic          [LNL_EXPECT_CNT_W-1:0] expect_count,
-    input logic                                 error_valid,
-    input lnl_error_e                           error_code
+    input logic                                   clk,
+    input logic                                   rst,
+    input logic                                   start,
+    input logic            [                 2:0] state,
+    input lnl_dec_mode_e                          mode,
+    input logic                                   dec_go,
+    input lnl_dec_op_e                            dec_op,
+    input logic                                   dec_room,
+    input logic            [ LNL_BLOCK_CNT_W-1:0] dec_blocks_left,
+    input logic                                   dec_take,
+    input logic                                   dec_complete,
+    input logic                                   dec_fail_cluster,
+    input logic            [   LNL_ROW_CODES-1:0] dec_taken,
+    input logic            [   LNL_ROW_CNT_W-1:0] dec_blocks_taken,
+    input logic                                   fire_header,
+    input logic                                   fire_mask,
+    input logic                                   fire_continue,
+    input logic                                   fire_row,
+    input logic                                   fire_expect,
+    input logic                                   row_group,
+    input logic                                   row_literal,
+    input logic                                   short_cluster,
+    input logic                                   header_accept,
+    input logic                                   header_new_mask,
+    input logic                                   header_swap,
+    input logic                                   complete,
+    input logic                                   cmd_push,
+    input lnl_stage_kind_e                        stage_kind,
+    input logic            [     LNL_GROUP_W-1:0] stage_count,
+    input logic            [   LNL_CMD_CNT_W-1:0] cmd_count,
+    input logic                                   cmd_pop,
+    input logic            [ LNL_BLOCK_CNT_W-1:0] blocks_left,
+    input logic                                   rec_push,
+    input logic            [   LNL_REC_CNT_W-1:0] rec_count,
+    input logic                                   expect_push,
+    input logic            [LNL_EXPECT_CNT_W-1:0] expect_count,
+    input logic                                   error_valid,
+    input lnl_error_e                             error_code
 );
 
-  localparam logic [2:0] StIdle = 3'd0;
-  localparam logic [2:0] StHeader = 3'd1;
-  localparam logic [2:0] StContinue = 3'd3;
-  localparam logic [2:0] StStep = 3'd4;
-  localparam logic [2:0] StExpect = 3'd5;
-  localparam int unsigned GroupMax = 1 << LNL_LOG2_LEN_MAX;
-  localparam int unsigned CountW = LNL_CMD_CNT_W + 1;
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_HEADER = 3'd1;
+  localparam logic [2:0] ST_CONTINUE = 3'd3;
+  localparam logic [2:0] ST_STEP = 3'd4;
+  localparam logic [2:0] ST_EXPECT = 3'd5;
+  localparam int unsigned GROUP_MAX = 1 << LNL_LOG2_LEN_MAX;
+  localparam int unsigned COUNT_W = LNL_CMD_CNT_W + 1;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -98,21 +99,21 @@ module lnl_decode_controller_chk
   end
 
   // Codeword and command tallies since the start, as in the decode chain proof
-  localparam int unsigned TallyW = 8;
+  localparam int unsigned TALLY_W = 8;
 
-  logic              step_fire;
-  logic              cell_taken;
-  logic              fail_taken;
-  logic              length_taken;
-  logic [TallyW-1:0] cells_taken;
-  logic [TallyW-1:0] lengths_taken;
-  logic [TallyW-1:0] fails_taken;
-  logic [TallyW-1:0] literals_done;
-  logic [TallyW-1:0] blocks_total;
-  logic [TallyW-1:0] blocks_owed;
-  logic [TallyW-1:0] completed;
-  logic [TallyW-1:0] completed_q;
-  logic [TallyW-1:0] popped;
+  logic               step_fire;
+  logic               cell_taken;
+  logic               fail_taken;
+  logic               length_taken;
+  logic [TALLY_W-1:0] cells_taken;
+  logic [TALLY_W-1:0] lengths_taken;
+  logic [TALLY_W-1:0] fails_taken;
+  logic [TALLY_W-1:0] literals_done;
+  logic [TALLY_W-1:0] blocks_total;
+  logic [TALLY_W-1:0] blocks_owed;
+  logic [TALLY_W-1:0] completed;
+  logic [TALLY_W-1:0] completed_q;
+  logic [TALLY_W-1:0] popped;
 
   assign step_fire = step_go && dec_take;
   assign fail_taken = step_fire && (mode == LNL_MODE_CELL) && dec_fail_cluster;
@@ -131,33 +132,33 @@ module lnl_decode_controller_chk
       completed_q   <= '0;
       popped        <= '0;
     end else begin
-      cells_taken   <= cells_taken + TallyW'(cell_taken);
-      lengths_taken <= lengths_taken + TallyW'(length_taken);
-      fails_taken   <= fails_taken + TallyW'(fail_taken);
-      literals_done <= literals_done + TallyW'(row_literal);
-      blocks_total  <= blocks_total + (step_fire ? TallyW'(dec_blocks_taken) : '0);
-      blocks_owed   <= blocks_owed + (fail_taken ? TallyW'(dec_blocks_left) : '0);
-      completed     <= completed + TallyW'(complete);
+      cells_taken   <= cells_taken + TALLY_W'(cell_taken);
+      lengths_taken <= lengths_taken + TALLY_W'(length_taken);
+      fails_taken   <= fails_taken + TALLY_W'(fail_taken);
+      literals_done <= literals_done + TALLY_W'(row_literal);
+      blocks_total  <= blocks_total + (step_fire ? TALLY_W'(dec_blocks_taken) : '0);
+      blocks_owed   <= blocks_owed + (fail_taken ? TALLY_W'(dec_blocks_left) : '0);
+      completed     <= completed + TALLY_W'(complete);
       completed_q   <= completed;
-      popped        <= popped + TallyW'(cmd_pop);
+      popped        <= popped + TALLY_W'(cmd_pop);
     end
   end
 
   a_cell_length :
   assert property (disable iff (rst || start)
-                   cells_taken - lengths_taken == TallyW'(mode == LNL_MODE_LENGTH));
+                   cells_taken - lengths_taken == TALLY_W'(mode == LNL_MODE_LENGTH));
 
   a_fail_literal :
   assert property (disable iff (rst || start)
-                   fails_taken - literals_done == TallyW'(mode == LNL_MODE_BLOCK));
+                   fails_taken - literals_done == TALLY_W'(mode == LNL_MODE_BLOCK));
 
   a_blocks_owed :
   assert property (disable iff (rst || start)
                    blocks_total == blocks_owed -
-                   ((mode == LNL_MODE_BLOCK) ? TallyW'(blocks_left) : '0));
+                   ((mode == LNL_MODE_BLOCK) ? TALLY_W'(blocks_left) : '0));
 
   a_commands_conserved :
-  assert property (disable iff (rst || start) TallyW'(cmd_count) + popped == completed_q);
+  assert property (disable iff (rst || start) TALLY_W'(cmd_count) + popped == completed_q);
 
   // State and actions
   a_state_known :
@@ -170,34 +171,34 @@ module lnl_decode_controller_chk
   assert property ($onehot0({header_accept, fire_continue, row_group, row_literal}));
 
   a_idle_quiet :
-  assert property (state == StIdle |-> !dec_go && !complete && !rec_push && !expect_push);
+  assert property (state == ST_IDLE |-> !dec_go && !complete && !rec_push && !expect_push);
 
   a_go_only_with_op :
   assert property (dec_go |-> dec_op != LNL_DEC_NONE);
 
   a_continue_no_decoder :
-  assert property (state == StContinue |-> !dec_go);
+  assert property (state == ST_CONTINUE |-> !dec_go);
 
   a_step_only_in_step :
-  assert property (dec_op == LNL_DEC_STEP |-> state == StStep);
+  assert property (dec_op == LNL_DEC_STEP |-> state == ST_STEP);
 
   a_header_conditions :
-  assert property (dec_go && state == StHeader |->
+  assert property (dec_go && state == ST_HEADER |->
                    rec_count < LNL_REC_CNT_W'(LNL_REC_DEPTH) &&
-                   CountW'(cmd_count) + CountW'(complete_q) < CountW'(LNL_CMD_DEPTH));
+                   COUNT_W'(cmd_count) + COUNT_W'(complete_q) < COUNT_W'(LNL_CMD_DEPTH));
 
   // One command a cycle, pushed one cycle after it completes
   a_push_after_complete :
   assert property (cmd_push == complete_q);
 
   a_room_counts_stage :
-  assert property (dec_room == (CountW'(cmd_count) + CountW'(cmd_push) < CountW'(LNL_CMD_DEPTH)));
+  assert property (dec_room == (COUNT_W'(cmd_count) + COUNT_W'(cmd_push) < COUNT_W'(LNL_CMD_DEPTH)));
 
   a_complete_with_room :
-  assert property (complete |-> CountW'(cmd_count) + CountW'(cmd_push) < CountW'(LNL_CMD_DEPTH));
+  assert property (complete |-> COUNT_W'(cmd_count) + COUNT_W'(cmd_push) < COUNT_W'(LNL_CMD_DEPTH));
 
   a_room_never_exceeded :
-  assert property (CountW'(cmd_count) + CountW'(cmd_push) <= CountW'(LNL_CMD_DEPTH));
+  assert property (COUNT_W'(cmd_count) + COUNT_W'(cmd_push) <= COUNT_W'(LNL_CMD_DEPTH));
 
   a_row_complete_room :
   assert property (step_go && dec_take && dec_complete |-> dec_room);
@@ -220,7 +221,7 @@ module lnl_decode_controller_chk
                    5'(dec_blocks_taken) == 5'(dec_blocks_left));
 
   a_literal_push :
-  assert property (cmd_push && cmd_data.kind == LNL_CMD_LITERAL |-> literal_q);
+  assert property (cmd_push && stage_kind == LNL_STAGE_LITERAL |-> literal_q);
 
   // Queue room
   a_rec_room :
@@ -254,38 +255,37 @@ module lnl_decode_controller_chk
   assert property (rec_push |-> (header_accept && !header_new_mask) ^ record_owed);
 
   a_group_size :
-  assert property (cmd_push && cmd_data.kind == LNL_CMD_GROUP |->
-                   cmd_data.count != '0 && cmd_data.count <= LNL_GROUP_W'(GroupMax));
+  assert property (cmd_push && stage_kind inside {LNL_STAGE_GROUP, LNL_STAGE_CONTINUE} |->
+                   stage_count != '0 && stage_count <= LNL_GROUP_W'(GROUP_MAX));
 
   a_kind_known :
-  assert property (cmd_push |-> cmd_data.kind inside {LNL_CMD_GROUP, LNL_CMD_LITERAL,
-                                                      LNL_CMD_PATTERN});
+  assert property (cmd_push |-> !$isunknown(stage_kind));
 
   a_expect_in_expect_state :
-  assert property (expect_push |-> state == StExpect);
+  assert property (expect_push |-> state == ST_EXPECT);
 
   a_header_pushes_pattern :
-  assert property (cmd_push && cmd_data.kind == LNL_CMD_PATTERN |-> pattern_q);
+  assert property (cmd_push && stage_kind == LNL_STAGE_PATTERN |-> pattern_q);
 
   // Errors
   a_error_code :
   assert property (error_valid |-> error_code inside {LNL_ERR_FRAMING, LNL_ERR_PROFILE});
 
   a_error_stops :
-  assert property (error_valid && !start |=> state == StIdle);
+  assert property (error_valid && !start |=> state == ST_IDLE);
 
   // Coverage
   c_continuation :
   cover property (fire_continue);
 
   c_cmd_full_wait :
-  cover property (state != StIdle && cmd_count == LNL_CMD_CNT_W'(LNL_CMD_DEPTH));
+  cover property (state != ST_IDLE && cmd_count == LNL_CMD_CNT_W'(LNL_CMD_DEPTH));
 
   c_record_full_wait :
-  cover property (state == StHeader && rec_count == LNL_REC_CNT_W'(LNL_REC_DEPTH));
+  cover property (state == ST_HEADER && rec_count == LNL_REC_CNT_W'(LNL_REC_DEPTH));
 
   c_expect_full_wait :
-  cover property (state == StExpect && expect_count == LNL_EXPECT_CNT_W'(LNL_EXPECT_DEPTH));
+  cover property (state == ST_EXPECT && expect_count == LNL_EXPECT_CNT_W'(LNL_EXPECT_DEPTH));
 
   c_framing_error :
   cover property (error_valid && error_code == LNL_ERR_FRAMING);
@@ -306,13 +306,13 @@ module lnl_decode_controller_chk
   cover property (row_literal && mode == LNL_MODE_BLOCK);
 
   c_push_pattern :
-  cover property (cmd_push && cmd_data.kind == LNL_CMD_PATTERN);
+  cover property (cmd_push && stage_kind == LNL_STAGE_PATTERN);
 
   c_push_group :
-  cover property (cmd_push && cmd_data.kind == LNL_CMD_GROUP);
+  cover property (cmd_push && stage_kind inside {LNL_STAGE_GROUP, LNL_STAGE_CONTINUE});
 
   c_push_literal :
-  cover property (cmd_push && cmd_data.kind == LNL_CMD_LITERAL);
+  cover property (cmd_push && stage_kind == LNL_STAGE_LITERAL);
 
   c_swap_header :
   cover property (header_accept && header_swap);
@@ -359,9 +359,10 @@ bind lnl_decode_controller lnl_decode_controller_chk u_decode_controller_chk (
     .header_swap     (header.swap),
     .complete        (complete),
     .cmd_push        (stage_push),
-    .cmd_data        (cmd_data),
+    .stage_kind      (stage_kind),
+    .stage_count     (stage_count),
     .cmd_count       (cmd_count),
-    .cmd_pop         (cmd.pop),
+    .cmd_pop         (cmd_pop),
     .blocks_left     (blocks_left),
     .rec_push        (rec_push),
     .rec_count       (rec_count),

@@ -1,5 +1,5 @@
-// Row decoder checker, bound into the core for its clock and reset
-bind lnl_core lnl_huffman_decoder_chk u_huffman_decoder_chk (
+// Row decoder checker, bound into the pointer loop for its clock and reset
+bind lnl_decode_loop lnl_huffman_decoder_chk u_huffman_decoder_chk (
     .clk           (clk),
     .rst           (rst),
     .op            (dec.op),

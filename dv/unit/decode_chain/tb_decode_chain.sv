@@ -1,5 +1,5 @@
-// Decode chain testbench: window, decoder, profile tables, controller, queues and
-// assembler, checked at their interfaces
+// Decode chain testbench: the pointer loop block, profile tables, command
+// formation, queues and assembler, checked at their interfaces
 module tb_decode_chain;
   import lnl_pkg::*;
 
@@ -27,8 +27,6 @@ module tb_decode_chain;
       .WIDTH(16),
       .LANES(4)
   ) words ();
-  lnl_window_if window ();
-  lnl_dec_if dec ();
   lnl_profile_if prof ();
   lnl_profile_cfg_if pcfg ();
   lnl_cmd_if cmd ();
@@ -40,52 +38,57 @@ module tb_decode_chain;
   logic error_valid;
   lnl_error_e error_code;
 
-  lnl_bit_window #(
+  // Pointer loop block as in the tester build, its checkers bound inside
+  lnl_stage_t stage;
+  logic rec_push;
+  lnl_record_t rec_data;
+  logic header_accept;
+  logic expect_push;
+  logic [LNL_EXPECT_BITS-1:0] expect_data;
+  logic [LNL_CMD_CNT_W-1:0] cmd_count;
+  logic [LNL_REC_CNT_W-1:0] rec_count;
+  logic [LNL_EXPECT_CNT_W-1:0] expect_count;
+  logic [LNL_CMD_CNT_W-1:0] queue_cmd_count;
+  logic [LNL_REC_CNT_W-1:0] queue_rec_count;
+  logic [LNL_EXPECT_CNT_W-1:0] queue_expect_count;
+  logic cmd_push;
+  lnl_cmd_t cmd_data;
+  logic literal_push;
+  logic [LNL_CLUSTER_BITS-1:0] literal_data;
+  logic starved;
+
+  lnl_decode_loop #(
       .WORD_W    (16),
       .WORD_LANES(4)
-  ) u_window (
-      .clk    (clk),
-      .rst    (rst),
-      .session(session),
-      .words  (words),
-      .window (window)
-  );
-
-  lnl_huffman_decoder u_decoder (
-      .window (window),
-      .dec    (dec),
-      .profile(prof)
-  );
-
-  // The decoder has no clock, so its checker runs on ours
-  lnl_huffman_decoder_chk u_decoder_chk (
-      .clk           (clk),
-      .rst           (rst),
-      .op            (dec.op),
-      .go            (dec.go),
-      .mode          (dec.mode),
-      .room          (dec.room),
-      .take          (dec.take),
-      .taken         (dec.taken),
-      .invalid       (dec.invalid),
-      .complete      (dec.complete),
-      .fail_cluster  (dec.fail_cluster),
-      .blocks_taken  (dec.blocks_taken),
-      .fail_block    (dec.fail_block),
-      .count         (window.count),
-      .consume       (window.consume),
-      .consume_sel   (window.consume_sel),
-      .starved       (window.starved),
-      .slot_block    (u_decoder.slot_block),
-      .slot_completes(u_decoder.slot_completes),
-      .slot_reached  (u_decoder.slot_reached),
-      .slot_allowed  (u_decoder.slot_allowed),
-      .slot_exists   (u_decoder.slot_exists),
-      .slot_valid    (u_decoder.slot_valid),
-      .slot_invalid  (u_decoder.slot_invalid),
-      .slot_at       (u_decoder.slot_at),
-      .length_match  (u_decoder.length_match),
-      .block_raw     (u_decoder.block_raw)
+  ) u_loop (
+      .clk              (clk),
+      .rst              (rst),
+      .start            (session.start),
+      .stop             (session.stop),
+      .lbist_patterns   (session.lbist_patterns),
+      .static_mask      (cfg.static_mask),
+      .word_data        (words.data),
+      .word_avail       (words.avail),
+      .word_room        (words.room),
+      .starved          (starved),
+      .profile_source   (prof.loop_source),
+      .profile_activated(prof.activated),
+      .swap_ok          (prof.swap_ok),
+      .swap_req         (prof.swap_req),
+      .stage            (stage),
+      .rec_push         (rec_push),
+      .rec_data         (rec_data),
+      .header_accept    (header_accept),
+      .expect_push      (expect_push),
+      .expect_data      (expect_data),
+      .cmd_pop          (cmd.pop),
+      .rec_pop          (rec.pop),
+      .expect_pop       (expect_q.pop),
+      .cmd_count        (cmd_count),
+      .rec_count        (rec_count),
+      .expect_count     (expect_count),
+      .error_valid      (error_valid),
+      .error_code       (error_code)
   );
 
   lnl_profile_tables u_tables (
@@ -96,18 +99,37 @@ module tb_decode_chain;
       .prof   (prof)
   );
 
-  lnl_decode_controller u_controller (
-      .clk        (clk),
-      .rst        (rst),
-      .session    (session),
-      .cfg        (cfg),
-      .dec        (dec),
-      .prof       (prof),
-      .cmd        (cmd),
-      .rec        (rec),
-      .expect_q   (expect_q),
-      .error_valid(error_valid),
-      .error_code (error_code)
+  lnl_command_former u_former (
+      .clk         (clk),
+      .rst         (rst),
+      .stage       (stage),
+      .prof        (prof),
+      .cmd_push    (cmd_push),
+      .cmd_data    (cmd_data),
+      .literal_push(literal_push),
+      .literal_data(literal_data)
+  );
+
+  lnl_decode_queues u_queues (
+      .clk            (clk),
+      .rst            (rst),
+      .clear          (session.start),
+      .cmd_push       (cmd_push),
+      .cmd_data       (cmd_data),
+      .literal_push   (literal_push),
+      .literal_data   (literal_data),
+      .cmd_count      (queue_cmd_count),
+      .rec_push       (rec_push),
+      .rec_data       (rec_data),
+      .rec_count      (queue_rec_count),
+      .expect_push    (expect_push),
+      .expect_data    (expect_data),
+      .expect_count   (queue_expect_count),
+      .header_accept  (header_accept),
+      .active_geometry(prof.active.geometry),
+      .cmd            (cmd),
+      .rec            (rec),
+      .expect_q       (expect_q)
   );
 
   lnl_slice_assembler u_assembler (
@@ -118,6 +140,22 @@ module tb_decode_chain;
       .cmd    (cmd),
       .slice  (slice)
   );
+
+  // The loop's room counts and table copy follow the queues and the active bank
+  always @(posedge clk) begin
+    if (!rst && (cmd_count != queue_cmd_count || rec_count != queue_rec_count ||
+                 expect_count != queue_expect_count)) begin
+      $display("TEST FAILED: room counts %0d %0d %0d, queues %0d %0d %0d", cmd_count, rec_count,
+               expect_count, queue_cmd_count, queue_rec_count, queue_expect_count);
+      $fatal(1, "room counts");
+    end
+    if (!rst && !prof.activated && (u_loop.active.codes != prof.table_active ||
+                                    u_loop.active.log2_len != prof.active.log2_len ||
+                                    u_loop.active.geometry != prof.active.geometry)) begin
+      $display("TEST FAILED: loop table copy differs from the active bank");
+      $fatal(1, "table copy");
+    end
+  end
 
   // Case data
   logic [11:0] reg_addr[MaxRegs];
@@ -487,23 +525,23 @@ module tb_decode_chain;
           // Words, decoder takes and errors
           wp <= wp + moved;
           if (timed && ((rel - 1) % 4 == 2) && (fifo_tail - wp < 128)) fifo_tail <= fifo_tail + 1;
-          bits_consumed <= bits_consumed + int'(window.consume);
+          bits_consumed <= bits_consumed + int'(u_loop.window.consume);
 
           // Consumed bits on the predicted schedule
           if (timed) begin
             if (ap < n_consumes && rel == consume_cycle[ap]) begin
-              if (int'(window.consume) != consume_bits[ap]) begin
+              if (int'(u_loop.window.consume) != consume_bits[ap]) begin
                 fail($sformatf(
                      "%0d bits consumed in cycle %0d, predicted %0d",
-                     window.consume,
+                     u_loop.window.consume,
                      rel,
                      consume_bits[ap]
                      ));
               end
               ap <= ap + 1;
-            end else if (window.consume != '0) begin
-              fail($sformatf("%0d bits consumed in cycle %0d, none predicted", window.consume, rel
-                   ));
+            end else if (u_loop.window.consume != '0) begin
+              fail($sformatf(
+                   "%0d bits consumed in cycle %0d, none predicted", u_loop.window.consume, rel));
             end
             if (due != '0) begin
               if (due[0] && !slice.valid) fail($sformatf("no slice in predicted cycle %0d", rel));
@@ -513,12 +551,12 @@ module tb_decode_chain;
             end
           end
           row_takes = 0;
-          if (dec.go && dec.take) begin
+          if (u_loop.dec.go && u_loop.dec.take) begin
             if (error_seen) fail("decoder take after the error");
-            if (dec.op == LNL_DEC_STEP) begin
-              row_takes = $countones(dec.taken);
-              codewords  <= codewords + $countones(dec.taken);
-              raw_blocks <= raw_blocks + $countones(dec.taken & dec.fail_block);
+            if (u_loop.dec.op == LNL_DEC_STEP) begin
+              row_takes = $countones(u_loop.dec.taken);
+              codewords  <= codewords + $countones(u_loop.dec.taken);
+              raw_blocks <= raw_blocks + $countones(u_loop.dec.taken & u_loop.dec.fail_block);
             end else begin
               row_takes = 1;
             end
@@ -595,7 +633,7 @@ module tb_decode_chain;
             if (quiet == 32) begin
               if (slice.valid || rec.valid || expect_q.valid || cmd.valid) fail("queues not empty");
               // Every stream bit consumed, and no bit past the last word
-              consumed = 16 * wp - int'(window.count);
+              consumed = 16 * wp - int'(u_loop.window.count);
               if (consumed != bits_consumed) begin
                 fail($sformatf("window lost bits: %0d in, %0d consumed", consumed, bits_consumed));
               end

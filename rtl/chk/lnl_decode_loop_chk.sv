@@ -1,0 +1,71 @@
+// Edge checks of the pointer loop block, bound into the core: its own room
+// counts against the queues, and its table copy against the active bank
+module lnl_decode_loop_chk
+  import lnl_pkg::*;
+(
+    input logic                                     clk,
+    input logic                                     rst,
+    input logic              [   LNL_CMD_CNT_W-1:0] loop_cmd_count,
+    input logic              [   LNL_REC_CNT_W-1:0] loop_rec_count,
+    input logic              [LNL_EXPECT_CNT_W-1:0] loop_expect_count,
+    input logic              [   LNL_CMD_CNT_W-1:0] queue_cmd_count,
+    input logic              [   LNL_REC_CNT_W-1:0] queue_rec_count,
+    input logic              [LNL_EXPECT_CNT_W-1:0] queue_expect_count,
+    input logic                                     swap_req,
+    input logic                                     activated,
+    input lnl_profile_t                             active,
+    input lnl_dec_table_t                           table_active,
+    input lnl_loop_profile_t                        loop_copy
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // Room counts kept inside the block
+  a_cmd_count :
+  assert property (loop_cmd_count == queue_cmd_count);
+
+  a_rec_count :
+  assert property (loop_rec_count == queue_rec_count);
+
+  a_expect_count :
+  assert property (loop_expect_count == queue_expect_count);
+
+  // The copy follows an activate one cycle late and a header swap at once
+  a_copy_codes :
+  assert property (!activated |-> loop_copy.codes == table_active);
+
+  a_copy_log2 :
+  assert property (!activated |-> loop_copy.log2_len == active.log2_len);
+
+  a_copy_geometry :
+  assert property (!activated |-> loop_copy.geometry == active.geometry);
+
+  a_no_swap_after_activate :
+  assert property (activated |-> !swap_req);
+
+  c_activated :
+  cover property (activated);
+
+  c_swap :
+  cover property (swap_req);
+
+endmodule
+
+bind lnl_core lnl_decode_loop_chk u_decode_loop_chk (
+    .clk               (clk),
+    .rst               (rst),
+    .loop_cmd_count    (loop_cmd_count),
+    .loop_rec_count    (loop_rec_count),
+    .loop_expect_count (loop_expect_count),
+    .queue_cmd_count   (queue_cmd_count),
+    .queue_rec_count   (queue_rec_count),
+    .queue_expect_count(queue_expect_count),
+    .swap_req          (prof.swap_req),
+    .activated         (prof.activated),
+    .active            (prof.active),
+    .table_active      (prof.table_active),
+    .loop_copy         (g_loop.u_decode_loop.u_decode_loop.active)
+);

@@ -488,7 +488,6 @@ module lnl_decode_controller
   // Command stage. A row is held here for one cycle, and the cell entry,
   // dictionary bytes and command are formed from it in the next, outside the
   // pointer loop.
-
   logic                                                  stage_blocks_valid;
   lnl_stage_kind_e                                       stage_kind;
   logic            [LNL_GROUP_W-1:0]                     stage_count;

@@ -103,6 +103,28 @@ lappend lines "decoder loop, window flops through the decoder to themselves:\
 report_checks -path_delay max -from $window_regs -through $decoder_pins -to $window_regs \
   -fields {slew cap fanout} -digits 1 > $out/decoder_loop.txt
 
+# Pointer loop block, kept whole for layout: the first instance of that name is
+# the build's wrapper
+set block [lsearch -inline -glob [all_units ""] {*g_loop*u_decode_loop}]
+if { $block eq "" } {
+  error "pointer loop block instance not found"
+}
+set block_leaves [leaf_cells $block]
+set block_regs {}
+foreach cell $block_leaves {
+  if { [dict exists $registers [get_full_name $cell]] } {
+    lappend block_regs $cell
+  }
+}
+set block_pins [get_pins $block/*]
+lappend lines "pointer loop block $block: [llength $block_leaves] cells,\
+  [llength $block_regs] flops"
+lappend lines "pointer loop block, to its flops: [worst_setup -to $block_regs] ps"
+lappend lines "pointer loop block, from its flops through its edge:\
+  [worst_setup -from $block_regs -through $block_pins] ps"
+report_checks -path_delay max -from $block_regs -through $block_pins -group_path_count 10 \
+  -fields {slew cap fanout} -digits 1 > $out/block_edge.txt
+
 report_checks -path_delay max -group_path_count 10 -fields {slew cap fanout} \
   -digits 1 > $out/setup_paths.txt
 

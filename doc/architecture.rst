@@ -31,8 +31,9 @@ Block diagram
             +----------+   tables   +----------v------+  |
             | profile  |----------->| decode          |  |
             | tables   |<-----------| controller      |  |
-            | (2 banks)|    swap    | cmd FIFO 64,    |  |
-            +----------+            | records 3,      |  |
+            | (2 banks)|    swap    +--------+--------+  |
+            +----------+            | queues: cmd 64, |  |
+                                    | records 3,      |  |
                                     | expect 4        |  |
                                     +--+-----+----+---+  |
                                commands|     |rec |exp   |
@@ -84,9 +85,13 @@ Units
      - 64-bit LFSR and 64-output phase shifter with the selected cell as
        extra input
    * - Decode controller
-     - lnl_decode_controller
+     - lnl_decode_controller, lnl_command_former, lnl_decode_queues
      - Read headers, masks and expect words, sequence Cell, Length and Block
-       codewords, emit commands and pattern records
+       codewords, form commands and pattern records and queue them
+   * - Pointer loop block
+     - lnl_decode_loop, lnl_decode_loop_tester, lnl_decode_loop_infield
+     - Bit window, Huffman decoder and decode controller with their own copy
+       of the active decode tables, laid out as one block per build
    * - Slice assembler
      - lnl_slice_assembler
      - Place one cluster per cycle into a two-slice ping-pong
@@ -108,7 +113,10 @@ Units
      - TAP with a register-access data register (tester), APB4 slave with
        interrupt (in-field), register file
 
-lnl_core holds every unit that both builds share. lnl_top_tester adds the
+lnl_core holds every unit that both builds share. The bit window, the Huffman
+decoder and the decode controller sit in the pointer loop block, which
+lnl_core instantiates as lnl_decode_loop_tester or lnl_decode_loop_infield,
+depending on the build. lnl_top_tester adds the
 reset synchronizer, the TAP and the tester ingress. lnl_top_infield adds the
 reset synchronizer, the APB4 slave and the AXI4 reader, and brings the
 session state out to the safety manager. Both tops have the flat ports of the
@@ -169,6 +177,109 @@ adders.
 
 The compactor registers scan_out with the mask applied and XORs 48 chains per
 output in the next cycle, about six levels of XOR.
+
+Pointer loop block
+------------------
+
+The window, the decoder and the controller's mode, block-count and
+slice-position logic form a loop that closes in one cycle, from the window
+flops through the row decoder back into the window shift and the mode and
+position registers. We lay this loop out as one block, so that its timing
+does not depend on the top. Each build has its own block because the windows
+differ (four 16-bit lanes in the tester build, one 64-bit lane in the
+in-field build). Both wrappers have plain vector ports and no parameters, and
+the simulation has the same hierarchy as the layout.
+
+A swap applies to the very next codeword, so the block holds its own copy of
+the active decode tables (limits, deltas, fail codes), log2 lengths and
+geometry. At a header swap the block loads the copy from the profile tables'
+shadow bank in the same cycle in which the tables exchange their banks. It
+forms that swap from its own request and the registered ready flag, so no
+path leaves the block and comes back. After an activate the tables offer
+their new active bank for one cycle, flagged by a flop, and the block copies
+it. The cell entries and dictionary bytes stay in the profile tables, because
+only the command formation after the stage reads them. For the same reason
+the block counts the room of the command FIFO, record queue and expect queue
+itself, from its own pushes and the queues' pops, and a bound checker in the
+core compares these counts with the queues' counts in every cycle.
+
+The table lists what crosses the block's edge and what drives each side.
+"Flop" means that the signal leaves or enters a register with at most a few
+gates in between.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Top side
+     - Block side
+   * - start, stop
+     - in
+     - Session controller state decode, flop
+     - Gate the decoder request, so they start the loop path
+   * - lbist_patterns, static_mask
+     - in
+     - Register file and session controller flops
+     - Pattern counter, record mask (on to rec_data)
+   * - word_data, word_avail
+     - in
+     - Stream FIFO head and count (tester ingress or AXI reader)
+     - Window merge and count, flops
+   * - word_room
+     - out
+     - Stream FIFO pop
+     - Window count compare, logic
+   * - starved
+     - out
+     - AXI reader underrun (in-field), unused in the tester build
+     - Decoder, logic
+   * - profile_source, profile_activated, swap_ok
+     - in
+     - Profile tables flops (source is a two-way mux on the activated flop)
+     - Table copy and its load enable, profile error
+   * - swap_req
+     - out
+     - Profile tables bank exchange enable
+     - Header check on the window view, logic
+   * - stage
+     - out
+     - Command formation (cell and dictionary lookup), command FIFO and
+       literal store
+     - Command stage flops
+   * - rec_push, rec_data, header_accept
+     - out
+     - Record queue write and its geometry lane
+     - Header check and raw read, logic
+   * - expect_push, expect_data
+     - out
+     - Expect queue write
+     - Raw read, logic
+   * - cmd_pop, rec_pop, expect_pop
+     - in
+     - Slice assembler and scan sequencer, logic
+     - Room count flops
+   * - cmd_count, rec_count, expect_count
+     - out
+     - Bound checker only
+     - Room count flops
+   * - error_valid, error_code
+     - out
+     - Session controller stop, error code and cycle count
+     - Decoder invalid row and header check, logic
+
+After synthesis the tester block is 59,240 cells with 1,069 flops, and its
+loop from the window flops back to themselves has 921 ps of slack at the slow
+corner (`make synth-block`). The same run gives the decode error path from the
+window flops to error_valid about 1,810 ps inside the block, which leaves about
+1,140 ps of the 3,000 ps period for the session controller in the top.
+
+The decode error, the swap request and the record and expect pushes stay
+combinational across the edge. Registering the error would stop the session
+and its cycle count one cycle late, and registering the swap request would
+give the pattern command formed after the header the old geometry. These
+crossings therefore get budgets in both SDCs. The start and stop inputs only
+gate the decoder request and arrive from flops.
 
 Storage
 -------

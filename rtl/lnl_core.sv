@@ -101,7 +101,7 @@ module lnl_core
 
   assign word_data = words.data;
 
-  if (INFIELD) begin : g_loop
+  if (INFIELD) begin : g_loop_infield
     lnl_decode_loop_infield u_decode_loop (
         .clk              (clk),
         .rst              (rst),
@@ -132,7 +132,7 @@ module lnl_core
         .error_valid      (decode_error),
         .error_code       (loop_error_code)
     );
-  end else begin : g_loop
+  end else begin : g_loop_tester
     lnl_decode_loop_tester u_decode_loop (
         .clk              (clk),
         .rst              (rst),

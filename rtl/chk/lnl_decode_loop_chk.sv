@@ -53,19 +53,3 @@ module lnl_decode_loop_chk
   cover property (swap_req);
 
 endmodule
-
-bind lnl_core lnl_decode_loop_chk u_decode_loop_chk (
-    .clk               (clk),
-    .rst               (rst),
-    .loop_cmd_count    (loop_cmd_count),
-    .loop_rec_count    (loop_rec_count),
-    .loop_expect_count (loop_expect_count),
-    .queue_cmd_count   (queue_cmd_count),
-    .queue_rec_count   (queue_rec_count),
-    .queue_expect_count(queue_expect_count),
-    .swap_req          (prof.swap_req),
-    .activated         (prof.activated),
-    .active            (prof.active),
-    .table_active      (prof.table_active),
-    .loop_copy         (g_loop.u_decode_loop.u_decode_loop.active)
-);

@@ -133,6 +133,9 @@ module lnl_axi_reader_formal
   logic [  LNL_AXI_ID_W-1:0] pending_id;
   logic [LNL_AXI_ADDR_W-1:0] pending_addr;
   logic [ LNL_AXI_LEN_W-1:0] pending_len;
+  logic                      rst_before;
+  logic                      arvalid_next_before;
+  logic                      loaded_before;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -140,9 +143,12 @@ module lnl_axi_reader_formal
     end else begin
       pending <= arvalid && !arready;
     end
-    pending_id   <= arid;
-    pending_addr <= araddr;
-    pending_len  <= arlen;
+    pending_id          <= arid;
+    pending_addr        <= araddr;
+    pending_len         <= arlen;
+    rst_before          <= rst;
+    arvalid_next_before <= u_reader.arvalid_next;
+    loaded_before       <= u_reader.issue;
   end
 
   // Beats owed by the bursts in the tracker, for the induction
@@ -159,7 +165,7 @@ module lnl_axi_reader_formal
   logic [      TrackerAddrW-1:0] entry_ptr;
   logic [LNL_PREFETCH_CNT_W-1:0] entry_beats;
 
-  assign fresh = u_reader.ar_loaded && !u_reader.ar_raised;
+  assign fresh = arvalid && !u_reader.ar_raised;
   assign fresh_beats = fresh ? SumW'(u_reader.ar_beats) : '0;
 
   always_comb begin
@@ -187,6 +193,10 @@ module lnl_axi_reader_formal
   assign burst_last_word = PageWordW'(araddr[11:3]) + PageWordW'(arlen);
 
   always_comb begin
+    if (started) begin
+      a_arvalid_flop : assert (arvalid == (rst_before ? 1'b0 : arvalid_next_before));
+      a_rready_flop : assert (rready == !rst_before);
+    end
     if (started && !rst) begin
       a_reserve_limit : assert (reserved <= (LNL_PREFETCH_CNT_W + 1)'(LNL_PREFETCH_DEPTH));
       a_prefetch_no_overflow : assert (!(u_reader.prefetch_push && u_reader.prefetch_full));
@@ -196,7 +206,7 @@ module lnl_axi_reader_formal
       a_tracker_behind : assert (u_reader.tracker_count <= u_reader.bursts);
       a_tracker_no_overflow : assert (!(u_reader.ar_first && u_reader.tracker_full));
       a_owed_with_bursts : assert ((u_reader.bursts != '0) || (u_reader.owed == '0));
-      a_raised_loaded : assert (!u_reader.ar_raised || u_reader.ar_loaded);
+      a_raised_held : assert (!u_reader.ar_raised || arvalid);
       a_index_idle : assert (!u_reader.tracker_empty || u_reader.beat_index == '0);
       a_open_live : assert (!u_reader.stream_open || session_live);
       a_fresh_live : assert (!fresh || session_live);
@@ -214,10 +224,12 @@ module lnl_axi_reader_formal
       a_ar_held : assert (!pending || arvalid);
       a_ar_stable :
       assert (!pending || (arid == pending_id && araddr == pending_addr && arlen == pending_len));
-      a_ar_none_after_end : assert (!(arvalid && (ended || stop)) || pending);
+      a_no_load_after_end : assert (!(u_reader.issue && (ended || stop) && !start));
+      a_ar_none_after_end : assert (!(arvalid && (ended || stop)) || pending || loaded_before);
+      a_ar_owed_after_end :
+      assert (!(fresh && (ended || stop) && !u_reader.drain_expired) || status.draining);
       a_ar_no_page_cross : assert (!arvalid || burst_last_word < PageWordW'(LNL_AXI_BOUNDARY / 8));
       a_ar_len : assert (!arvalid || arlen < LNL_AXI_LEN_W'(LNL_BURST_MAX));
-      a_rready : assert (rready);
     end
   end
 

@@ -1,8 +1,9 @@
 // AXI4 read master of the in-field build. We request the stream words in
-// order with INCR bursts, several outstanding, and only while the 32-word
-// prefetch FIFO has room for every beat owed. Beats carry a bad flag through
-// the FIFO, and the window takes one word at each needed delivery point, so
-// bus latency only shows as an underrun.
+// order with INCR bursts of at most half the 32-word prefetch FIFO, several
+// outstanding, and only while the FIFO has room for every beat owed. Beats
+// carry a bad flag through the FIFO, and the window takes one word at each
+// needed delivery point, so bus latency only shows as an underrun. Every AXI
+// output comes straight from a flop.
 module lnl_axi_reader
   import lnl_pkg::*;
 (
@@ -55,7 +56,7 @@ module lnl_axi_reader
 
   localparam logic [BEATS_W-1:0] BURST_MAX = BEATS_W'(LNL_BURST_MAX);
   localparam logic [RESERVE_W-1:0] PREFETCH_LIMIT = RESERVE_W'(LNL_PREFETCH_DEPTH);
-  // A burst only meets the page end when it starts in the last 32 words
+  // A burst only meets the page end when it starts in the last BURST_MAX words
   localparam logic [PAGE_INDEX_W-BURST_INDEX_W-1:0] PAGE_TAIL = '1;
 
   typedef struct packed {
@@ -88,19 +89,17 @@ module lnl_axi_reader
   logic                                 issue;
 
   // Address channel register
-  logic                                 ar_loaded;
+  logic                                 arvalid_next;
   logic                                 ar_raised;
   logic           [        BEATS_W-1:0] ar_beats;
   logic                                 ar_free;
   logic                                 ar_accept;
   logic                                 ar_first;
-  logic                                 withdraw;
 
   // Owed beats and bursts
   logic           [        BEATS_W-1:0] owed;
   logic           [       BURSTS_W-1:0] bursts;
   logic           [        BEATS_W-1:0] returned;
-  logic           [        BEATS_W-1:0] withdrawn;
   logic           [        BEATS_W-1:0] issued;
 
   // Beat tracking
@@ -196,33 +195,30 @@ module lnl_axi_reader
     end
   end
 
-  // Address channel. A request loaded in the cycle the session ends is
-  // withdrawn before it reaches the bus, because the end is only seen one cycle
-  // later and no request may be raised after it.
-  assign withdraw  = ar_loaded && !ar_raised && session_over;
-  assign arvalid   = ar_loaded && !withdraw && !rst;
+  // Address channel. The end is taken from the registered stop and ended, so
+  // a request decided in the last cycle of a session is still raised in the
+  // cycle after, and its beats are owed and drained like any other.
   assign ar_accept = arvalid && arready;
-  assign ar_free   = !ar_loaded || ar_accept;
-  assign ar_first  = arvalid && !ar_raised;
+  assign ar_free = !arvalid || ar_accept;
+  assign ar_first = arvalid && !ar_raised;
+  assign arvalid_next = issue || (arvalid && !arready);
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      ar_loaded <= 1'b0;
+      arvalid   <= 1'b0;
       ar_raised <= 1'b0;
       ar_beats  <= '0;
       arid      <= '0;
       araddr    <= '0;
       arlen     <= '0;
     end else begin
+      arvalid   <= arvalid_next;
       ar_raised <= arvalid && !arready;
       if (issue) begin
-        ar_loaded <= 1'b1;
-        ar_beats  <= beats;
-        arid      <= request_tag;
-        araddr    <= candidate_addr;
-        arlen     <= LNL_AXI_LEN_W'(beats - 1'b1);
-      end else if (ar_accept || withdraw) begin
-        ar_loaded <= 1'b0;
+        ar_beats <= beats;
+        arid     <= request_tag;
+        araddr   <= candidate_addr;
+        arlen    <= LNL_AXI_LEN_W'(beats - 1'b1);
       end
     end
   end
@@ -232,8 +228,15 @@ module lnl_axi_reader
   assign arcache = LNL_AXI_CACHE;
   assign arprot = LNL_AXI_PROT;
 
-  // Read data channel
-  assign rready = !rst;
+  // Read data channel, open from the cycle after reset
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rready <= 1'b0;
+    end else begin
+      rready <= 1'b1;
+    end
+  end
+
   assign beat = rvalid && rready;
   assign beat_tracked = beat && (rid == tag) && !tracker_empty;
 
@@ -270,7 +273,6 @@ module lnl_axi_reader
 
   // Owed beats and bursts, counted from the cycle a request is loaded
   assign issued = issue ? beats : '0;
-  assign withdrawn = withdraw ? ar_beats : '0;
   assign returned = !beat_tracked ? '0 : (burst_end ? beats_left : BEATS_W'(1));
 
   always_ff @(posedge clk) begin
@@ -284,9 +286,8 @@ module lnl_axi_reader
       owed   <= '0;
       bursts <= '0;
     end else begin
-      owed <= owed + issued - returned - withdrawn;
-      bursts <= bursts + BURSTS_W'(issue) - BURSTS_W'(beat_tracked && burst_end) -
-          BURSTS_W'(withdraw);
+      owed   <= owed + issued - returned;
+      bursts <= bursts + BURSTS_W'(issue) - BURSTS_W'(beat_tracked && burst_end);
     end
   end
 
@@ -312,8 +313,8 @@ module lnl_axi_reader
       .write_ptr(prefetch_write_ptr)
   );
 
-  // Draining. The limit is compared with >= because software may lower it
-  // once done is seen, while the drain still runs.
+  // Draining. The count runs on after the last beat has returned, when
+  // STREAM_DRAIN is writable again, so the limit is compared with >=.
   assign drain_expired = (drain_count >= cfg.drain_limit);
   assign flush = session_over && drain_expired && !session.start;
 
@@ -325,7 +326,7 @@ module lnl_axi_reader
     end
   end
 
-  assign status.draining = session_over && !drain_expired && (owed != withdrawn);
+  assign status.draining = session_over && !drain_expired && (owed != '0);
 
   // Delivery points at S + D + kP
   always_ff @(posedge clk) begin

@@ -74,7 +74,7 @@ def test_random_configurations(binary, seed):
         words = rng.randint(1, 300)
         period = rng.randint(4, 20)
         session = Session(start=start, base=rng.randrange(0, 1 << 37) * 8, words=words,
-                          burst_len=rng.randint(1, 32), outstanding=rng.randint(1, 8),
+                          burst_len=rng.randint(1, rc.BURST_MAX), outstanding=rng.randint(1, 8),
                           period=period, delay=rng.randint(60, 200),
                           drain=rng.randint(0, 200), latency_min=rng.randint(1, 6),
                           latency_max=rng.randint(6, 20), gap_percent=rng.randint(0, 20),
@@ -97,7 +97,7 @@ def test_page_split_and_high_address(binary):
     assert model.sessions[0]["requests"] > 200 // 12 + 1
 
 
-@pytest.mark.parametrize("burst_len,outstanding", [(1, 8), (32, 1), (5, 3), (32, 8)])
+@pytest.mark.parametrize("burst_len,outstanding", [(1, 8), (16, 1), (5, 3), (16, 8), (8, 8)])
 def test_outstanding_and_room_limits(binary, burst_len, outstanding):
     desire = steady_desire(3000, every=1, amount=64)
     session = Session(start=10, finish=2000, base=0x40_0000, words=400, burst_len=burst_len,
@@ -256,9 +256,9 @@ def test_reset_mid_traffic(binary):
 
 
 @pytest.mark.parametrize("offset", [1, 2, 5, 9])
-def test_no_request_after_end(binary, offset):
-    # Single-beat bursts go out back to back, so a request is decided in the
-    # cycle the session ends
+def test_no_request_decided_after_end(binary, offset):
+    # Single-beat bursts go out back to back, so a request is decided in every
+    # cycle from S to the end cycle, and the last one is raised after the end
     desire = steady_desire(2000, every=3, amount=24)
     first = Session(start=10, finish=10 + offset, abort=offset % 2, base=0xC000, words=100,
                     burst_len=1, outstanding=8, period=10, delay=100, drain=50,
@@ -267,14 +267,16 @@ def test_no_request_after_end(binary, offset):
                      outstanding=8, period=10, delay=100, **FAST)
     model = simulate(binary, Scenario([first, second], 1600, desire=desire),
                      f"after_end_{offset}")
-    assert model.sessions[0]["requests"] == offset
+    assert model.sessions[0]["requests"] == offset + 1
+    assert model.sessions[0]["after_end"] == 1
     assert len(model.sessions[1]["moves"]) == 40
 
 
 @pytest.mark.parametrize("offset", [3, 6])
-def test_withdrawn_request_is_not_owed(binary, offset):
+def test_request_decided_at_end_is_drained(binary, offset):
     # One burst at a time with one cycle of latency: requests are decided in
-    # cycles S, S + 3, S + 6, and each earlier beat is back before the end
+    # cycles S, S + 3, S + 6, so the one of the end cycle is raised in the
+    # cycle after and the reader drains its beat
     desire = steady_desire(2000, every=3, amount=24)
     first = Session(start=10, finish=10 + offset, abort=1, base=0xD000, words=100,
                     burst_len=1, outstanding=1, period=10, delay=100, drain=50,
@@ -282,6 +284,64 @@ def test_withdrawn_request_is_not_owed(binary, offset):
     second = Session(start=20, finish=1500, base=0xD000, words=20, burst_len=4,
                      outstanding=2, period=10, delay=100, **FAST)
     model = simulate(binary, Scenario([first, second], 1600, desire=desire),
-                     f"withdrawn_{offset}")
-    assert model.sessions[0]["requests"] == offset // 3
-    assert not model.ev["DRAIN"]
+                     f"end_load_{offset}")
+    end = model.sessions[0]["end"]
+    assert model.sessions[0]["requests"] == offset // 3 + 1
+    assert model.sessions[0]["after_end"] == 1
+    assert model.ev["DRAIN"][:2] == [(end + 1, 1), (end + 3, 0)]
+    assert model.sessions[1]["start"] >= end + 4
+
+
+# With arready held low for five cycles a request is loaded in S, S + 6,
+# S + 12 and so on. The session ends in every cycle around those loads by an
+# abort (stop and ended), by the final compare (ended only) or by an underrun
+# at the first delivery point, and the checker asserts that the address
+# channel stays a stable flop and that nothing is loaded after the end.
+SLOW_READY = 5
+LOAD_EVERY = SLOW_READY + 1
+END_CASES = ([("abort", k) for k in range(1, 15)] + [("final", k) for k in range(1, 15)]
+             + [("error", k) for k in range(1, 9)])
+
+
+@pytest.mark.parametrize("how,offset", END_CASES, ids=[f"{h}{k}" for h, k in END_CASES])
+def test_end_around_request_load_with_slow_arready(binary, how, offset):
+    desire = steady_desire(2000, every=3, amount=24)
+    delay = offset if how == "error" else 100
+    finish = 10 + 200 if how == "error" else 10 + offset
+    first = Session(start=10, finish=finish, abort=int(how == "abort"), base=0xE000,
+                    words=100, burst_len=2, outstanding=8, period=10, delay=delay, drain=60,
+                    latency_min=3, latency_max=3, gap_percent=0, ready_percent=100)
+    second = Session(start=20, finish=1200, base=0xE000, words=20, burst_len=2,
+                     outstanding=8, period=12, delay=160, drain=60, latency_min=3,
+                     latency_max=3, gap_percent=0, ready_percent=100)
+    model = simulate(binary, Scenario([first, second], 1300, desire=desire,
+                                      ready_after=SLOW_READY), f"end_{how}_{offset}")
+    record = model.sessions[0]
+    end = record["end"] - record["start"]
+    assert end == offset
+    if how == "error":
+        assert record["error"] == (record["start"] + offset, rc.ERR_UNDERRUN)
+    loads = offset // LOAD_EVERY + 1
+    assert record["requests"] == loads
+    assert record["after_end"] == int(offset % LOAD_EVERY == 0)
+    # Every request is owed, so the reader drains from the cycle after the end
+    assert model.ev["DRAIN"][0] == (record["end"] + 1, 1)
+    assert len(model.sessions[1]["moves"]) == 20
+
+
+def test_longest_burst_at_shortest_period_without_underrun(binary):
+    # Bursts of half the prefetch FIFO at P = 1 and the longest latency of the
+    # slow memory: the next burst is requested while the one before is still
+    # being delivered, so the FIFO never runs dry
+    desire = steady_desire(3000, every=2, amount=24)
+    session = Session(start=10, finish=1800, base=0x7_0000, words=600,
+                      burst_len=rc.BURST_MAX, outstanding=8, period=1,
+                      delay=SLOW["latency_max"] + 20, latency_min=SLOW["latency_max"],
+                      latency_max=SLOW["latency_max"], gap_percent=0, ready_percent=100)
+    model = simulate(binary, Scenario([session], 1900, desire=desire), "longest_burst")
+    record = model.sessions[0]
+    ideal = rc.ideal_moves(session, desire, 1800)
+    assert record["error"] is None
+    assert [m - record["start"] for m in record["moves"]] == ideal[:len(record["moves"])]
+    assert len(record["moves"]) > 300
+    assert record["max_open"] == 2

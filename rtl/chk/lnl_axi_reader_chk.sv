@@ -21,7 +21,11 @@ module lnl_axi_reader_chk
     input logic                                     arvalid,
     input logic                                     arready,
     input logic                                     ar_raised,
-    input logic                                     ar_loaded,
+    input logic                                     arvalid_next,
+    input logic                                     issue,
+    input logic            [      LNL_AXI_ID_W-1:0] request_tag,
+    input logic            [    LNL_AXI_ADDR_W-1:0] candidate_addr,
+    input logic            [LNL_PREFETCH_CNT_W-1:0] beats,
     // Data channel
     input logic            [      LNL_AXI_ID_W-1:0] rid,
     input logic            [                   1:0] rresp,
@@ -47,6 +51,7 @@ module lnl_axi_reader_chk
     input logic                                     prefetch_push,
     input logic                                     prefetch_pop,
     input logic                                     flush,
+    input logic                                     drain_expired,
     // Delivery and errors
     input logic                                     point,
     input logic                                     needed,
@@ -65,14 +70,44 @@ module lnl_axi_reader_chk
 
   logic [LNL_PREFETCH_CNT_W:0] reserved;
   logic [                10:0] burst_last_word;
+  bit                          reset_seen = 1'b0;
+  logic                        inactive;
 
   assign reserved = {1'b0, prefetch_count} + {1'b0, owed};
   assign burst_last_word = 11'(araddr[11:3]) + 11'(arlen);
 
+  // Flops are random until the first reset edge, so the checks start there
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  assign inactive = rst || !reset_seen;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (rst);
+  default disable iff (inactive);
+
+  // Every AXI output is a flop: its value is the one decided in the cycle
+  // before, and a reset seen at an edge clears it at that edge
+  arvalid_from_flop :
+  assert property (disable iff (!reset_seen)
+                   arvalid == ($past(rst) ? 1'b0 : $past(arvalid_next)));
+  rready_from_flop :
+  assert property (disable iff (!reset_seen) rready == !$past(rst));
+  ar_fields_from_flops :
+  assert property (disable iff (!reset_seen) $past(!rst && issue) |-> arid == $past(request_tag)
+                   && araddr == $past(candidate_addr) && arlen == $past(
+      LNL_AXI_LEN_W'(beats) - 1'b1
+  ));
+  ar_fields_held :
+  assert property (disable iff (!reset_seen) $past(!rst && !issue) |-> $stable(
+      {arid, araddr, arlen}
+  ));
+  ar_fixed_tied :
+  assert property (disable iff (1'b0) arsize == LNL_AXI_SIZE_8 && arburst == LNL_AXI_BURST_INCR
+                   && arcache == LNL_AXI_CACHE && arprot == LNL_AXI_PROT);
 
   // Read address stability
   ar_held :
@@ -94,10 +129,14 @@ module lnl_axi_reader_chk
   assert property (arvalid && !ar_raised |-> arlen < LNL_AXI_LEN_W'(cfg.burst_len));
   ar_tag :
   assert property (arvalid && !ar_raised |-> arid == tag);
-  ar_none_after_end :
-  assert property (arvalid && session_over |-> ar_raised);
-  ar_raised_loaded :
-  assert property (ar_raised |-> ar_loaded);
+  ar_no_load_after_end :
+  assert property (issue |-> start || !session_over);
+  ar_raised_after_end :
+  assert property (arvalid && session_over |-> ar_raised || $past(issue));
+  ar_owed_after_end :
+  assert property (arvalid && !ar_raised && session_over && !drain_expired |-> draining);
+  ar_raised_held :
+  assert property (ar_raised |-> arvalid);
   ar_raised_means_pending :
   assert property (ar_raised |-> $past(arvalid && !arready));
 
@@ -130,8 +169,6 @@ module lnl_axi_reader_chk
   assert property (beat_tracked |-> rid == tag);
 
   // Data channel stays open outside reset
-  rready_high :
-  assert property (rready);
   rready_while_owed :
   assert property (owed != '0 |-> rready);
   draining_after_end :
@@ -155,9 +192,12 @@ module lnl_axi_reader_chk
   start_clears :
   assert property (start |=> prefetch_empty && delivered == '0);
 
-  // Reset
+  // Reset. The outputs are flops with a synchronous reset, so they are low
+  // from the first edge at which reset is seen.
   quiet_in_reset :
-  assert property (disable iff (1'b0) rst |-> !arvalid && !rready && avail == '0 && !error_valid);
+  assert property (disable iff (1'b0) rst |-> avail == '0 && !error_valid);
+  quiet_after_reset_edge :
+  assert property (disable iff (!reset_seen) $past(rst) |-> !arvalid && !rready);
 
   // Coverage
   several_bursts :
@@ -181,6 +221,12 @@ module lnl_axi_reader_chk
   cover property (draining ##1 !draining && owed == '0 && !flush);
   drain_by_limit :
   cover property (draining ##1 flush);
+  load_at_end :
+  cover property (issue && !start && !session_over ##1 session_over);
+  raised_after_end :
+  cover property (arvalid && !ar_raised && session_over && !arready ##1 arvalid && !arready);
+  held_through_flush :
+  cover property (arvalid && !arready && flush);
   underrun_at_point :
   cover property (underrun_point);
   underrun_at_end :
@@ -207,7 +253,11 @@ bind lnl_axi_reader lnl_axi_reader_chk u_chk (
     .arvalid       (arvalid),
     .arready       (arready),
     .ar_raised     (ar_raised),
-    .ar_loaded     (ar_loaded),
+    .arvalid_next  (arvalid_next),
+    .issue         (issue),
+    .request_tag   (request_tag),
+    .candidate_addr(candidate_addr),
+    .beats         (beats),
     .rid           (rid),
     .rresp         (rresp),
     .rlast         (rlast),
@@ -231,6 +281,7 @@ bind lnl_axi_reader lnl_axi_reader_chk u_chk (
     .prefetch_push (prefetch_push),
     .prefetch_pop  (prefetch_pop),
     .flush         (flush),
+    .drain_expired (drain_expired),
     .point         (point),
     .needed        (needed),
     .avail         (words.avail),

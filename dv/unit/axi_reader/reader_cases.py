@@ -6,6 +6,7 @@ import pathlib
 MASK64 = (1 << 64) - 1
 MASK40 = (1 << 40) - 1
 PREFETCH_DEPTH = 32
+BURST_MAX = PREFETCH_DEPTH // 2
 WINDOW_VIEW = 64
 PAGE_BYTES = 4096
 WORD_BYTES = 8
@@ -51,6 +52,8 @@ class Scenario:
     faults: list = dataclasses.field(default_factory=list)
     resets: list = dataclasses.field(default_factory=list)
     desire: list = dataclasses.field(default_factory=list)
+    # arready rises after a request has been shown this many cycles (0: random)
+    ready_after: int = 0
 
     def write(self, folder, name):
         folder = pathlib.Path(folder)
@@ -65,6 +68,8 @@ class Scenario:
             lines.append(f"fault {addr:x} {FAULT_KINDS[kind]} {arg}")
         for at, length in self.resets:
             lines.append(f"reset {at} {length}")
+        if self.ready_after:
+            lines.append(f"ready_after {self.ready_after}")
         scenario = folder / f"{name}.scn"
         scenario.write_text("\n".join(lines) + "\n")
         desire = folder / f"{name}.desire"
@@ -183,7 +188,12 @@ class ReaderModel:
                 fifo, tracker = [], []
                 beat_index = owed = open_bursts = 0
                 over_since = None
+                # The address channel is a flop, so a request may still rise
+                # in the cycle in which reset arrives
+                first_reset_cycle = c > 0 and not scn.in_reset(c - 1)
                 for kind in ("ARV", "R", "MOVE", "ERR"):
+                    if kind == "ARV" and first_reset_cycle:
+                        continue
                     if (kind, c) in by_cycle:
                         self.fail(f"{kind} in reset cycle {c}")
                 continue
@@ -191,12 +201,15 @@ class ReaderModel:
             starting = by_cycle.get(("START", c))
             open_now = session is not None and end_cycle is None and not session.lbist_only
 
-            # Read address, counted from the cycle it is raised
+            # Read address, counted from the cycle it is raised. A request
+            # decided in the end cycle is raised in the cycle after it.
             for _, arid, araddr, arlen in by_cycle.get(("ARV", c), []):
                 beats = arlen + 1
-                if session is None or end_cycle is not None:
+                if session is None or (end_cycle is not None and c != end_cycle + 1):
                     self.fail(f"request raised in cycle {c} outside a session")
                     continue
+                if end_cycle is not None:
+                    record["after_end"] += 1
                 if session.lbist_only:
                     self.fail(f"request in cycle {c} of an LBIST-only session")
                 if tag is None:
@@ -339,7 +352,8 @@ class ReaderModel:
                 delivered = 0
                 record = {"start": c, "plan": plan_index, "moves": [], "error": None,
                           "end": None, "delivered": 0, "stale": 0, "requests": 0,
-                          "max_open": 0, "needed": 0, "first_request": None}
+                          "max_open": 0, "needed": 0, "first_request": None,
+                          "after_end": 0}
                 self.sessions.append(record)
         return self
 

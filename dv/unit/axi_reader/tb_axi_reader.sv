@@ -120,6 +120,7 @@ module tb_axi_reader;
   int unsigned          fault_count;
   int unsigned          reset_count;
   int unsigned          run_cycles;
+  int unsigned          ready_after;
   int                   log_fd;
 
   // Testbench state
@@ -134,6 +135,8 @@ module tb_axi_reader;
   int unsigned          next_window_count;
   logic                 next_window_active;
   logic                 ar_pending;
+  int unsigned          ar_shown;
+  logic                 rst_before;
   logic                 draining_seen;
   burst_t               bursts             [            $];
   int unsigned          stall_until;
@@ -182,6 +185,7 @@ module tb_axi_reader;
     fault_count = 0;
     reset_count = 0;
     run_cycles = 1000;
+    ready_after = 0;
     while ($fscanf(
         fd, "%s", key
     ) == 1) begin
@@ -216,6 +220,8 @@ module tb_axi_reader;
         if (code != 3) $fatal(1, "bad fault line");
         fault.fired = 1'b0;
         faults[fault_count++] = fault;
+      end else if (key == "ready_after") begin
+        code = $fscanf(fd, "%d", ready_after);
       end else if (key == "reset") begin
         code = $fscanf(fd, "%d %d", reset_at[reset_count], reset_len[reset_count]);
         reset_count++;
@@ -250,12 +256,15 @@ module tb_axi_reader;
     logic session_end;
     int   consumed;
 
-    // Reset
-    if (rst) begin
-      if (arvalid || rready || words.avail != 0 || error_valid) begin
-        $fdisplay(log_fd, "QUIET %0d", cycle);
-      end
-    end else if (!rready) begin
+    // Reset. The AXI outputs are flops, low from the first edge that sees
+    // reset and open again one cycle after it.
+    if (rst && (words.avail != 0 || error_valid)) begin
+      $fdisplay(log_fd, "QUIET %0d", cycle);
+    end
+    if (rst_before && (arvalid || rready)) begin
+      $fdisplay(log_fd, "QUIET %0d", cycle);
+    end
+    if (!rst && !rst_before && !rready) begin
       $fdisplay(log_fd, "RREADY %0d", cycle);
     end
 
@@ -275,6 +284,7 @@ module tb_axi_reader;
       bursts.push_back(burst);
     end
     ar_pending = arvalid && !arready;
+    ar_shown = ar_pending ? ar_shown + 1 : 0;
 
     // Data channel: the beat shown this cycle is taken
     if (rvalid && rready) begin
@@ -351,7 +361,11 @@ module tb_axi_reader;
         void'(bursts.pop_front());
       end
     end
-    next_arready = !next_rst && ($urandom_range(99) < plans[current].ready_percent);
+    if (ready_after != 0) begin
+      next_arready = !next_rst && (ar_shown >= ready_after);
+    end else begin
+      next_arready = !next_rst && ($urandom_range(99) < plans[current].ready_percent);
+    end
     next_rvalid = 1'b0;
     next_rid = '0;
     next_rdata = '0;
@@ -391,6 +405,7 @@ module tb_axi_reader;
 
   always @(posedge clk) begin
     cycle         <= cycle + 1;
+    rst_before    <= rst;
     window_count  <= next_window_count;
     window_active <= next_window_active;
     if (session.start) window_start <= cycle;
@@ -426,6 +441,8 @@ module tb_axi_reader;
     next_window_active = 1'b0;
     window_start = 0;
     ar_pending = 1'b0;
+    ar_shown = 0;
+    rst_before = 1'b1;
     draining_seen = 1'b0;
     stall_until = 0;
     status_at = 0;

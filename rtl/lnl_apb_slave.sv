@@ -1,11 +1,16 @@
 // APB4 slave of the in-field build. The first access cycle issues one register
 // bus request, and pready rises in the next cycle with the register file's
-// registered answer, so every transfer has exactly one wait state. A write with
-// partial strobes never reaches the register file and gets pslverr.
+// registered answer, so every transfer has exactly one wait state. pready,
+// pslverr and prdata are the register file's answer flops, with nothing in
+// between. A write with partial strobes goes out as a write to a word address
+// that is never mapped, so the register file refuses it like any other.
 module lnl_apb_slave
   import lnl_pkg::*;
 (
+    // Only the bound checker uses the clock
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic rst,
 
     input  logic                      psel,
@@ -27,34 +32,25 @@ module lnl_apb_slave
 
   localparam int unsigned BYTE_OFFSET_W = LNL_APB_ADDR_W - LNL_REG_ADDR_W;
   localparam logic [3:0] STROBE_FULL = 4'hF;
+  // The top word of the register space is reserved and never mapped
+  localparam logic [LNL_REG_ADDR_W-1:0] REFUSED_ADDR = '1;
 
   logic access_start;
   logic strobe_error;
-  logic strobe_refused;
 
   // First access cycle
   assign access_start = !rst && psel && penable && !pready;
   assign strobe_error = pwrite && (pstrb != STROBE_FULL);
 
   // Register bus request
-  assign bus.req = access_start && !strobe_error;
+  assign bus.req = access_start;
   assign bus.write = pwrite;
-  assign bus.addr = paddr[LNL_APB_ADDR_W-1:BYTE_OFFSET_W];
+  assign bus.addr = strobe_error ? REFUSED_ADDR : paddr[LNL_APB_ADDR_W-1:BYTE_OFFSET_W];
   assign bus.wdata = pwdata;
 
-  // Completion one cycle later, from the register file's ack or our own refusal
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      strobe_refused <= 1'b0;
-    end else begin
-      strobe_refused <= access_start && strobe_error;
-    end
-  end
-
-  // The reset synchronizer asserts rst at once, so we mask the flops that
-  // only clear at the next edge
-  assign pready  = !rst && (bus.ack || strobe_refused);
-  assign pslverr = pready && (strobe_refused || bus.error);
-  assign prdata  = bus.rdata;
+  // Completion one cycle later, straight from the register file's flops
+  assign pready = bus.ack;
+  assign pslverr = bus.error;
+  assign prdata = bus.rdata;
 
 endmodule

@@ -14,21 +14,44 @@ module lnl_apb_slave_chk
     input logic [LNL_REG_DATA_W-1:0] prdata,
     input logic                      pready,
     input logic                      pslverr,
-    input logic                      strobe_refused,
-    input logic                      req
+    input logic                      access_start,
+    input logic                      strobe_error,
+    input logic                      req,
+    input logic                      ack,
+    input logic                      error,
+    input logic [LNL_REG_DATA_W-1:0] rdata
 );
 
   logic access_wait;
 
   assign access_wait = psel && penable && !pready;
 
+  // Flops are random until the first reset edge, so the checks start there
+  bit   reset_seen = 1'b0;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+  wire inactive = rst || !reset_seen;
+
+  // Completer outputs are flops: pready is the registered first access cycle,
+  // and all three are the register file's answer flops
+  a_ready_from_flop :
+  assert property (@(posedge clk) disable iff (!reset_seen) pready == $past(access_start));
+  a_outputs_are_answer :
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      pready == ack && pslverr == error && prdata == rdata);
+  a_strobe_refused :
+  assert property (@(posedge clk) disable iff (inactive) access_start && strobe_error |=> pslverr);
+
   // Requester side: setup then access, with address and control held
   a_enable_with_select :
-  assert property (@(posedge clk) disable iff (rst) penable |-> psel);
+  assert property (@(posedge clk) disable iff (inactive) penable |-> psel);
   a_setup_to_access :
-  assert property (@(posedge clk) disable iff (rst) psel && !penable |=> psel && penable);
+  assert property (@(posedge clk) disable iff (inactive) psel && !penable |=> psel && penable);
   a_access_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (inactive)
     psel && !(penable && pready) |=> psel && $stable(
       paddr
   ) && $stable(
@@ -43,34 +66,37 @@ module lnl_apb_slave_chk
 
   // Completer side: exactly one wait state, and nothing in reset
   a_one_wait_state :
-  assert property (@(posedge clk) disable iff (rst) access_wait && !$past(access_wait) |=> pready);
+  assert property (@(posedge clk) disable iff (inactive) access_wait && !$past(access_wait) |=> pready);
   a_ready_after_access :
-  assert property (@(posedge clk) disable iff (rst) pready |-> $past(psel && penable && !pready));
+  assert property (@(posedge clk) disable iff (inactive) pready |-> $past(psel && penable && !pready));
   a_ready_pulse :
-  assert property (@(posedge clk) disable iff (rst) pready |=> !pready);
-  a_ready_low_in_reset :
-  assert property (@(posedge clk) rst |-> !pready);
+  assert property (@(posedge clk) disable iff (inactive) pready |=> !pready);
+  a_low_after_reset_edge :
+  assert property (@(posedge clk) disable iff (!reset_seen) $past(rst) |-> !pready && !pslverr);
   a_error_with_ready :
-  assert property (@(posedge clk) disable iff (rst) pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (inactive) pslverr |-> pready);
   a_error_reads_zero :
-  assert property (@(posedge clk) disable iff (rst) pslverr |-> prdata == '0);
+  assert property (@(posedge clk) disable iff (inactive) pslverr |-> prdata == '0);
   a_one_request :
-  assert property (@(posedge clk) disable iff (rst) req |-> psel && penable && !pready && !$past(
+  assert property (@(posedge clk) disable iff (inactive) req |-> psel && penable && !pready && !$past(
       req
   ));
 
   c_read :
-  cover property (@(posedge clk) disable iff (rst) pready && !pwrite && !pslverr);
+  cover property (@(posedge clk) disable iff (inactive) pready && !pwrite && !pslverr);
   c_write :
-  cover property (@(posedge clk) disable iff (rst) pready && pwrite && !pslverr);
+  cover property (@(posedge clk) disable iff (inactive) pready && pwrite && !pslverr);
   c_read_error :
-  cover property (@(posedge clk) disable iff (rst) pready && !pwrite && pslverr);
+  cover property (@(posedge clk) disable iff (inactive) pready && !pwrite && pslverr);
   c_write_error :
-  cover property (@(posedge clk) disable iff (rst) pready && pwrite && pslverr && !strobe_refused);
+  cover property (@(posedge clk) disable iff (inactive)
+      pready && pwrite && pslverr && !$past(strobe_error));
   c_strobe_refused :
-  cover property (@(posedge clk) disable iff (rst) pready && strobe_refused);
+  cover property (@(posedge clk) disable iff (inactive) pready && $past(strobe_error));
+  c_ready_into_reset :
+  cover property (@(posedge clk) pready && rst);
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (rst) pready ##1 psel && !penable);
+  cover property (@(posedge clk) disable iff (inactive) pready ##1 psel && !penable);
   c_access_through_reset :
   cover property (@(posedge clk) $fell(rst) && psel && penable);
 
@@ -89,6 +115,10 @@ bind lnl_apb_slave lnl_apb_slave_chk u_lnl_apb_slave_chk (
     .prdata        (prdata),
     .pready        (pready),
     .pslverr       (pslverr),
-    .strobe_refused(strobe_refused),
-    .req           (bus.req)
+    .access_start  (access_start),
+    .strobe_error  (strobe_error),
+    .req           (bus.req),
+    .ack           (bus.ack),
+    .error         (bus.error),
+    .rdata         (bus.rdata)
 );

@@ -105,15 +105,31 @@ module tb_apb;
     end
   end
 
-  // pready cycles and the start strobe, seen in the middle of each cycle
-  int ready_cycles[$];
-  int start_cycles[$];
+  // pready cycles and the start strobe, seen in the middle of each cycle. The
+  // outputs are flops, so they are low in every cycle that begins at an edge
+  // where the core is in reset, and they never change between edges.
+  int   ready_cycles[$];
+  int   start_cycles[$];
+  logic rst_at_edge = 1'b1;
+  logic [LNL_REG_DATA_W+1:0] outputs_after_edge;
+  always @(posedge clk) begin
+    rst_at_edge <= rst;
+    #0.1;
+    outputs_after_edge = {pready, pslverr, prdata};
+  end
   always @(negedge clk) begin
     #0.1;
     if (pready === 1'b1) ready_cycles.push_back(cycle);
     if (start_req === 1'b1) start_cycles.push_back(cycle);
-    if (rst === 1'b1 && pready !== 1'b0) begin
-      $display("ERROR pready high in reset at cycle %0d", cycle);
+    if (rst_at_edge === 1'b1 && (pready !== 1'b0 || pslverr !== 1'b0)) begin
+      $display("ERROR pready or pslverr high in reset at cycle %0d", cycle);
+      errors++;
+    end
+  end
+  always @(negedge clk) begin
+    #(CLK_HALF - 0.1ns);
+    if (rst_n_seen && {pready, pslverr, prdata} !== outputs_after_edge) begin
+      $display("ERROR APB outputs changed between edges in cycle %0d", cycle);
       errors++;
     end
   end
@@ -239,6 +255,7 @@ module tb_apb;
     check("start in the PREADY cycle", start_cycles[0], ready_cycles[0]);
 
     // Reset in the wait state: the write is lost and pready never rises
+    write_expect(LNL_REG_WATCHDOG, 32'h0000_0042, 4'hF, 1'b0);
     @(negedge clk);
     psel   = 1'b1;
     pwrite = 1'b1;
@@ -248,10 +265,10 @@ module tb_apb;
     @(negedge clk);
     penable = 1'b1;
     ready_cycles.delete();
-    @(posedge clk);
     #0.2;
     rst_n = 1'b0;
-    #0.1;
+    @(posedge clk);
+    #0.2;
     check("pready after reset in the wait state", pready, 1'b0);
     @(negedge clk);
     psel    = 1'b0;
@@ -260,6 +277,39 @@ module tb_apb;
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
     check("no pready for the lost transfer", ready_cycles.size(), 0);
+    read_expect(LNL_REG_WATCHDOG, 32'h0, 1'b0);
+
+    // Reset right after the edge that raises pready: the write was performed
+    // at that edge, and pready and pslverr stay for the rest of their cycle
+    // and fall at the next edge, which sees the reset
+    write_expect(LNL_REG_WATCHDOG, 32'h0000_0042, 4'hF, 1'b0);
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = {LNL_REG_ID, 2'b00};
+    pwdata = 32'hCAFE_F00D;
+    pstrb  = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    ready_cycles.delete();
+    @(posedge clk);
+    #0.2;
+    rst_n = 1'b0;
+    #0.1;
+    check("pready of a transfer completing as reset arrives", pready, 1'b1);
+    check("pslverr of a transfer completing as reset arrives", pslverr, 1'b1);
+    @(negedge clk);
+    check("pready to the end of its cycle", pready, 1'b1);
+    psel    = 1'b0;
+    penable = 1'b0;
+    @(posedge clk);
+    #0.2;
+    check("pready at the edge that sees reset", pready, 1'b0);
+    check("pslverr at the edge that sees reset", pslverr, 1'b0);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    check("one pready for the completed transfer", ready_cycles.size(), 1);
     read_expect(LNL_REG_WATCHDOG, 32'h0, 1'b0);
 
     // A setup phase in cycle 1, the first cycle out of reset

@@ -159,6 +159,7 @@ module lnl_regfile
   area_e                                      area;
   logic                                       session_busy;
   logic                                       session_locked;
+  logic                                       stream_locked;
   logic                                       shadow_empty;
   logic                                       lbist_setting_ok;
 
@@ -225,6 +226,9 @@ module lnl_regfile
   // A start accepted in this cycle or in the ack cycle before S already locks
   // the configuration, so a write that meets it is refused
   assign session_locked = session_busy || start_pulse || start_req;
+
+  // The reader reads its descriptor and drain limit until the drain ends
+  assign stream_locked = session_locked || reader_status.draining;
 
   // Address decode
   always_comb begin
@@ -321,7 +325,7 @@ module lnl_regfile
       AREA_DESC: write_ok = !session_locked && desc_valid;
       AREA_PROFILE_CTRL: write_ok = profile_ctrl_ok;
       AREA_PROFILE_DATA: write_ok = shadow_empty && prof_cfg.accepted;
-      AREA_STREAM: write_ok = !session_locked && stream_valid;
+      AREA_STREAM: write_ok = !stream_locked && stream_valid;
       AREA_IRQ_ENABLE, AREA_IRQ_STATUS: write_ok = 1'b1;
       default: write_ok = 1'b0;
     endcase

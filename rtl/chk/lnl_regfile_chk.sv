@@ -11,6 +11,7 @@ module lnl_regfile_chk
     input logic                                  error,
     input logic                                  session_busy,
     input logic                                  session_locked,
+    input logic                                  stream_locked,
     input lnl_cfg_t                              cfg,
     input lnl_stream_cfg_t                       stream_cfg,
     input logic                                  start_pulse,
@@ -75,10 +76,12 @@ module lnl_regfile_chk
   assert property (@(posedge clk) disable iff (inactive) $past(session_locked) |-> $stable(cfg));
   a_stream_locked :
   assert property (@(posedge clk) disable iff (inactive) $past(
-      session_locked
+      session_locked || draining
   ) |-> $stable(
       stream_cfg
   ));
+  a_stream_refused_draining :
+  assert property (@(posedge clk) disable iff (inactive) stream_write && draining |=> error);
   a_stream_ranges :
   assert property (@(posedge clk) disable iff (inactive)
       (stream_cfg.burst_len != '0) && (stream_cfg.burst_len <= 6'(LNL_BURST_MAX))
@@ -135,9 +138,12 @@ module lnl_regfile_chk
       && !session_busy);
   c_stream_write_locked :
   cover property (@(posedge clk) disable iff (inactive) stream_write && session_locked);
+  c_stream_write_draining :
+  cover property (@(posedge clk) disable iff (inactive)
+      stream_write && draining && !session_locked);
   c_stream_write_out_of_range :
   cover property (@(posedge clk) disable iff (inactive)
-      stream_write && !session_locked && !write_ok);
+      stream_write && !stream_locked && !write_ok);
 
   // Each interrupt source set and cleared
   c_irq_done_set :
@@ -180,6 +186,7 @@ bind lnl_regfile lnl_regfile_chk #(
     .error           (bus.error),
     .session_busy    (session_busy),
     .session_locked  (session_locked),
+    .stream_locked   (stream_locked),
     .cfg             (cfg),
     .stream_cfg      (stream_cfg),
     .start_pulse     (start_pulse),

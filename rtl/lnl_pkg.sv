@@ -92,7 +92,8 @@ package lnl_pkg;
   localparam int unsigned LNL_AXI_LEN_W = 8;
   localparam int unsigned LNL_PREFETCH_DEPTH = 32;
   localparam int unsigned LNL_PREFETCH_CNT_W = 6;
-  localparam int unsigned LNL_BURST_MAX = 32;
+  // Two of the longest bursts fit the prefetch FIFO
+  localparam int unsigned LNL_BURST_MAX = LNL_PREFETCH_DEPTH / 2;
   localparam int unsigned LNL_OUTSTANDING_MAX = 8;
   localparam int unsigned LNL_AXI_BOUNDARY = 4096;
   localparam int unsigned LNL_STREAM_WORDS_W = 32;

@@ -113,3 +113,23 @@ def test_infield_field_macros(tmp_path):
     ], tmp_path)
     # reset values of the specification: burst 16, outstanding 4, P 16, D 64, drain 1024
     assert values == [0x0410, 0x0040_0010, 0x0410, 0x0040_0010, 1024, 0xABCDEF, 0x8000_0001]
+
+
+def package_stream_limits():
+    text = (ROOT / "rtl" / "lnl_pkg.sv").read_text()
+    found = dict(re.findall(r"localparam int unsigned LNL_(PREFETCH_DEPTH|BURST_MAX|OUTSTANDING_MAX)"
+                            r" = ([^;]+);", text))
+    depth = int(found["PREFETCH_DEPTH"])
+    burst = found["BURST_MAX"].strip()
+    burst = depth // 2 if burst == "LNL_PREFETCH_DEPTH / 2" else int(burst)
+    return depth, burst, int(found["OUTSTANDING_MAX"])
+
+
+def test_stream_limits_match_package(tmp_path):
+    depth, burst, outstanding = package_stream_limits()
+    values = header_values(["LNL_STREAM_PREFETCH_WORDS", "LNL_STREAM_BURST_MAX",
+                            "LNL_STREAM_OUTSTANDING_MAX"], tmp_path)
+    assert values == [depth, burst, outstanding]
+    # two of the longest bursts fit the prefetch FIFO, so the next burst is
+    # requested while the one before is still being delivered
+    assert 2 * burst <= depth

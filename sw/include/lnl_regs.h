@@ -129,10 +129,14 @@
 #define LNL_PROF_GEOMETRY(chain_count, chain_length) \
   (((chain_count) & 0x1FFu) | (((chain_length) & 0x7FFu) << 16))
 
-/* STREAM_BURST: burst length 1 to 32 beats, outstanding bursts 1 to 8 */
+/* STREAM_BURST: burst length 1 to LNL_STREAM_BURST_MAX beats (half the prefetch
+   FIFO), outstanding bursts 1 to LNL_STREAM_OUTSTANDING_MAX */
 #define LNL_STREAM_BURST(length, outstanding) \
   (((length) & 0x3Fu) | (((outstanding) & 0xFu) << 8))
 #define LNL_STREAM_BURST_RESET 0x00000410u
+#define LNL_STREAM_PREFETCH_WORDS 32u
+#define LNL_STREAM_BURST_MAX 16u
+#define LNL_STREAM_OUTSTANDING_MAX 8u
 
 /* STREAM_TIMING: delivery period 1 to 255, start delay 1 to 65535 cycles */
 #define LNL_STREAM_TIMING(period, start_delay) \

@@ -253,7 +253,7 @@ module tb_regfile #(
     if (addr == LNL_REG_SE_TIMING) begin
       return {17'd0, 7'($urandom_range(64, 4)), 1'b0, 7'($urandom_range(64, 4))};
     end else if (addr == LNL_REG_STREAM_BURST) begin
-      return {20'd0, 4'($urandom_range(8, 1)), 2'd0, 6'($urandom_range(32, 1))};
+      return {20'd0, 4'($urandom_range(8, 1)), 2'd0, 6'($urandom_range(LNL_BURST_MAX, 1))};
     end else if (addr == LNL_REG_STREAM_TIMING) begin
       return {16'($urandom_range(65535, 1)), 8'd0, 8'($urandom_range(255, 1))};
     end else if (addr >= LNL_REG_DESC && addr < LNL_REG_DESC + 16) begin
@@ -276,11 +276,16 @@ module tb_regfile #(
       for (int d = 0; d < 4; d++) seen[data[13+2*d+:2]] = 1'b1;
       return (data[4:1] != 0) && (seen == 4'hF);
     end else if (addr == LNL_REG_STREAM_BURST) begin
-      return (data[5:0] >= 1) && (data[5:0] <= 32) && (data[11:8] >= 1) && (data[11:8] <= 8);
+      return (data[5:0] >= 1) && (data[5:0] <= LNL_BURST_MAX) && (data[11:8] >= 1)
+          && (data[11:8] <= 8);
     end else if (addr == LNL_REG_STREAM_TIMING) begin
       return (data[7:0] != 0) && (data[31:16] != 0);
     end
     return 1'b1;
+  endfunction
+
+  function automatic logic stream_reg(input logic [11:0] addr);
+    return INFIELD && (addr >= LNL_REG_STREAM_BASE_LO) && (addr <= LNL_REG_STREAM_DRAIN);
   endfunction
 
   // Interrupt model. A source bit is set at the end of every cycle in which its
@@ -519,7 +524,12 @@ module tb_regfile #(
       write_refused(LNL_REG_STREAM_TIMING, 32'h0040_0000);
       write_refused(LNL_REG_STREAM_TIMING, 32'h0000_0010);
       read_expect(LNL_REG_STREAM_TIMING, values[LNL_REG_STREAM_TIMING]);
-      write_ok(LNL_REG_STREAM_BURST, 32'h0000_0820);
+      // A burst is at most half the prefetch FIFO
+      write_refused(LNL_REG_STREAM_BURST, 32'h0000_0820);
+      write_refused(LNL_REG_STREAM_BURST, 32'h0000_0811);
+      read_expect(LNL_REG_STREAM_BURST, values[LNL_REG_STREAM_BURST]);
+      write_ok(LNL_REG_STREAM_BURST, 32'h0000_0810);
+      read_expect(LNL_REG_STREAM_BURST, 32'h0000_0810);
       write_ok(LNL_REG_STREAM_BURST, 32'h0000_0101);
       read_expect(LNL_REG_STREAM_BURST, 32'h0000_0101);
       values[LNL_REG_STREAM_BURST] = 32'h0000_0101;
@@ -655,6 +665,30 @@ module tb_regfile #(
     write_ok(LNL_REG_CTRL, 32'h4);
     check("clear ignored while running", clears, 2);
     set_status_idle();
+
+    // While the reader drains after the session, the stream registers refuse
+    // every write and keep their values, and the other settings are open
+    if (INFIELD) begin
+      lnl_stream_cfg_t stream_before;
+      reader_status.draining = 1'b1;
+      stream_before = stream_cfg;
+      foreach (rw_regs[i]) begin
+        if (stream_reg(rw_regs[i].addr)) begin
+          write_refused(rw_regs[i].addr, random_value(rw_regs[i].addr, rw_regs[i].mask));
+          read_expect(rw_regs[i].addr, values[rw_regs[i].addr]);
+        end
+      end
+      write_refused(LNL_REG_STREAM_DRAIN, 32'h0000_0001);
+      write_refused(LNL_REG_STREAM_DRAIN, 32'h0000_FFFF);
+      check("stream settings kept while draining", 64'(stream_cfg == stream_before), 64'(1));
+      write_ok(LNL_REG_WATCHDOG, 32'h0000_0777);
+      read_expect(LNL_REG_WATCHDOG, 32'h0000_0777);
+      write_ok(LNL_REG_IRQ_ENABLE, 32'h0);
+      reader_status.draining = 1'b0;
+      write_ok(LNL_REG_STREAM_DRAIN, 32'h0000_0123);
+      read_expect(LNL_REG_STREAM_DRAIN, 32'h0000_0123);
+      values[LNL_REG_STREAM_DRAIN] = 32'h0000_0123;
+    end
     write_ok(LNL_REG_WATCHDOG, 32'h0000_1000);
     read_expect(LNL_REG_WATCHDOG, 32'h0000_1000);
     values[LNL_REG_WATCHDOG] = 32'h0000_1000;
@@ -810,7 +844,7 @@ module tb_regfile #(
         foreach (rw_regs[k]) if (rw_regs[k].addr == addr) i = k;
         valid = write_valid(addr, data);
         if (write) begin
-          want_error = busy || pulse || !valid;
+          want_error = busy || pulse || !valid || (stream_reg(addr) && reader_status.draining);
           if (!want_error) values[addr] = data & rw_regs[i].mask;
         end else begin
           want_data = values[addr];

@@ -851,6 +851,11 @@ safety manager. It has no TAP, no tester channels and no chan_out. Everything
 in this document applies to it except the TAP, the sync word and the tester
 ingress rules, which this section replaces.
 
+Every AXI and APB output comes straight from a flop with a synchronous reset.
+rst_n puts the core in reset at once, but these outputs keep their value to
+the end of the cycle in which rst_n falls, and they are low in every cycle
+that begins at an edge at which the core is in reset.
+
 .. list-table::
    :header-rows: 1
 
@@ -871,7 +876,7 @@ ingress rules, which this section replaces.
    * - arvalid / arready
      - out / in
      - 1
-     - Read address handshake
+     - Read address handshake. A raised arvalid holds until arready
    * - rid, rdata, rresp, rlast
      - in
      - 4, 64, 2, 1
@@ -950,11 +955,19 @@ boundary) beats, so it never crosses a 4 KB boundary. It is requested when the
 outstanding bursts are fewer than the outstanding limit and the prefetch FIFO
 count plus the beats requested but not yet returned plus this burst's beats is
 at most 32. Outstanding bursts and beats owed count a burst from the cycle in
-which it is decided, one cycle before arvalid rises. arvalid stays high with
-stable fields until arready. arid carries
-the session tag, which counts up by one at every start. rready is high in
-every cycle outside reset. A beat whose rid is not the session tag is dropped,
-so beats of an earlier session never enter the FIFO.
+which it is decided, one cycle before arvalid rises. Every decided burst is
+raised, and arvalid stays high with stable fields until arready. A burst is
+decided no earlier than the cycle of the arready that takes the one before.
+arid carries the session tag, which counts up by one at every start. rready is
+high in every cycle that begins at an edge at which the core is out of reset,
+so after a reset it rises in cycle 2. A beat whose rid is not the session tag
+is dropped, so beats of an earlier session never enter the FIFO.
+
+The burst length is at most 16, half the prefetch FIFO. The reader therefore
+requests the next burst as soon as half the FIFO is neither filled nor owed,
+while the words of the burst before are still being delivered. Memory latency then
+shows as an underrun only when the words of one burst do not last the window
+through the latency of the next.
 
 A burst ends with its last beat by count. A beat that carries rlast before
 the last beat by count ends the burst there, and the beats it still owed are
@@ -988,15 +1001,18 @@ Session end and draining
 
 Done, pass, fail and the error code follow the tester build's rules, and done
 never waits for the bus. When the session ends (the final compare or an
-error, in cycle e), the reader raises no new request after cycle e (one
-already raised stays valid until arready) and
-STREAM_STATUS.draining is set from cycle e + 1 if any beat is outstanding. It
-clears in the cycle after the last outstanding beat has returned, or after
-STREAM_DRAIN.limit cycles from e + 1, whichever comes first. A burst decided
-in cycle e is withdrawn and never raised. When the limit passes, the beats
-still owed are forgotten, and any that return before the next start, or later
-with an old session tag, are dropped. The session tag has 4 bits, so a beat
-held back through 16 sessions would be taken.
+error, in cycle e), the reader decides no new burst after cycle e. It sees the
+end through the registered session state, so a burst decided in cycle e is
+still raised, in cycle e + 1, and its beats are owed like those of any other
+burst. A raised request stays valid until arready, also after the end.
+STREAM_STATUS.draining is set from cycle e + 1 if any beat is owed. It
+clears in the cycle after the last owed beat has returned, or after
+STREAM_DRAIN.limit cycles from e + 1, whichever comes first. When the limit
+passes, the beats still owed are forgotten, and any that return before the
+next start, or later with an old session tag, are dropped. A request still
+waiting for arready at that point stays raised until arready, and the first
+burst of the next session waits behind it. The session tag has 4 bits, so a
+beat held back through 16 sessions would be taken.
 
 When several errors arrive in one cycle, a decode error wins over a stream
 error (bus or underrun), which wins over a timeout, which wins over an abort.
@@ -1041,15 +1057,23 @@ with pready in cycle a is an abort error in cycle a (see Errors). Writes to
 IRQ_ENABLE and IRQ_STATUS take effect at the end of cycle a instead. pslverr is high in that cycle for an unmapped address, a write to a
 read-only register, a refused write, or a write whose pstrb is not 0xF, and
 the transfer then has no effect. prdata holds the read data in that cycle and
-zero on an error. pprot is not checked. While the core is in reset pready is
-low, so no transfer completes.
+zero on an error. pprot is not checked. Word address 0xFFF (byte offset
+0x3FFC) is reserved and never mapped, because a write with partial strobes
+reaches the register file as a write to that word and is refused there.
+
+A transfer whose access phase meets a core reset before its pready edge is
+lost, and pready does not rise for it. A transfer whose pready edge comes
+before rst_n falls has been performed, and pready and pslverr stay for the rest
+of that cycle, and the reset then returns every register to its reset value.
 
 In-field registers
 ~~~~~~~~~~~~~~~~~~
 
 These registers exist in the in-field build only. In the tester build their
-addresses are unmapped. STREAM registers are configuration and are locked
-from the start until done.
+addresses are unmapped. STREAM registers (0x050 to 0x055) are configuration.
+They are locked from the start until done and while the reader drains
+(STREAM_STATUS.draining), and a write in that time gets PSLVERR and has no
+effect.
 
 .. list-table::
    :header-rows: 1
@@ -1070,8 +1094,9 @@ from the start until done.
    * - 0x053
      - STREAM_BURST
      - RW
-     - 5:0 burst length 1 to 32, 11:8 outstanding limit 1 to 8. Reset 16 and 4.
-       A write out of range is refused
+     - 5:0 burst length 1 to 16, 11:8 outstanding limit 1 to 8. Reset 16 and 4.
+       A write out of range is refused, so a burst is at most half the
+       prefetch FIFO
    * - 0x054
      - STREAM_TIMING
      - RW

@@ -948,8 +948,9 @@ Stream word w (w = 0 to STREAM_WORDS - 1) is the 64-bit word at byte address
 STREAM_BASE + 8w, and its bit i is stream bit 64w + i. STREAM_BASE must be a
 multiple of 8.
 
-From cycle S + 1 the reader requests the stream words in order with INCR
-bursts. A burst starts at the next word not yet requested and has
+The reader requests the stream words in order with INCR bursts. The first
+burst is decided in cycle S from the STREAM registers, so arvalid can first
+rise in cycle S + 1. A burst starts at the next word not yet requested and has
 min(burst length, words not yet requested, words up to the next 4 KB
 boundary) beats, so it never crosses a 4 KB boundary. It is requested when the
 outstanding bursts are fewer than the outstanding limit and the prefetch FIFO
@@ -1073,7 +1074,9 @@ These registers exist in the in-field build only. In the tester build their
 addresses are unmapped. STREAM registers (0x050 to 0x055) are configuration.
 They are locked from the start until done and while the reader drains
 (STREAM_STATUS.draining), and a write in that time gets PSLVERR and has no
-effect.
+effect. The lock is taken in the cycle in which the core performs the write
+(cycle a - 1 for a PREADY cycle a), so a write performed in the last cycle
+with draining set is refused, and one performed in the cycle after is taken.
 
 .. list-table::
    :header-rows: 1

@@ -223,10 +223,10 @@ module lnl_axi_reader
     end
   end
 
-  assign arsize = LNL_AXI_SIZE_8;
+  assign arsize  = LNL_AXI_SIZE_8;
   assign arburst = LNL_AXI_BURST_INCR;
   assign arcache = LNL_AXI_CACHE;
-  assign arprot = LNL_AXI_PROT;
+  assign arprot  = LNL_AXI_PROT;
 
   // Read data channel, open from the cycle after reset
   always_ff @(posedge clk) begin
@@ -272,7 +272,7 @@ module lnl_axi_reader
   end
 
   // Owed beats and bursts, counted from the cycle a request is loaded
-  assign issued = issue ? beats : '0;
+  assign issued   = issue ? beats : '0;
   assign returned = !beat_tracked ? '0 : (burst_end ? beats_left : BEATS_W'(1));
 
   always_ff @(posedge clk) begin

@@ -27,7 +27,7 @@ module lnl_apb_slave_chk
   assign access_wait = psel && penable && !pready;
 
   // Flops are random until the first reset edge, so the checks start there
-  bit   reset_seen = 1'b0;
+  bit reset_seen = 1'b0;
   always_ff @(posedge clk) begin
     if (rst) begin
       reset_seen <= 1'b1;
@@ -66,9 +66,13 @@ module lnl_apb_slave_chk
 
   // Completer side: exactly one wait state, and nothing in reset
   a_one_wait_state :
-  assert property (@(posedge clk) disable iff (inactive) access_wait && !$past(access_wait) |=> pready);
+  assert property (@(posedge clk) disable iff (inactive) access_wait && !$past(
+      access_wait
+  ) |=> pready);
   a_ready_after_access :
-  assert property (@(posedge clk) disable iff (inactive) pready |-> $past(psel && penable && !pready));
+  assert property (@(posedge clk) disable iff (inactive) pready |-> $past(
+      psel && penable && !pready
+  ));
   a_ready_pulse :
   assert property (@(posedge clk) disable iff (inactive) pready |=> !pready);
   a_low_after_reset_edge :
@@ -89,8 +93,9 @@ module lnl_apb_slave_chk
   c_read_error :
   cover property (@(posedge clk) disable iff (inactive) pready && !pwrite && pslverr);
   c_write_error :
-  cover property (@(posedge clk) disable iff (inactive)
-      pready && pwrite && pslverr && !$past(strobe_error));
+  cover property (@(posedge clk) disable iff (inactive) pready && pwrite && pslverr && !$past(
+      strobe_error
+  ));
   c_strobe_refused :
   cover property (@(posedge clk) disable iff (inactive) pready && $past(strobe_error));
   c_ready_into_reset :
@@ -103,22 +108,22 @@ module lnl_apb_slave_chk
 endmodule
 
 bind lnl_apb_slave lnl_apb_slave_chk u_lnl_apb_slave_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .psel          (psel),
-    .penable       (penable),
-    .pwrite        (pwrite),
-    .paddr         (paddr),
-    .pwdata        (pwdata),
-    .pstrb         (pstrb),
-    .pprot         (pprot),
-    .prdata        (prdata),
-    .pready        (pready),
-    .pslverr       (pslverr),
-    .access_start  (access_start),
-    .strobe_error  (strobe_error),
-    .req           (bus.req),
-    .ack           (bus.ack),
-    .error         (bus.error),
-    .rdata         (bus.rdata)
+    .clk         (clk),
+    .rst         (rst),
+    .psel        (psel),
+    .penable     (penable),
+    .pwrite      (pwrite),
+    .paddr       (paddr),
+    .pwdata      (pwdata),
+    .pstrb       (pstrb),
+    .pprot       (pprot),
+    .prdata      (prdata),
+    .pready      (pready),
+    .pslverr     (pslverr),
+    .access_start(access_start),
+    .strobe_error(strobe_error),
+    .req         (bus.req),
+    .ack         (bus.ack),
+    .error       (bus.error),
+    .rdata       (bus.rdata)
 );

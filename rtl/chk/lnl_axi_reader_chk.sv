@@ -92,17 +92,23 @@ module lnl_axi_reader_chk
   // Every AXI output is a flop: its value is the one decided in the cycle
   // before, and a reset seen at an edge clears it at that edge
   arvalid_from_flop :
-  assert property (disable iff (!reset_seen)
-                   arvalid == ($past(rst) ? 1'b0 : $past(arvalid_next)));
+  assert property (disable iff (!reset_seen) arvalid == ($past(rst) ? 1'b0 : $past(arvalid_next)));
   rready_from_flop :
   assert property (disable iff (!reset_seen) rready == !$past(rst));
   ar_fields_from_flops :
-  assert property (disable iff (!reset_seen) $past(!rst && issue) |-> arid == $past(request_tag)
-                   && araddr == $past(candidate_addr) && arlen == $past(
+  assert property (disable iff (!reset_seen) $past(
+      !rst && issue
+  ) |-> arid == $past(
+      request_tag
+  ) && araddr == $past(
+      candidate_addr
+  ) && arlen == $past(
       LNL_AXI_LEN_W'(beats) - 1'b1
   ));
   ar_fields_held :
-  assert property (disable iff (!reset_seen) $past(!rst && !issue) |-> $stable(
+  assert property (disable iff (!reset_seen) $past(
+      !rst && !issue
+  ) |-> $stable(
       {arid, araddr, arlen}
   ));
   ar_fixed_tied :

@@ -284,7 +284,7 @@ module tb_axi_reader;
       bursts.push_back(burst);
     end
     ar_pending = arvalid && !arready;
-    ar_shown = ar_pending ? ar_shown + 1 : 0;
+    ar_shown   = ar_pending ? ar_shown + 1 : 0;
 
     // Data channel: the beat shown this cycle is taken
     if (rvalid && rready) begin

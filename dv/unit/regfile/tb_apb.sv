@@ -108,8 +108,8 @@ module tb_apb;
   // pready cycles and the start strobe, seen in the middle of each cycle. The
   // outputs are flops, so they are low in every cycle that begins at an edge
   // where the core is in reset, and they never change between edges.
-  int   ready_cycles[$];
-  int   start_cycles[$];
+  int ready_cycles[$];
+  int start_cycles[$];
   logic rst_at_edge = 1'b1;
   logic [LNL_REG_DATA_W+1:0] outputs_after_edge;
   always @(posedge clk) begin

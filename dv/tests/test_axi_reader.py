@@ -345,3 +345,28 @@ def test_longest_burst_at_shortest_period_without_underrun(binary):
     assert [m - record["start"] for m in record["moves"]] == ideal[:len(record["moves"])]
     assert len(record["moves"]) > 300
     assert record["max_open"] == 2
+
+
+def test_request_held_through_drain_limit(binary):
+    # arready comes eight cycles after a request rises, so loads fall in S,
+    # S + 9, S + 18. The session ends in S + 9 with a drain limit of two: the
+    # drain is cut while the last request still waits for arready, the request
+    # stays raised, the retry's first burst waits behind it, and the beats it
+    # brings carry the old tag and are dropped
+    desire = steady_desire(2000, every=3, amount=24)
+    first = Session(start=10, finish=19, abort=1, base=0xF000, words=100, burst_len=4,
+                    outstanding=8, period=10, delay=100, drain=2, latency_min=3,
+                    latency_max=3, gap_percent=0, ready_percent=100)
+    second = Session(start=20, finish=1500, base=0x1_F000, words=30, burst_len=4,
+                     outstanding=8, period=12, delay=150, drain=60, latency_min=3,
+                     latency_max=3, gap_percent=0, ready_percent=100)
+    model = simulate(binary, Scenario([first, second], 1600, desire=desire, ready_after=8),
+                     "held_through_drain")
+    end = model.sessions[0]["end"]
+    assert model.sessions[0]["after_end"] == 1
+    assert model.ev["DRAIN"][:2] == [(end + 1, 1), (end + 3, 0)]
+    retry = model.sessions[1]
+    assert retry["start"] < end + 9
+    assert retry["first_request"] > end + 9
+    assert retry["stale"] >= 4
+    assert len(retry["moves"]) == 30

@@ -121,6 +121,16 @@ def shape_stream(args, patterns):
                 care = rng.random(len(chains)) < 0.7
                 cube.care[row, chains] = care
                 cube.value[row, chains] = care & (rng.random(len(chains)) < 0.5)
+    if getattr(args, "raw_fail", 0):
+        # a share of clusters sent as failed clusters of random bytes, which
+        # the dictionary rarely holds, so most blocks are raw
+        for cube in patterns:
+            forced = rng.random((args.length, per_slice)) < args.raw_fail / 100
+            force_failures(cube, forced)
+            for row, cluster in np.argwhere(forced):
+                chains = np.arange(64 * cluster, min(64 * cluster + 64, args.chains))
+                cube.care[row, chains] = 1
+                cube.value[row, chains] = rng.random(len(chains)) < 0.5
     if args.end_groups:
         # every run stops at a pattern end, so the last group of a pattern ends there
         for cube in patterns[1:]:

@@ -89,6 +89,70 @@ class StreamSetup:
         return self.base + WORD_BYTES * word
 
 
+# Stream registers: configuration, locked while a session runs and while the reader drains
+STREAM_CONFIG = (REG_STREAM_DRAIN, REG_STREAM_BASE_LO, REG_STREAM_BASE_HI, REG_STREAM_WORDS, REG_STREAM_BURST,
+                 REG_STREAM_TIMING)
+# half the prefetch FIFO
+BURST_LIMIT = PREFETCH_WORDS // 2
+OUTSTANDING_LIMIT = 8
+READ_MASKS = {REG_STREAM_BASE_LO: 0xFFFFFFF8, REG_STREAM_BASE_HI: 0xFF, REG_STREAM_WORDS: 0xFFFFFFFF,
+              REG_STREAM_BURST: 0xF3F, REG_STREAM_TIMING: 0xFFFF00FF, REG_STREAM_DRAIN: 0xFFFF}
+
+
+class StreamRegisters:
+    """STREAM_* configuration registers as APB sees them."""
+
+    def __init__(self, setup):
+        self.values = {address: data & READ_MASKS[address] for address, data in setup.registers()}
+
+    @staticmethod
+    def in_range(address, data):
+        if address == REG_STREAM_BURST:
+            return 1 <= data & 0x3F <= BURST_LIMIT and 1 <= data >> 8 & 0xF <= OUTSTANDING_LIMIT
+        if address == REG_STREAM_TIMING:
+            return data & 0xFF >= 1 and data >> 16 >= 1
+        return True
+
+    def write(self, address, data, running=False, draining=False):
+        """Whether the write is taken (False: PSLVERR and no effect)."""
+        if address in STREAM_CONFIG and (running or draining):
+            return False
+        if not self.in_range(address, data):
+            return False
+        self.values[address] = data & READ_MASKS[address]
+        return True
+
+    def read(self, address):
+        return self.values[address]
+
+    def other_value(self, address):
+        """A write that would be taken outside a session, differing from the register."""
+        value = self.values[address]
+        if address == REG_STREAM_BURST:
+            burst, limit = value & 0x3F, value >> 8 & 0xF
+            return (2 if burst != 2 else 3) | (1 if limit != 1 else 2) << 8
+        if address == REG_STREAM_TIMING:
+            period, delay = value & 0xFF, value >> 16
+            return (period % 255 + 1) | (delay % 65535 + 1) << 16
+        if address == REG_STREAM_BASE_LO:
+            return value ^ 0x100
+        return (value + 1) & READ_MASKS[address]
+
+
+def lock_operations(setup):
+    """Refused writes of every stream register in a session and their read-back,
+    as register operations (the first pair is STREAM_DRAIN)."""
+    registers = StreamRegisters(setup)
+    ops = []
+    for address in STREAM_CONFIG:
+        data = registers.other_value(address)
+        assert not registers.write(address, data, running=True)
+        assert not registers.write(address, data, draining=True)
+        ops += [f"refused {address:03x} {data:08x}",
+                f"read {address:03x} {registers.read(address):08x} {READ_MASKS[address]:08x}"]
+    return ops
+
+
 def bursts(setup):
     """(first word, beats) of every burst the reader requests, in order."""
     out = []

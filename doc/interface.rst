@@ -964,11 +964,19 @@ high in every cycle that begins at an edge at which the core is out of reset,
 so after a reset it rises in cycle 2. A beat whose rid is not the session tag
 is dropped, so beats of an earlier session never enter the FIFO.
 
-The burst length is at most 16, half the prefetch FIFO. The reader therefore
-requests the next burst as soon as half the FIFO is neither filled nor owed,
-while the words of the burst before are still being delivered. Memory latency then
-shows as an underrun only when the words of one burst do not last the window
-through the latency of the next.
+The burst length B is at most 16, half the prefetch FIFO, so the next burst is
+requested while the words of the burst before are still being delivered. A
+burst that starts at word w with w + B above 32 can be decided at the earliest
+in the cycle after word w + B - 33 moves into the window. Word j is needed at
+the earliest in cycle S + D + jP. An underrun therefore cannot occur if every
+word j with j + 1 at most 32 is taken on the R channel by cycle S + D + jP - 1,
+and beat i (from 0) of every later burst is taken at most (33 - B + i)P - 1
+cycles after the cycle in which word w + B - 33 moves. The bound counts every
+wait, including the arready wait of the burst before and the outstanding
+limit. For example, with B = 16, P = 1 and arready high, the first beat of a
+burst may come at most 14 cycles after arvalid rises, and the others must
+follow one a cycle. The bound is sufficient but not necessary, because a
+delivery point is needed only while the window has room.
 
 A burst ends with its last beat by count. A beat that carries rlast before
 the last beat by count ends the burst there, and the beats it still owed are

@@ -370,3 +370,24 @@ def test_request_held_through_drain_limit(binary):
     assert retry["first_request"] > end + 9
     assert retry["stale"] >= 4
     assert len(retry["moves"]) == 30
+
+
+@pytest.mark.parametrize("burst_len,period", [(16, 1), (16, 2), (12, 1), (8, 1)])
+def test_latency_bound_with_every_point_needed(binary, burst_len, period):
+    # The window takes 64 bits every cycle, so every delivery point is needed.
+    # Beat i of a burst that starts at word w must be taken within
+    # (33 - B + i) P - 1 cycles of the move of word w + B - 33, and the burst
+    # is raised two cycles after that move, so with arready high the first
+    # beat may come (33 - B) P - 3 cycles after arvalid rises and no later
+    bound = (33 - burst_len) * period - 3
+    outcome = {}
+    for latency in (bound, bound + 1):
+        session = Session(start=10, finish=1500, base=0x40_0000, words=300,
+                          burst_len=burst_len, outstanding=8, period=period, delay=100,
+                          drain=100, latency_min=latency, latency_max=latency, gap_percent=0,
+                          ready_percent=100)
+        model = simulate(binary, Scenario([session], 1600, desire=[64] * 3000),
+                         f"bound_{burst_len}_{period}_{latency}")
+        record = model.sessions[0]
+        outcome[latency] = len(record["moves"]) == 300
+    assert outcome == {bound: True, bound + 1: False}

@@ -16,17 +16,28 @@ from dv.top_infield import lnl_tb_infield_cases, lnl_tb_infield_run  # noqa: E40
 from lnl_model import infield  # noqa: E402
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield.json").read_text())
+READER_CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield_reader.json").read_text())
+CASES.update(READER_CASES)
 CASE_DIR = sim.BUILD_ROOT / "top_infield" / "cases"
 
 FAST_MEMORY = ["+arready_percent=95", "+latency_min=1", "+latency_max=3", "+gap_percent=0"]
 SLOW_MEMORY = ["+arready_percent=30", "+latency_min=40", "+latency_max=70", "+gap_percent=40"]
+# arready held low for five cycles after every rise, fixed latency, no gaps:
+# requests then fall in the same cycles in every run of a case
+HELD_MEMORY = ["+arready_delay=5", "+latency_min=6", "+latency_max=6", "+gap_percent=0"]
+# The memory model's longest first-beat latency on every burst, default arready and gaps
+LONGEST_LATENCY_MEMORY = ["+latency_min=12", "+latency_max=12"]
+# The specification's bound for B = 16 and P = 1: arready high, the first beat
+# 14 cycles after arvalid rises (accepted in the rise cycle, ready 13 cycles
+# later, on R the cycle after), then one beat a cycle
+BOUND_MEMORY = ["+arready_delay=0", "+latency_min=13", "+latency_max=13", "+gap_percent=0"]
 
 
-def generate(name):
+def generate(name, spec=None):
     """Write one case; return the outcome the tests assert on."""
-    result = lnl_tb_infield_cases.write_case(CASES[name], CASE_DIR / name)
+    result = lnl_tb_infield_cases.write_case(spec or CASES[name], CASE_DIR / name)
     return name, SimpleNamespace(error_code=result.error_code, passed=result.passed, failed=result.failed,
-                                 cycles=result.cycles)
+                                 cycles=result.cycles, error_cycle=result.timing.error_cycle)
 
 
 # The model's cloud capture keeps one simulator per process, so cases are written in processes
@@ -66,6 +77,22 @@ def test_infield_ingress_rules():
     assert lost.cycle(2, 1, 0) == (0, infield.ERROR_UNDERRUN)
     done = infield.InfieldIngress(infield.StreamSetup(words=1, period=1, delay=1))
     assert done.cycle(1, 0, 0) == (1, None) and done.exhausted() and done.cycle(2, 1, 0) == (0, None)
+
+
+def test_infield_stream_register_rules():
+    """Locked in a session and in a drain, range checks, read masks."""
+    registers = infield.StreamRegisters(infield.StreamSetup(base=0x12_3456_7F45, words=35))
+    assert registers.read(infield.REG_STREAM_BASE_LO) == 0x3456_7F40
+    for address in infield.STREAM_CONFIG:
+        data = registers.other_value(address)
+        assert not registers.write(address, data, running=True)
+        assert not registers.write(address, data, draining=True)
+        assert registers.write(address, data) and registers.read(address) == data & infield.READ_MASKS[address]
+    assert not registers.write(infield.REG_STREAM_BURST, 17 | 1 << 8)
+    assert registers.write(infield.REG_STREAM_BURST, 16 | 8 << 8)
+    assert not registers.write(infield.REG_STREAM_BURST, 16 | 9 << 8)
+    assert not registers.write(infield.REG_STREAM_TIMING, 0 | 1 << 16)
+    assert not registers.write(infield.REG_STREAM_TIMING, 1)
 
 
 def test_infield_bursts_stop_at_4k():
@@ -203,3 +230,90 @@ def test_infield_random_initial_state(design, cases, seed):
 def test_infield_register_rules(design, cases):
     shifts = event_cycles("infield_c130_l24_stream", "shift")
     run(design, "infield_c130_l24_stream", scenario="register_rules", event_offset=shifts[10])
+
+
+# Session ends around a request load: the abort error falls in every cycle
+# from three before a request rises to two after it, while arready is held low
+REQUEST_CASE = "infield_c256_l32_request_load"
+REQUEST_OFFSETS = [-3, -2, -1, 0, 1, 2]
+HELD_PAST_DRAIN_CASE = REQUEST_CASE + "_abort_p1_drain_12"
+
+
+def request_rises(output):
+    return [int(line.split("raised S+")[1].split(",")[0]) for line in output.splitlines()
+            if line.startswith("request: ") and "raised S+" in line]
+
+
+@pytest.fixture(scope="module")
+def request_load(design, cases):
+    """The request the aborts are placed around, and their cases."""
+    output = run(design, REQUEST_CASE, plusargs=HELD_MEMORY + ["+log_requests"])
+    rises = request_rises(output)
+    first_delivery = CASES[REQUEST_CASE]["stream"]["delay"]
+    refills = [rise for rise in rises if rise > first_delivery]
+    assert len(refills) >= 4, rises
+    rise = refills[len(refills) // 2]
+    specs = {f"{REQUEST_CASE}_abort_{offset:+d}".replace("+", "p").replace("-", "m"):
+             {**CASES[REQUEST_CASE], "abort": rise + offset} for offset in REQUEST_OFFSETS}
+    specs[HELD_PAST_DRAIN_CASE] = {**CASES[REQUEST_CASE], "abort": rise + 1,
+                                   "stream": {**CASES[REQUEST_CASE]["stream"], "drain": 12}}
+    with concurrent.futures.ProcessPoolExecutor(max_workers=4) as pool:
+        results = dict(pool.map(generate, specs, specs.values()))
+    return rise, results
+
+
+@pytest.mark.parametrize("offset", REQUEST_OFFSETS, ids=lambda offset: f"rise{offset:+d}")
+def test_infield_abort_around_request_load(design, request_load, offset):
+    rise, results = request_load
+    name = f"{REQUEST_CASE}_abort_{offset:+d}".replace("+", "p").replace("-", "m")
+    assert results[name].error_code == 6 and results[name].error_cycle == rise + offset
+    output = run(design, name, scenario="two_sessions", second=CASE_DIR / REQUEST_CASE,
+                 plusargs=HELD_MEMORY + ["+log_requests"])
+    # the aborted session's requests, none raised later than the cycle after the end
+    first = output.split("session 2:")[0]
+    assert max(request_rises(first)) <= rise + offset + 1
+
+
+# A request raised before the end and held by the memory past the drain limit
+# stays raised; draining clears at the limit, the next session starts while
+# the request waits, and its first burst rises only after that arready
+def test_infield_request_held_past_drain_limit(design, request_load):
+    _, results = request_load
+    assert results[HELD_PAST_DRAIN_CASE].error_code == 6
+    output = run(design, HELD_PAST_DRAIN_CASE, scenario="two_sessions", second=CASE_DIR / REQUEST_CASE,
+                 plusargs=HELD_MEMORY + ["+arready_delay_after_end=100000", "+log_requests"])
+    assert "1 requests taken after their session" in output
+
+
+# Stream descriptor and drain registers refuse writes in a session and in the
+# drain after it; the drain runs to its limit, and a write performed in the
+# first cycle after it is taken
+LOCK_CASE = "infield_c130_l24_drain_first"
+
+
+@pytest.mark.parametrize("edge", [-1, 0], ids=["last_drain_cycle_refused", "first_cycle_after_drain_taken"])
+def test_infield_stream_registers_locked_in_session_and_drain(design, cases, edge):
+    shifts = event_cycles(LOCK_CASE, "shift")
+    run(design, LOCK_CASE, scenario="stream_locks", event_offset=shifts[10],
+        second=CASE_DIR / "infield_c130_l24_drain_second", plusargs=[f"+lock_edge={edge}"])
+
+
+# One wait state, and the APB and AXI outputs from flops: with junk on the
+# APB and AXI inputs between clk edges, they change at clk edges only,
+# refused writes included
+def test_infield_bus_outputs_change_at_clock_edges_only(design, cases):
+    shifts = event_cycles("infield_c200_l20_apb_start", "shift")
+    run(design, "infield_c200_l20_apb_start", scenario="apb_pins", event_offset=shifts[5],
+        plusargs=["+axi_glitch"])
+
+
+# The longest burst the specification allows (16, half the prefetch FIFO) at
+# the shortest period, P = 1, with a stream of raw blocks that needs a word
+# about every other cycle: no underrun, and the model's cycle count
+@pytest.mark.parametrize("memory", [LONGEST_LATENCY_MEMORY, BOUND_MEMORY], ids=["longest_latency", "at_bound"])
+@pytest.mark.parametrize("name", ["infield_c256_l32_longest_burst_two_outstanding",
+                                  "infield_c256_l32_longest_burst_eight_outstanding"])
+def test_infield_longest_burst_at_shortest_period(design, cases, name, memory):
+    assert CASES[name]["stream"]["burst"] == infield.BURST_LIMIT
+    assert cases[name].passed and not cases[name].error_code
+    run(design, name, plusargs=memory)

@@ -6,4 +6,5 @@ dv/top/lnl_tb_test_pkg.sv
 dv/top/lnl_tb_partition.sv
 dv/top/lnl_tb_tester.sv
 dv/top/lnl_tb_monitor.sv
+dv/top/lnl_tb_bench.sv
 dv/top/lnl_tb_top.sv

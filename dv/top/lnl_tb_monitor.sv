@@ -1,11 +1,9 @@
-// Checks of domain clocks, scan enable and loaded chain contents against the case.
+// Checks of domain clocks, scan enable, outputs in reset and loaded chain contents against the case.
 module lnl_tb_monitor #(
-    parameter int unsigned CHAINS = 256,
-    parameter int unsigned DOMAINS = 4,
-    parameter realtime CLK_PERIOD = 3ns
+    parameter int unsigned CHAINS  = 256,
+    parameter int unsigned DOMAINS = 4
 ) (
     input logic               clk,
-    input logic               rst_n,
     input logic               scan_enable,
     input logic [DOMAINS-1:0] domain_clk,
     input logic [ CHAINS-1:0] scan_in,
@@ -21,23 +19,26 @@ module lnl_tb_monitor #(
   // Pulse edges must line up with clk edges so that no pulse is cut short
   for (genvar domain = 0; domain < DOMAINS; domain++) begin : g_edges
     always @(domain_clk[domain]) begin
-      realtime now;
-      now = $realtime;
       if (domain_clk[domain] !== clk) begin
         fail($sformatf(
              "domain_clk[%0d] changed to %b at %0t while clk is %b",
              domain,
              domain_clk[domain],
-             now,
+             $realtime,
              clk
              ));
       end
     end
   end
 
+  always @(negedge clk) begin
+    #(SAMPLE_DELAY);
+    if (domain_clk !== '0) fail($sformatf("domain_clk is %b while clk is low", domain_clk));
+  end
+
   // Loaded contents, read half a cycle before the first capture edge
   always @(negedge clk) begin
-    if (session_checks && start_cycle >= 0 && active_case != null) begin
+    if (session_checks && start_cycle >= 0 && active_case != null && !active_case.light) begin
       int offset;
       offset = cycle + 1 - start_cycle;
       if (active_case.load_checks.exists(offset)) begin
@@ -78,6 +79,8 @@ module lnl_tb_monitor #(
     end
   endtask
 
+  // The partition sits beside this monitor in lnl_tb_bench, so its cells are
+  // reached by an upward name
   task automatic check_load(load_check_t load);
     int mismatches;
     int length;
@@ -89,7 +92,7 @@ module lnl_tb_monitor #(
       slice = active_case.load_slices[load.pattern][j];
       for (int chain = 0; chain < load.chain_count; chain++) begin
         check_count++;
-        if (lnl_tb_top.u_partition.cells[chain][length-1-j] !== slice[chain]) begin
+        if (u_partition.cells[chain][length-1-j] !== slice[chain]) begin
           mismatches++;
           if (mismatches <= 5) begin
             fail($sformatf(
@@ -99,7 +102,7 @@ module lnl_tb_monitor #(
                  length - 1 - j,
                  j,
                  slice[chain],
-                 lnl_tb_top.u_partition.cells[chain][length-1-j]
+                 u_partition.cells[chain][length-1-j]
                  ));
           end
         end
@@ -120,9 +123,20 @@ module lnl_tb_monitor #(
       capture_pulses_seen = 0;
       loads_checked = 0;
     end
-    if (session_checks && start_cycle >= 0 && active_case != null && cycle > start_cycle &&
-        cycle - start_cycle < active_case.free_cycle) begin
-      check_session_cycle(cycle - start_cycle);
+    if (reset_checks) begin
+      check_count++;
+      if (domain_clk !== '1 || scan_enable !== 1'b0 || scan_in !== '0) begin
+        fail($sformatf(
+             "in reset: domain_clk %b, scan_enable %b, scan_in %0s",
+             domain_clk,
+             scan_enable,
+             scan_in === '0 ? "zero" : "not zero"
+             ));
+      end
+    end else if (session_checks && start_cycle >= 0 && active_case != null &&
+                 cycle > start_cycle && cycle - start_cycle < active_case.free_cycle) begin
+      if (active_case.light) count_pulse();
+      else check_session_cycle(cycle - start_cycle);
     end else if (free_running_checks && cycle >= 0) begin
       check_count++;
       if (domain_clk !== '1) begin
@@ -138,12 +152,12 @@ module lnl_tb_monitor #(
     end
   end
 
-  always @(negedge clk) begin
-    #(SAMPLE_DELAY);
-    if (domain_clk !== '0) begin
-      fail($sformatf("domain_clk is %b while clk is low", domain_clk));
-    end
-  end
+  // A light case is checked by its pulse and cycle counts only
+  function automatic void count_pulse();
+    if (domain_clk == 0) return;
+    if (scan_enable) shift_pulses_seen++;
+    else capture_pulses_seen++;
+  endfunction
 
   task automatic check_session_cycle(int offset);
     logic [DOMAINS-1:0] expected;

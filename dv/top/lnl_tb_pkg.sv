@@ -89,12 +89,14 @@ package lnl_tb_pkg;
     int error_cycle = -1;
     int end_cycle = 0;
     int free_cycle = 0;
+    // Checked by its pulse and cycle counts only
+    bit light = 0;
 
     function new(string directory);
       this.directory = directory;
     endfunction
 
-    local function int open(string name, bit required);
+    protected function int open(string name, bit required);
       int fd;
       fd = $fopen({directory, "/", name}, "r");
       if (fd == 0 && required) begin
@@ -103,7 +105,7 @@ package lnl_tb_pkg;
       return fd;
     endfunction
 
-    local function void read_ops(string name, ref reg_op_t ops[$]);
+    protected function void read_ops(string name, ref reg_op_t ops[$]);
       int fd;
       string line;
       string word;
@@ -260,6 +262,8 @@ package lnl_tb_pkg;
   int start_cycle = -1;
   bit session_checks = 0;
   bit free_running_checks = 1;
+  // Set while the test program holds rst_n low long enough for the core to settle
+  bit reset_checks = 0;
   int words_driven = 0;
   int shift_pulses_seen = 0;
   int capture_pulses_seen = 0;

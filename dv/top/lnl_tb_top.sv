@@ -6,7 +6,6 @@ module lnl_tb_top;
   import lnl_tb_pkg::*;
   import lnl_tb_test_pkg::*;
 
-  localparam realtime CLK_HALF_PERIOD = 1.5ns;
   localparam realtime TCK_HALF_PERIOD = 5ns;
 
   lnl_tb_if pins ();
@@ -14,12 +13,9 @@ module lnl_tb_top;
   logic [CHAINS-1:0] scan_out;
 
   initial begin
-    pins.clk   = 1'b0;
     pins.tck   = 1'b0;
     pins.rst_n = 1'b1;
   end
-
-  always #(CLK_HALF_PERIOD) pins.clk = ~pins.clk;
 
   // tck can be held low longer, so that a timed request meets its clk cycle
   always begin
@@ -46,12 +42,9 @@ module lnl_tb_top;
       .domain_clk(pins.domain_clk)
   );
 
-  lnl_tb_partition #(
-      .CHAINS(CHAINS),
-      .ROWS(ROWS),
-      .DOMAINS(DOMAINS)
-  ) u_partition (
+  lnl_tb_bench u_bench (
       .clk(pins.clk),
+      .cycle(pins.cycle),
       .scan_in(pins.scan_in),
       .scan_out(scan_out),
       .scan_enable(pins.scan_enable),
@@ -65,18 +58,6 @@ module lnl_tb_top;
       .rst_n(pins.rst_n),
       .chan_in(pins.chan_in),
       .chan_out(pins.chan_out),
-      .cycle(pins.cycle)
-  );
-
-  lnl_tb_monitor #(
-      .CHAINS (CHAINS),
-      .DOMAINS(DOMAINS)
-  ) u_monitor (
-      .clk(pins.clk),
-      .rst_n(pins.rst_n),
-      .scan_enable(pins.scan_enable),
-      .domain_clk(pins.domain_clk),
-      .scan_in(pins.scan_in),
       .cycle(pins.cycle)
   );
 
@@ -96,20 +77,6 @@ module lnl_tb_top;
              pins.chan_out,
              pins.domain_clk
              ));
-      end
-    end
-  end
-
-  // Cycle watchdog
-  initial begin
-    int max_cycles;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
-    forever begin
-      @(posedge pins.clk);
-      if (pins.cycle > max_cycles) begin
-        $display("TEST FAILED: watchdog, cycle %0d passed the limit of %0d", pins.cycle,
-                 max_cycles);
-        $finish;
       end
     end
   end

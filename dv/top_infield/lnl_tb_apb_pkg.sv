@@ -8,6 +8,9 @@ package lnl_tb_apb_pkg;
   localparam realtime SAMPLE_DELAY = 2.4ns;
   localparam int unsigned READY_LIMIT = 8;
   localparam int unsigned POLL_LIMIT = 400;
+  // Junk on the APB inputs between two clk edges, restored before the sample
+  localparam realtime GLITCH_FROM = 0.4ns;
+  localparam realtime GLITCH_LENGTH = 1.2ns;
 
   typedef struct {
     bit          error;
@@ -20,6 +23,9 @@ package lnl_tb_apb_pkg;
     int unsigned accesses = 0;
     // Set while the test program holds rst_n low; a transfer then stops at once
     bit abandon = 0;
+    // Glitch the inputs in every cycle of a transfer. A synchronous slave
+    // ignores them, and an output with a path from an input changes off the edge.
+    bit glitch = 0;
 
     function new(virtual lnl_tb_infield_if pins);
       this.pins = pins;
@@ -40,6 +46,45 @@ package lnl_tb_apb_pkg;
     task next_cycle();
       @(posedge pins.clk);
       #(DRIVE_DELAY);
+    endtask
+
+    task glitch_inputs();
+      logic saved_psel;
+      logic saved_penable;
+      logic saved_pwrite;
+      logic [13:0] saved_paddr;
+      logic [31:0] saved_pwdata;
+      logic [3:0] saved_pstrb;
+      saved_psel = pins.psel;
+      saved_penable = pins.penable;
+      saved_pwrite = pins.pwrite;
+      saved_paddr = pins.paddr;
+      saved_pwdata = pins.pwdata;
+      saved_pstrb = pins.pstrb;
+      #(GLITCH_FROM);
+      pins.psel = ~saved_psel;
+      pins.penable = ~saved_penable;
+      pins.pwrite = ~saved_pwrite;
+      pins.paddr = 14'($urandom());
+      pins.pwdata = $urandom();
+      pins.pstrb = 4'($urandom());
+      #(GLITCH_LENGTH);
+      pins.psel = saved_psel;
+      pins.penable = saved_penable;
+      pins.pwrite = saved_pwrite;
+      pins.paddr = saved_paddr;
+      pins.pwdata = saved_pwdata;
+      pins.pstrb = saved_pstrb;
+    endtask
+
+    // Wait from the drive point to the sample point of a cycle
+    task to_sample_point();
+      if (glitch) begin
+        glitch_inputs();
+        #(SAMPLE_DELAY - DRIVE_DELAY - GLITCH_FROM - GLITCH_LENGTH);
+      end else begin
+        #(SAMPLE_DELAY - DRIVE_DELAY);
+      end
     endtask
 
     task to_cycle(int target);
@@ -67,12 +112,13 @@ package lnl_tb_apb_pkg;
       pins.pwdata = write ? data : 32'($urandom());
       pins.pstrb = write ? strb : 4'h0;
       pins.pprot = 3'($urandom());
+      if (glitch) glitch_inputs();
       next_cycle();
       pins.penable = 1'b1;
       access_cycle = pins.cycle;
       result = '{error: 1'b0, data: '0, ready_cycle: -1};
       for (int n = 0; n < READY_LIMIT; n++) begin
-        #(SAMPLE_DELAY - DRIVE_DELAY);
+        to_sample_point();
         ready = pins.pready === 1'b1;
         if (ready) begin
           result.ready_cycle = pins.cycle;

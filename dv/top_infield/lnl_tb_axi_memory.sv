@@ -34,7 +34,12 @@ module lnl_tb_axi_memory #(
   localparam logic [1:0] RESP_DECERR = 2'b11;
   // A word must be back this many cycles before the delivery point that needs it
   localparam int unsigned PREMISE_MARGIN = 2;
-  localparam int unsigned RESET_SETTLE = 3;
+  localparam int unsigned FIRST_RESET_CHECK = 2;
+  // A burst decided in the end cycle still rises in the cycle after it
+  localparam int unsigned LATEST_RISE_AFTER_END = 1;
+  localparam int FIRST_OUTPUT_CYCLE = 2;
+  localparam realtime GLITCH_FROM = 0.6ns;
+  localparam realtime GLITCH_LENGTH = 1.2ns;
 
   typedef struct {
     logic [ID_W-1:0] id;
@@ -52,6 +57,14 @@ module lnl_tb_axi_memory #(
   int latency_min = 2;
   int latency_max = 12;
   int gap_percent = 25;
+  // arready rises after a request has waited this many cycles (negative: random)
+  int arready_delay = -1;
+  bit log_requests = 0;
+  bit axi_glitch = 0;
+  // arready delay of a request still waiting after the session ended (negative: as before)
+  int arready_delay_after_end = -1;
+  int last_session_tag = -1;
+  int late_requests = 0;
 
   burst_t bursts[$];
   int current = -1;
@@ -72,11 +85,48 @@ module lnl_tb_axi_memory #(
   logic [ADDR_W-1:0] held_addr;
   logic [LEN_W-1:0] held_len;
 
+  // Junk on the inputs of the reader between two clk edges, restored before
+  // the next edge (+axi_glitch)
+  always @(posedge clk) begin
+    logic saved_arready;
+    logic saved_rvalid;
+    logic [ID_W-1:0] saved_rid;
+    logic [DATA_W-1:0] saved_rdata;
+    logic [1:0] saved_rresp;
+    logic saved_rlast;
+    if (axi_glitch) begin
+      #(GLITCH_FROM);
+      saved_arready = arready;
+      saved_rvalid = rvalid;
+      saved_rid = rid;
+      saved_rdata = rdata;
+      saved_rresp = rresp;
+      saved_rlast = rlast;
+      arready = ~saved_arready;
+      rvalid = ~saved_rvalid;
+      rid = ID_W'($urandom());
+      rdata = {$urandom(), $urandom()};
+      rresp = 2'($urandom());
+      rlast = ~saved_rlast;
+      #(GLITCH_LENGTH);
+      arready = saved_arready;
+      rvalid = saved_rvalid;
+      rid = saved_rid;
+      rdata = saved_rdata;
+      rresp = saved_rresp;
+      rlast = saved_rlast;
+    end
+  end
+
   initial begin
+    axi_glitch = $test$plusargs("axi_glitch");
     void'($value$plusargs("arready_percent=%d", arready_percent));
     void'($value$plusargs("latency_min=%d", latency_min));
     void'($value$plusargs("latency_max=%d", latency_max));
     void'($value$plusargs("gap_percent=%d", gap_percent));
+    void'($value$plusargs("arready_delay=%d", arready_delay));
+    void'($value$plusargs("arready_delay_after_end=%d", arready_delay_after_end));
+    log_requests = $test$plusargs("log_requests");
     arready = 1'b0;
     rvalid = 1'b0;
     rid = '0;
@@ -84,6 +134,15 @@ module lnl_tb_axi_memory #(
     rresp = '0;
     rlast = 1'b0;
   end
+
+  // From the end of a session to the next start cycle a waiting request can be held longer
+  function automatic int ready_delay();
+    if (arready_delay_after_end < 0) return arready_delay;
+    if (active_infield == null || start_cycle < 0 || cycle < start_cycle ||
+        cycle >= start_cycle + active_infield.end_of_session)
+      return arready_delay_after_end;
+    return arready_delay;
+  endfunction
 
   function automatic logic [DATA_W-1:0] filler(logic [ADDR_W-1:0] address);
     return {address[31:0] ^ 32'h9E37_79B9, ~address[31:0]};
@@ -110,8 +169,24 @@ module lnl_tb_axi_memory #(
            arprot
            ));
     end
-    if (active_infield == null || start_cycle < 0) begin
-      fail($sformatf("cycle %0d: AR with no session", cycle));
+    // A request of the last session may still wait for arready after its drain
+    if (start_cycle < 0 || request_rise < start_cycle) begin
+      check_count++;
+      if (previous_end_cycle < 0) begin
+        fail($sformatf("cycle %0d: AR with no session", cycle));
+      end else if (request_rise > previous_end_cycle + LATEST_RISE_AFTER_END) begin
+        fail($sformatf(
+             "AR raised in cycle %0d, after the session ended in %0d",
+             request_rise,
+             previous_end_cycle
+             ));
+      end
+      expect_equal("arid of a request of the last session", 64'(arid), 64'(last_session_tag));
+      late_requests++;
+      if (log_requests) begin
+        $display("request: of the last session, raised in cycle %0d, accepted in cycle %0d",
+                 request_rise, cycle);
+      end
       return;
     end
     if (active_infield.lbist_only) begin
@@ -126,6 +201,7 @@ module lnl_tb_axi_memory #(
       return_cycle.delete();
     end
     tag = int'(arid);
+    last_session_tag = tag;
     expect_equal("arid", 64'(arid), 64'(session_tag[session_number]));
     if (!next_word.exists(tag)) begin
       next_word[tag]   = 0;
@@ -145,7 +221,7 @@ module lnl_tb_axi_memory #(
     end
     check_count++;
     if (active_infield.end_of_session > 0 && request_rise > start_cycle +
-        active_infield.end_of_session) begin
+        active_infield.end_of_session + LATEST_RISE_AFTER_END) begin
       fail($sformatf(
            "AR raised in cycle S+%0d, after the session ended in S+%0d",
            request_rise - start_cycle,
@@ -174,6 +250,10 @@ module lnl_tb_axi_memory #(
     end
     next_word[tag] = word + int'(arlen) + 1;
     requested[tag] += int'(arlen) + 1;
+    if (log_requests) begin
+      $display("request: word %0d, %0d beats, raised S+%0d, accepted S+%0d", word, int'(arlen) + 1,
+               request_rise - start_cycle, cycle - start_cycle);
+    end
   endfunction
 
   function automatic void accept_request();
@@ -290,6 +370,7 @@ module lnl_tb_axi_memory #(
     next_word.delete();
     return_cycle.delete();
     request_waiting = 0;
+    request_pending = 0;
     current = -1;
   endfunction
 
@@ -299,7 +380,9 @@ module lnl_tb_axi_memory #(
       if (reset_cycles == 1) forget_all();
       arready <= 1'b0;
       rvalid  <= 1'b0;
-      if (reset_cycles > RESET_SETTLE) begin
+      // The outputs keep their value to the end of the cycle in which rst_n
+      // falls, and are low from the next edge on
+      if (reset_cycles >= FIRST_RESET_CHECK) begin
         check_count++;
         if (arvalid !== 1'b0 || rready !== 1'b0) begin
           fail($sformatf("in reset: arvalid %b, rready %b", arvalid, rready));
@@ -310,10 +393,15 @@ module lnl_tb_axi_memory #(
 
       // read address
       check_count++;
-      if (cycle <= 0 && (arvalid !== 1'b0 || rready !== 1'b0)) begin
-        fail($sformatf("cycle %0d, core in reset: arvalid %b, rready %b", cycle, arvalid, rready));
+      // The AXI outputs are flops with a synchronous reset, so they leave
+      // reset in cycle 2, a cycle after the core
+      if (cycle < FIRST_OUTPUT_CYCLE && (arvalid !== 1'b0 || rready !== 1'b0)) begin
+        fail($sformatf("cycle %0d, outputs in reset: arvalid %b, rready %b", cycle, arvalid, rready
+             ));
       end
-      if (cycle >= 1 && rready !== 1'b1) fail($sformatf("cycle %0d: rready low", cycle));
+      if (cycle >= FIRST_OUTPUT_CYCLE && rready !== 1'b1) begin
+        fail($sformatf("cycle %0d: rready low", cycle));
+      end
       if (request_waiting) begin
         check_count++;
         if (arvalid !== 1'b1 || arid !== held_id || araddr !== held_addr || arlen !== held_len) begin
@@ -332,7 +420,9 @@ module lnl_tb_axi_memory #(
         held_addr = araddr;
         held_len = arlen;
       end
-      arready <= $urandom_range(99, 0) < arready_percent;
+      if (arready_delay < 0) arready <= $urandom_range(99, 0) < arready_percent;
+      else if (request_waiting) arready <= cycle - request_rise + 1 >= ready_delay();
+      else arready <= arready_delay == 0;
 
       // read data
       if (rvalid && rready === 1'b1) begin
@@ -346,14 +436,15 @@ module lnl_tb_axi_memory #(
 
       outstanding_beats = beats_owed.exists(tag_of_session()) ? beats_owed[tag_of_session()] : 0;
       if (request_waiting) outstanding_beats += int'(held_len) + 1;
+      request_pending = request_waiting;
       check_premise();
     end
   end
 
   final begin
     $display(
-        "memory: %0d bursts, at most %0d outstanding, %0d beats, %0d of them for an earlier session",
-        requests_seen, most_open, beats_seen, stale_beats);
+        "memory: %0d bursts, at most %0d outstanding, %0d beats, %0d of them for an earlier session, %0d requests taken after their session",
+        requests_seen, most_open, beats_seen, stale_beats, late_requests);
   end
 
   // The prediction takes memory to be ahead of every needed delivery point

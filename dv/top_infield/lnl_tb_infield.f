@@ -7,5 +7,6 @@ dv/top_infield/lnl_tb_infield_test_pkg.sv
 dv/top/lnl_tb_partition.sv
 dv/top_infield/lnl_tb_axi_memory.sv
 dv/top_infield/lnl_tb_safety_manager.sv
-dv/top_infield/lnl_tb_infield_monitor.sv
+dv/top/lnl_tb_monitor.sv
+dv/top/lnl_tb_bench.sv
 dv/top_infield/lnl_tb_infield_top.sv

@@ -20,7 +20,7 @@ DEFAULT_IRQ_ENABLE = 0x7
 # Options of the model's case tool, with its defaults
 SESSION_DEFAULTS = dict(chains=256, length=64, patterns=4, lbist=0, swap=False, fail_last=False, compare=False,
                         setup=4, hold=4, capture="cloud", x_chains="", error=None, flip_expect=False, cubes=None,
-                        fail_every=4, dense_fail=0, end_groups=False, split_swap=False, watchdog=0,
+                        fail_every=4, dense_fail=0, raw_fail=0, end_groups=False, split_swap=False, watchdog=0,
                         abort_cycle=None, probe=0)
 
 
@@ -165,6 +165,7 @@ def write_case(spec, directory):
     write_lines(out / "config.txt", operations(config, encoding.profiles, clean.session, setup, spec))
     write_lines(out / "final.txt", final_operations(result, config))
     write_lines(out / "stream.txt", [])
+    write_lines(out / "locks.txt", infield.lock_operations(setup))
 
     first = session.patterns[0]
     events = [f"geometry {session.loaded_chain_counts[0]} {first.length}"]

@@ -44,7 +44,6 @@ package lnl_tb_infield_pkg;
     int drain = 1024;
     bit lbist_only = 0;
     bit activate_late = 0;
-    bit light = 0;
     fault_e faults[int];
     int deliver_cycles[$];
     int word_delivered_at[int];
@@ -59,6 +58,8 @@ package lnl_tb_infield_pkg;
     int abort_cycle = -1;
     logic [4:0] irq_enable = '0;
     logic [4:0] irq_status = '0;
+    // Refused writes of the stream registers and their read-back, for a session or a drain
+    reg_op_t lock_ops[$];
 
     function new(string directory);
       super.new(directory);
@@ -137,6 +138,7 @@ package lnl_tb_infield_pkg;
       super.read();
       read_settings();
       read_memory();
+      read_ops("locks.txt", lock_ops);
       $display(
           "in-field: %0d words at 0x%0h, burst %0d x %0d, P %0d, D %0d, %0d faults, done S+%0d",
           words, base, burst_len, outstanding, period, delay, faults.size(), done_cycle);
@@ -170,16 +172,21 @@ package lnl_tb_infield_pkg;
   int session_number = 0;
   int session_tag[int];
   bit sm_checks = 0;
-  bit reset_checks = 0;
   // Held beats come back in this cycle, or from the next start when it is
   // STALE_AT_NEXT_START
   localparam int STALE_AT_NEXT_START = -2;
   int stale_release_cycle = -1;
+  // Cycle in which the last session ended, for a request still raised after it
+  int previous_end_cycle = -1;
   int sm_pulse_cycles[$];
   int irq_cleared_from = -1;
 
   // Reader state seen by the memory, for the drain checks
   int outstanding_beats = 0;
   int last_return_cycle = -1;
+  bit request_pending = 0;
+
+  // Set by a test that requires the APB and AXI outputs to change only at clk edges
+  bit flop_output_checks = 0;
 
 endpackage

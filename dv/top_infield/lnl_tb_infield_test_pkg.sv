@@ -100,6 +100,7 @@ package lnl_tb_infield_test_pkg;
       session_tag.delete();
       stale_release_cycle = -1;
       start_cycle = -1;
+      previous_end_cycle = -1;
       active_case = null;
       @(negedge pins.clk);
       apb.abandon = 1'b0;
@@ -175,6 +176,8 @@ package lnl_tb_infield_test_pkg;
       apb_result_t result;
       int pulse;
       string kind;
+      if (active_infield != null && start_cycle >= 0)
+        previous_end_cycle = start_cycle + active_infield.end_of_session;
       active_case = the_case;
       active_infield = the_case;
       start_cycle = -1;
@@ -321,8 +324,8 @@ package lnl_tb_infield_test_pkg;
 
       apb.write_reg(REG_STREAM_BURST, 32'h0000_0400, result);
       expect_result("STREAM_BURST with burst length 0", result, 1'b1, '0, '0);
-      apb.write_reg(REG_STREAM_BURST, 32'h0000_0921, result);
-      expect_result("STREAM_BURST with burst length 33", result, 1'b1, '0, '0);
+      apb.write_reg(REG_STREAM_BURST, 32'h0000_0911, result);
+      expect_result("STREAM_BURST with burst length 17", result, 1'b1, '0, '0);
       apb.write_reg(REG_STREAM_BURST, 32'h0000_0910, result);
       expect_result("STREAM_BURST with 9 outstanding", result, 1'b1, '0, '0);
       apb.write_reg(REG_STREAM_TIMING, 32'h0040_0000, result);
@@ -331,10 +334,77 @@ package lnl_tb_infield_test_pkg;
       expect_result("STREAM_TIMING with start delay 0", result, 1'b1, '0, '0);
       apb.write_reg(REG_PROFILE_CTRL, 32'h3, result);
       expect_result("PROFILE_CTRL with commit and activate", result, 1'b1, '0, '0);
-      apb.write_reg(REG_STREAM_BURST, 32'h0000_0820, result);
-      expect_result("STREAM_BURST 32 x 8", result, 1'b0, '0, '0);
+      apb.write_reg(REG_STREAM_BURST, 32'h0000_0810, result);
+      expect_result("STREAM_BURST 16 x 8", result, 1'b0, '0, '0);
       apb.read_reg(REG_STREAM_BURST, result);
-      expect_result("STREAM_BURST read back", result, 1'b0, 32'h0000_0820, 32'h0000_0F3F);
+      expect_result("STREAM_BURST read back", result, 1'b0, 32'h0000_0810, 32'h0000_0F3F);
+    endtask
+
+    // Stream registers refuse writes in a session and in the drain that
+    // follows it, and take a write again in the first cycle after the drain.
+    // The drain runs to its limit because the case holds a lost word back.
+    task stream_locks(int offset);
+      apb_result_t result;
+      reg_op_t edge_op;
+      int lock_edge;
+      int drain_over;
+      bit refused;
+      if (!$value$plusargs("lock_edge=%d", lock_edge)) lock_edge = 0;
+      start_session(first);
+      wait_cycle(start_cycle + offset);
+      apb.run_ops(first.lock_ops);
+      wait_cycle(start_cycle + first.done_cycle + 1);
+      check_count++;
+      if (pins.sm_busy !== 1'b1) fail("no drain after the session: the case owes no beats");
+      apb.run_ops(first.lock_ops);
+
+      // first cycle with STREAM_STATUS.draining low
+      drain_over = start_cycle + first.end_of_session + first.drain + 1;
+      edge_op = first.lock_ops[0];
+      refused = lock_edge < 0;
+      apb.transfer(1'b1, edge_op.addr, edge_op.data, 4'hF, drain_over + lock_edge - 1, result);
+      expect_result($sformatf(
+                    "write 0x%03h performed in cycle %0d, drain over in %0d",
+                    edge_op.addr,
+                    result.ready_cycle - 1,
+                    drain_over
+                    ), result, refused, '0, '0);
+      apb.read_reg(edge_op.addr, result);
+      expect_result($sformatf("read-back of 0x%03h", edge_op.addr), result, 1'b0,
+                    refused ? first.lock_ops[1].data : edge_op.data, first.lock_ops[1].mask);
+      finish_session(first);
+      stale_release_cycle = STALE_AT_NEXT_START;
+      run_session(second);
+    endtask
+
+    // Every transfer with junk on the APB inputs between clk edges, while the
+    // APB and AXI outputs may change at clk edges only
+    task apb_pins(int offset);
+      apb_result_t result;
+      apb.glitch = 1'b1;
+      flop_output_checks = 1'b1;
+      apb.read_reg(REG_ID, result);
+      expect_result("ID", result, 1'b0, BLOCK_ID, '1);
+      apb.read_reg(REG_UNMAPPED, result);
+      expect_result("read of an unmapped address", result, 1'b1, '0, '0);
+      apb.write_reg(REG_STATUS, 32'h0, result);
+      expect_result("write to read-only STATUS", result, 1'b1, '0, '0);
+      apb.transfer(1'b1, REG_IRQ_ENABLE, 32'h1F, 4'h3, -1, result);
+      expect_result("IRQ_ENABLE write with pstrb 0x3", result, 1'b1, '0, '0);
+      apb.write_reg(REG_STREAM_BURST, 32'h0000_0900, result);
+      expect_result("STREAM_BURST with burst length 0", result, 1'b1, '0, '0);
+      apb.write_reg(REG_STREAM_TIMING, 32'h0000_0010, result);
+      expect_result("STREAM_TIMING with start delay 0", result, 1'b1, '0, '0);
+      apb.write_reg(REG_CTRL, CTRL_START, result);
+      expect_result("CTRL.start with no committed profile", result, 1'b1, '0, '0);
+      start_session(first);
+      wait_cycle(start_cycle + offset);
+      apb.run_ops(first.lock_ops);
+      apb.write_reg(REG_CTRL, CTRL_START, result);
+      expect_result("CTRL.start in a session", result, 1'b1, '0, '0);
+      apb.read_reg(REG_STATUS, result);
+      expect_result("STATUS in a session", result, 1'b0, STATUS_RUNNING, 32'h1F);
+      finish_session(first);
     endtask
 
     task run(string scenario, int event_offset);
@@ -350,6 +420,8 @@ package lnl_tb_infield_test_pkg;
         "reset_capture": reset_in_session("capture", event_offset);
         "reset_apb": reset_in_session("apb", event_offset);
         "register_rules": register_rules(event_offset);
+        "stream_locks": stream_locks(event_offset);
+        "apb_pins": apb_pins(event_offset);
         "first_cycle": begin
           core_reset();
           first_cycle_after_reset();

@@ -7,7 +7,6 @@ module lnl_tb_infield_top;
   import lnl_tb_infield_pkg::*;
   import lnl_tb_infield_test_pkg::*;
 
-  localparam realtime CLK_HALF_PERIOD = 1.5ns;
   localparam int unsigned ADDR_W = 40;
   localparam int unsigned DATA_W = 64;
   localparam int unsigned ID_W = 4;
@@ -31,12 +30,9 @@ module lnl_tb_infield_top;
   logic rvalid;
 
   initial begin
-    pins.clk   = 1'b0;
     pins.rst_n = 1'b1;
     pins.cycle = -1;
   end
-
-  always #(CLK_HALF_PERIOD) pins.clk = ~pins.clk;
 
   // Edge n is the n-th rising edge with rst_n sampled high; cycle n follows it
   always @(posedge pins.clk) begin
@@ -112,12 +108,9 @@ module lnl_tb_infield_top;
       .rready(pins.rready)
   );
 
-  lnl_tb_partition #(
-      .CHAINS(CHAINS),
-      .ROWS(ROWS),
-      .DOMAINS(DOMAINS)
-  ) u_partition (
+  lnl_tb_bench u_bench (
       .clk(pins.clk),
+      .cycle(pins.cycle),
       .scan_in(pins.scan_in),
       .scan_out(scan_out),
       .scan_enable(pins.scan_enable),
@@ -134,32 +127,34 @@ module lnl_tb_infield_top;
       .sm_fail(pins.sm_fail),
       .sm_error(pins.sm_error),
       .sm_cycles(pins.sm_cycles),
-      .irq(pins.irq)
+      .irq(pins.irq),
+      .arvalid(pins.arvalid)
   );
 
-  lnl_tb_infield_monitor #(
-      .CHAINS (CHAINS),
-      .DOMAINS(DOMAINS)
-  ) u_monitor (
-      .clk(pins.clk),
-      .scan_enable(pins.scan_enable),
-      .domain_clk(pins.domain_clk),
-      .scan_in(pins.scan_in),
-      .cycle(pins.cycle)
-  );
+  // The APB and AXI outputs come from flops, so they change at a rising clk edge only
+  realtime clk_edge_time = 0;
+  int flop_output_changes = 0;
+  always @(posedge pins.clk) clk_edge_time = $realtime;
 
-  // Cycle watchdog
-  initial begin
-    int max_cycles;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
-    forever begin
-      @(posedge pins.clk);
-      if (pins.cycle > max_cycles) begin
-        $display("TEST FAILED: watchdog, cycle %0d passed the limit of %0d", pins.cycle,
-                 max_cycles);
-        $finish;
-      end
+  function automatic void check_output_change(string bus);
+    if (!flop_output_checks || pins.rst_n !== 1'b1 || pins.cycle < 1) return;
+    check_count++;
+    flop_output_changes++;
+    if ($realtime != clk_edge_time) begin
+      fail($sformatf(
+           "cycle %0d: %s outputs changed %0.1f ns after the clk edge",
+           pins.cycle,
+           bus,
+           ($realtime - clk_edge_time) / 1ns
+           ));
     end
+  endfunction
+
+  always @(pins.pready or pins.pslverr or pins.prdata) check_output_change("APB");
+
+  always @(arid or araddr or arlen or arsize or arburst or arcache or arprot or pins.arvalid or
+           pins.rready) begin
+    check_output_change("AXI");
   end
 
   initial begin
@@ -183,6 +178,10 @@ module lnl_tb_infield_top;
     end
     test = new(pins, first, second);
     test.run(scenario, event_offset);
+    if (flop_output_checks) begin
+      $display("%0d changes of the APB and AXI outputs checked", flop_output_changes);
+      if (flop_output_changes == 0) fail("the APB and AXI outputs never changed under the checks");
+    end
 
     $display("%0d checks, %0d errors, %0d APB transfers", check_count, error_count,
              test.apb.accesses);

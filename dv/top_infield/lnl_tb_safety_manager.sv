@@ -9,7 +9,8 @@ module lnl_tb_safety_manager (
     input  logic        sm_fail,
     input  logic [ 3:0] sm_error,
     input  logic [63:0] sm_cycles,
-    input  logic        irq
+    input  logic        irq,
+    input  logic        arvalid
 );
 
   import lnl_tb_pkg::*;
@@ -67,9 +68,11 @@ module lnl_tb_safety_manager (
       fail($sformatf("cycle S+%0d: sm_cycles %0d, expected %0d", offset, sm_cycles, count));
     end
 
-    // Busy until done, then while beats of the session are still owed
+    // Busy until done, then while beats of the session are still owed. A
+    // burst counts from the cycle before it rises, so one rising now is owed.
     draining = offset > expected.end_of_session &&
-        offset <= expected.end_of_session + expected.drain && outstanding_beats > 0;
+        offset <= expected.end_of_session + expected.drain &&
+        (outstanding_beats > 0 || (arvalid === 1'b1 && !request_pending));
     check_bit("sm_busy", offset, sm_busy, !done || draining);
 
     if (expected.irq_enable != 0 && (expected.irq_enable & 5'b11000) == 0) begin

@@ -269,9 +269,11 @@ def test_infield_abort_around_request_load(design, request_load, offset):
     assert results[name].error_code == 6 and results[name].error_cycle == rise + offset
     output = run(design, name, scenario="two_sessions", second=CASE_DIR / REQUEST_CASE,
                  plusargs=HELD_MEMORY + ["+log_requests"])
-    # the aborted session's requests, none raised later than the cycle after the end
-    first = output.split("session 2:")[0]
-    assert max(request_rises(first)) <= rise + offset + 1
+    # The aborted session's requests: the one decided in the end cycle or
+    # before (rise - 1 <= e) is raised, in its clean-run cycle, and none later
+    first = request_rises(output.split("session 2:")[0])
+    assert max(first) <= rise + offset + 1
+    assert (rise in first) == (offset >= -1), first[-3:]
 
 
 # A request raised before the end and held by the memory past the drain limit

@@ -48,33 +48,15 @@ package lnl_tb_apb_pkg;
       #(DRIVE_DELAY);
     endtask
 
+    // The controls toggle, the address, data and strobes take random values
     task glitch_inputs();
-      logic saved_psel;
-      logic saved_penable;
-      logic saved_pwrite;
-      logic [13:0] saved_paddr;
-      logic [31:0] saved_pwdata;
-      logic [3:0] saved_pstrb;
-      saved_psel = pins.psel;
-      saved_penable = pins.penable;
-      saved_pwrite = pins.pwrite;
-      saved_paddr = pins.paddr;
-      saved_pwdata = pins.pwdata;
-      saved_pstrb = pins.pstrb;
+      logic [52:0] saved;
+      saved = {pins.psel, pins.penable, pins.pwrite, pins.paddr, pins.pwdata, pins.pstrb};
       #(GLITCH_FROM);
-      pins.psel = ~saved_psel;
-      pins.penable = ~saved_penable;
-      pins.pwrite = ~saved_pwrite;
-      pins.paddr = 14'($urandom());
-      pins.pwdata = $urandom();
-      pins.pstrb = 4'($urandom());
+      {pins.psel, pins.penable, pins.pwrite, pins.paddr, pins.pwdata, pins.pstrb} =
+          saved ^ {3'b111, 14'($urandom()), 32'($urandom()), 4'($urandom())};
       #(GLITCH_LENGTH);
-      pins.psel = saved_psel;
-      pins.penable = saved_penable;
-      pins.pwrite = saved_pwrite;
-      pins.paddr = saved_paddr;
-      pins.pwdata = saved_pwdata;
-      pins.pstrb = saved_pstrb;
+      {pins.psel, pins.penable, pins.pwrite, pins.paddr, pins.pwdata, pins.pstrb} = saved;
     endtask
 
     // Wait from the drive point to the sample point of a cycle

@@ -88,33 +88,14 @@ module lnl_tb_axi_memory #(
   // Junk on the inputs of the reader between two clk edges, restored before
   // the next edge (+axi_glitch)
   always @(posedge clk) begin
-    logic saved_arready;
-    logic saved_rvalid;
-    logic [ID_W-1:0] saved_rid;
-    logic [DATA_W-1:0] saved_rdata;
-    logic [1:0] saved_rresp;
-    logic saved_rlast;
+    logic [ID_W+DATA_W+4:0] saved;
     if (axi_glitch) begin
       #(GLITCH_FROM);
-      saved_arready = arready;
-      saved_rvalid = rvalid;
-      saved_rid = rid;
-      saved_rdata = rdata;
-      saved_rresp = rresp;
-      saved_rlast = rlast;
-      arready = ~saved_arready;
-      rvalid = ~saved_rvalid;
-      rid = ID_W'($urandom());
-      rdata = {$urandom(), $urandom()};
-      rresp = 2'($urandom());
-      rlast = ~saved_rlast;
+      saved = {arready, rvalid, rlast, rid, rresp, rdata};
+      {arready, rvalid, rlast, rid, rresp, rdata} =
+          saved ^ {3'b111, (ID_W + 2)'($urandom()), DATA_W'({$urandom(), $urandom()})};
       #(GLITCH_LENGTH);
-      arready = saved_arready;
-      rvalid = saved_rvalid;
-      rid = saved_rid;
-      rdata = saved_rdata;
-      rresp = saved_rresp;
-      rlast = saved_rlast;
+      {arready, rvalid, rlast, rid, rresp, rdata} = saved;
     end
   end
 

@@ -851,6 +851,11 @@ safety manager. It has no TAP, no tester channels and no chan_out. Everything
 in this document applies to it except the TAP, the sync word and the tester
 ingress rules, which this section replaces.
 
+Every AXI and APB output comes straight from a flop with a synchronous reset.
+rst_n puts the core in reset at once, but these outputs keep their value to
+the end of the cycle in which rst_n falls, and they are low in every cycle
+that begins at an edge at which the core is in reset.
+
 .. list-table::
    :header-rows: 1
 
@@ -871,7 +876,7 @@ ingress rules, which this section replaces.
    * - arvalid / arready
      - out / in
      - 1
-     - Read address handshake
+     - Read address handshake. A raised arvalid holds until arready
    * - rid, rdata, rresp, rlast
      - in
      - 4, 64, 2, 1
@@ -943,18 +948,35 @@ Stream word w (w = 0 to STREAM_WORDS - 1) is the 64-bit word at byte address
 STREAM_BASE + 8w, and its bit i is stream bit 64w + i. STREAM_BASE must be a
 multiple of 8.
 
-From cycle S + 1 the reader requests the stream words in order with INCR
-bursts. A burst starts at the next word not yet requested and has
+The reader requests the stream words in order with INCR bursts. The first
+burst is decided in cycle S from the STREAM registers, so arvalid can first
+rise in cycle S + 1. A burst starts at the next word not yet requested and has
 min(burst length, words not yet requested, words up to the next 4 KB
 boundary) beats, so it never crosses a 4 KB boundary. It is requested when the
 outstanding bursts are fewer than the outstanding limit and the prefetch FIFO
 count plus the beats requested but not yet returned plus this burst's beats is
 at most 32. Outstanding bursts and beats owed count a burst from the cycle in
-which it is decided, one cycle before arvalid rises. arvalid stays high with
-stable fields until arready. arid carries
-the session tag, which counts up by one at every start. rready is high in
-every cycle outside reset. A beat whose rid is not the session tag is dropped,
-so beats of an earlier session never enter the FIFO.
+which it is decided, one cycle before arvalid rises. Every decided burst is
+raised, and arvalid stays high with stable fields until arready. A burst is
+decided no earlier than the cycle of the arready that takes the one before.
+arid carries the session tag, which counts up by one at every start. rready is
+high in every cycle that begins at an edge at which the core is out of reset,
+so after a reset it rises in cycle 2. A beat whose rid is not the session tag
+is dropped, so beats of an earlier session never enter the FIFO.
+
+The burst length B is at most 16, half the prefetch FIFO, so the next burst is
+requested while the words of the burst before are still being delivered. A
+burst that starts at word w with w + B above 32 can be decided at the earliest
+in the cycle after word w + B - 33 moves into the window. Word j is needed at
+the earliest in cycle S + D + jP. An underrun therefore cannot occur if every
+word j with j + 1 at most 32 is taken on the R channel by cycle S + D + jP - 1,
+and beat i (from 0) of every later burst is taken at most (33 - B + i)P - 1
+cycles after the cycle in which word w + B - 33 moves. The bound counts every
+wait, including the arready wait of the burst before and the outstanding
+limit. For example, with B = 16, P = 1 and arready high, the first beat of a
+burst may come at most 14 cycles after arvalid rises, and the others must
+follow one a cycle. The bound is sufficient but not necessary, because a
+delivery point is needed only while the window has room.
 
 A burst ends with its last beat by count. A beat that carries rlast before
 the last beat by count ends the burst there, and the beats it still owed are
@@ -988,15 +1010,18 @@ Session end and draining
 
 Done, pass, fail and the error code follow the tester build's rules, and done
 never waits for the bus. When the session ends (the final compare or an
-error, in cycle e), the reader raises no new request after cycle e (one
-already raised stays valid until arready) and
-STREAM_STATUS.draining is set from cycle e + 1 if any beat is outstanding. It
-clears in the cycle after the last outstanding beat has returned, or after
-STREAM_DRAIN.limit cycles from e + 1, whichever comes first. A burst decided
-in cycle e is withdrawn and never raised. When the limit passes, the beats
-still owed are forgotten, and any that return before the next start, or later
-with an old session tag, are dropped. The session tag has 4 bits, so a beat
-held back through 16 sessions would be taken.
+error, in cycle e), the reader decides no new burst after cycle e. It sees the
+end through the registered session state, so a burst decided in cycle e is
+still raised, in cycle e + 1, and its beats are owed like those of any other
+burst. A raised request stays valid until arready, also after the end.
+STREAM_STATUS.draining is set from cycle e + 1 if any beat is owed. It
+clears in the cycle after the last owed beat has returned, or after
+STREAM_DRAIN.limit cycles from e + 1, whichever comes first. When the limit
+passes, the beats still owed are forgotten, and any that return before the
+next start, or later with an old session tag, are dropped. A request still
+waiting for arready at that point stays raised until arready, and the first
+burst of the next session waits behind it. The session tag has 4 bits, so a
+beat held back through 16 sessions would be taken.
 
 When several errors arrive in one cycle, a decode error wins over a stream
 error (bus or underrun), which wins over a timeout, which wins over an abort.
@@ -1041,15 +1066,25 @@ with pready in cycle a is an abort error in cycle a (see Errors). Writes to
 IRQ_ENABLE and IRQ_STATUS take effect at the end of cycle a instead. pslverr is high in that cycle for an unmapped address, a write to a
 read-only register, a refused write, or a write whose pstrb is not 0xF, and
 the transfer then has no effect. prdata holds the read data in that cycle and
-zero on an error. pprot is not checked. While the core is in reset pready is
-low, so no transfer completes.
+zero on an error. pprot is not checked. Word address 0xFFF (byte offset
+0x3FFC) is reserved and never mapped, because a write with partial strobes
+reaches the register file as a write to that word and is refused there.
+
+A transfer whose access phase meets a core reset before its pready edge is
+lost, and pready does not rise for it. A transfer whose pready edge comes
+before rst_n falls has been performed, and pready and pslverr stay for the rest
+of that cycle, and the reset then returns every register to its reset value.
 
 In-field registers
 ~~~~~~~~~~~~~~~~~~
 
 These registers exist in the in-field build only. In the tester build their
-addresses are unmapped. STREAM registers are configuration and are locked
-from the start until done.
+addresses are unmapped. STREAM registers (0x050 to 0x055) are configuration.
+They are locked from the start until done and while the reader drains
+(STREAM_STATUS.draining), and a write in that time gets PSLVERR and has no
+effect. The lock is taken in the cycle in which the core performs the write
+(cycle a - 1 for a PREADY cycle a), so a write performed in the last cycle
+with draining set is refused, and one performed in the cycle after is taken.
 
 .. list-table::
    :header-rows: 1
@@ -1070,8 +1105,9 @@ from the start until done.
    * - 0x053
      - STREAM_BURST
      - RW
-     - 5:0 burst length 1 to 32, 11:8 outstanding limit 1 to 8. Reset 16 and 4.
-       A write out of range is refused
+     - 5:0 burst length 1 to 16, 11:8 outstanding limit 1 to 8. Reset 16 and 4.
+       A write out of range is refused, so a burst is at most half the
+       prefetch FIFO
    * - 0x054
      - STREAM_TIMING
      - RW

@@ -15,6 +15,9 @@ rtl/lnl_reg_if.sv
 rtl/lnl_session_if.sv
 rtl/lnl_storage.sv
 rtl/lnl_fifo.sv
+rtl/fakeregfile_64x64.sv
+rtl/lnl_rf_storage.sv
+rtl/lnl_rf_fifo.sv
 rtl/lnl_reset_sync.sv
 rtl/lnl_clock_gate.sv
 rtl/lnl_axi_reader.sv

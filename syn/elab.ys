@@ -1,6 +1,7 @@
 # Elaboration checks of the tester build. read_slang ties a net that nothing
 # drives to x, so the Makefile runs slang's undriven analysis before this script.
-read_slang -f rtl/lnl_tester.f --top lnl_top_tester
+# SYNTHESIS stays undefined, so the register-file model is checked too.
+read_slang --no-synthesis-define -f rtl/lnl_tester.f --top lnl_top_tester
 hierarchy -check -top lnl_top_tester
 proc
 flatten

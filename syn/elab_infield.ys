@@ -1,5 +1,5 @@
 # Elaboration checks of the in-field build, as for the tester build
-read_slang -f rtl/lnl_infield.f --top lnl_top_infield
+read_slang --no-synthesis-define -f rtl/lnl_infield.f --top lnl_top_infield
 hierarchy -check -top lnl_top_infield
 proc
 flatten

@@ -1,0 +1,83 @@
+// lnl_rf_fifo against lnl_fifo fed with the same inputs
+module lnl_rf_fifo_chk #(
+    parameter  int unsigned WIDTH   = 64,
+    parameter  int unsigned DEPTH   = 64,
+    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               clear,
+    input logic               push,
+    input logic [  WIDTH-1:0] push_data,
+    input logic               pop,
+    input logic [  WIDTH-1:0] head,
+    input logic               empty,
+    input logic               full,
+    input logic [COUNT_W-1:0] count,
+    input logic               late_valid
+);
+
+  logic [  WIDTH-1:0] ref_head;
+  logic               ref_empty;
+  logic               ref_full;
+  logic [COUNT_W-1:0] ref_count;
+  // The reference's write pointer has no counterpart
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ ADDR_W-1:0] ref_write_ptr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lnl_fifo #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_reference (
+      .clk      (clk),
+      .rst      (rst),
+      .clear    (clear),
+      .push     (push),
+      .push_data(push_data),
+      .pop      (pop),
+      .head     (ref_head),
+      .empty    (ref_empty),
+      .full     (ref_full),
+      .count    (ref_count),
+      .write_ptr(ref_write_ptr)
+  );
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (rst); a_same_count :
+  assert property (count == ref_count);
+
+  a_same_empty :
+  assert property (empty == ref_empty);
+
+  a_same_full :
+  assert property (full == ref_full);
+
+  a_same_head :
+  assert property (!ref_empty |-> head == ref_head);
+
+  // The late entry is the third of exactly three
+  a_late_third :
+  assert property (late_valid |-> count == COUNT_W'(3));
+
+endmodule
+
+bind lnl_rf_fifo lnl_rf_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_rf_fifo_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .clear     (clear),
+    .push      (push),
+    .push_data (push_data),
+    .pop       (pop),
+    .head      (head),
+    .empty     (empty),
+    .full      (full),
+    .count     (count),
+    .late_valid(late_valid)
+);

@@ -19,8 +19,8 @@ module lnl_decode_queues_formal
     input logic                                 watch_record
 );
 
-  localparam int unsigned CountW = LNL_CMD_CNT_W;
-  localparam int unsigned RecCountW = LNL_REC_CNT_W;
+  localparam int unsigned COUNT_W = LNL_CMD_CNT_W;
+  localparam int unsigned REC_COUNT_W = LNL_REC_CNT_W;
 
   lnl_cmd_if cmd ();
   lnl_record_if rec ();
@@ -84,9 +84,9 @@ module lnl_decode_queues_formal
   // Occupancy models, one watched command and one watched record
   logic                            model_push;
   logic                            model_pop;
-  logic     [          CountW-1:0] model_count;
+  logic     [          COUNT_W-1:0] model_count;
   logic                            tracking;
-  logic     [          CountW-1:0] ahead;
+  logic     [          COUNT_W-1:0] ahead;
   lnl_cmd_t                        token;
   logic     [LNL_CLUSTER_BITS-1:0] token_literal;
 
@@ -99,13 +99,13 @@ module lnl_decode_queues_formal
       tracking    <= 1'b0;
       ahead       <= '0;
     end else begin
-      model_count <= model_count + CountW'(model_push) - CountW'(model_pop);
+      model_count <= model_count + COUNT_W'(model_push) - COUNT_W'(model_pop);
       if (tracking && model_pop) begin
         tracking <= (ahead != '0);
         ahead    <= ahead - 1'b1;
       end else if (!tracking && watch && model_push) begin
         tracking <= 1'b1;
-        ahead    <= model_count - CountW'(model_pop);
+        ahead    <= model_count - COUNT_W'(model_pop);
       end
     end
   end
@@ -118,11 +118,11 @@ module lnl_decode_queues_formal
   end
 
   // The watched record takes the geometry seen the cycle after its header
-  logic          [RecCountW-1:0] rec_model;
+  logic          [REC_COUNT_W-1:0] rec_model;
   logic                          rec_tracking;
   logic                          rec_header_seen;
   logic                          rec_geometry_wait;
-  logic          [RecCountW-1:0] rec_ahead;
+  logic          [REC_COUNT_W-1:0] rec_ahead;
   lnl_record_t                   rec_token;
   lnl_geometry_t                 rec_token_geometry;
   logic                          header_q;
@@ -139,7 +139,7 @@ module lnl_decode_queues_formal
       rec_geometry_wait <= 1'b0;
       rec_header_seen   <= 1'b0;
     end else begin
-      rec_model         <= rec_model + RecCountW'(rec_push) - RecCountW'(rec_pop);
+      rec_model         <= rec_model + REC_COUNT_W'(rec_push) - REC_COUNT_W'(rec_pop);
       header_q          <= header_accept;
       rec_geometry_wait <= rec_start && header_accept;
       if (rec_tracking && rec_pop) begin
@@ -147,7 +147,7 @@ module lnl_decode_queues_formal
         rec_ahead    <= rec_ahead - 1'b1;
       end else if (rec_start) begin
         rec_tracking <= 1'b1;
-        rec_ahead    <= rec_model - RecCountW'(rec_pop);
+        rec_ahead    <= rec_model - REC_COUNT_W'(rec_pop);
       end
     end
   end
@@ -178,10 +178,10 @@ module lnl_decode_queues_formal
     if (!started) begin
       assume (rst);
     end
-    assume (!cmd_push || (model_count < CountW'(LNL_CMD_DEPTH)));
+    assume (!cmd_push || (model_count < COUNT_W'(LNL_CMD_DEPTH)));
     assume (!cmd_push || (cmd_data.kind != lnl_cmd_kind_e'(2'd3)));
     assume (!cmd_pop || (model_count != '0));
-    assume (!header_accept || (!record_owed && (rec_model < RecCountW'(LNL_REC_DEPTH))));
+    assume (!header_accept || (!record_owed && (rec_model < REC_COUNT_W'(LNL_REC_DEPTH))));
     assume (!(header_accept && mask_done));
     assume (!(header_q && mask_done));
     assume (!rec_pop || (rec_model != '0));

@@ -1,4 +1,4 @@
-// Command FIFO with its literal storage, record queue and expect queue of the
+// Command FIFO with its literals, record queue and expect queue of the
 // decode controller. Commands arrive from the controller's stage and carry
 // their geometry. A record is pushed in the cycle of its header, when a swap
 // has not yet reached the active bank, so we write the record's geometry one
@@ -37,59 +37,56 @@ module lnl_decode_queues
     lnl_expect_if.producer expect_q
 );
 
-  localparam int unsigned CmdAddrW = $clog2(LNL_CMD_DEPTH);
-  localparam int unsigned RecAddrW = $clog2(LNL_REC_DEPTH);
-  localparam int unsigned CmdW = $bits(lnl_cmd_t);
-  localparam int unsigned RecW = $bits(lnl_record_t);
-  localparam int unsigned GeometryW = $bits(lnl_geometry_t);
-  localparam logic [CmdAddrW-1:0] CmdLast = CmdAddrW'(LNL_CMD_DEPTH - 1);
-  localparam logic [RecAddrW-1:0] RecLast = RecAddrW'(LNL_REC_DEPTH - 1);
+  localparam int unsigned REC_ADDR_W = $clog2(LNL_REC_DEPTH);
+  localparam int unsigned CMD_W = $bits(lnl_cmd_t);
+  localparam int unsigned ENTRY_W = CMD_W + LNL_CLUSTER_BITS;
+  localparam int unsigned REC_W = $bits(lnl_record_t);
+  localparam int unsigned GEOMETRY_W = $bits(lnl_geometry_t);
+  localparam logic [REC_ADDR_W-1:0] REC_LAST = REC_ADDR_W'(LNL_REC_DEPTH - 1);
 
-  logic [RecW-1:0] rec_head;
+  logic [REC_W-1:0] rec_head;
   logic rec_empty;
   // Room is checked on the registered counts, so the full flags go unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic rec_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [RecAddrW-1:0] rec_write_ptr;
-  logic [RecAddrW-1:0] rec_read_ptr;
-
-  // Command FIFO
-  logic [CmdW-1:0] cmd_head;
-  logic cmd_empty;
   logic cmd_full;
-  logic [CmdAddrW-1:0] cmd_write_ptr;
-  logic [CmdAddrW-1:0] cmd_read_ptr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [REC_ADDR_W-1:0] rec_write_ptr;
+  logic [REC_ADDR_W-1:0] rec_read_ptr;
 
-  lnl_fifo #(
-      .WIDTH(CmdW),
+  // Command FIFO, each entry a command with its literal beside it. Only a
+  // literal command stores its cluster, so other entries read zero there.
+  logic [LNL_CLUSTER_BITS-1:0] literal_entry;
+  logic [ENTRY_W-1:0] cmd_entry;
+  logic [ENTRY_W-1:0] cmd_head;
+  logic cmd_empty;
+
+  assign literal_entry = literal_push ? literal_data : '0;
+  assign cmd_entry = {literal_entry, cmd_data};
+
+  lnl_rf_fifo #(
+      .WIDTH(ENTRY_W),
       .DEPTH(LNL_CMD_DEPTH)
   ) u_cmd_fifo (
       .clk      (clk),
       .rst      (rst),
       .clear    (clear),
       .push     (cmd_push),
-      .push_data(cmd_data),
+      .push_data(cmd_entry),
       .pop      (cmd.pop),
       .head     (cmd_head),
       .empty    (cmd_empty),
       .full     (cmd_full),
-      .count    (cmd_count),
-      .write_ptr(cmd_write_ptr)
+      .count    (cmd_count)
   );
 
-  // lnl_fifo keeps its read pointer inside, so we track a copy for the lanes
-  always_ff @(posedge clk) begin
-    if (rst || clear) begin
-      cmd_read_ptr <= '0;
-    end else if (cmd.pop && !cmd_empty) begin
-      cmd_read_ptr <= (cmd_read_ptr == CmdLast) ? '0 : cmd_read_ptr + 1'b1;
-    end
-  end
+  assign cmd.valid   = !cmd_empty;
+  assign cmd.cmd     = lnl_cmd_t'(cmd_head[CMD_W-1:0]);
+  assign cmd.literal = cmd_head[ENTRY_W-1:CMD_W];
 
   // Record geometry, written the cycle after the header
-  logic                pending;
-  logic [RecAddrW-1:0] pending_rec_slot;
+  logic                  pending;
+  logic [REC_ADDR_W-1:0] pending_rec_slot;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -105,28 +102,9 @@ module lnl_decode_queues
     end
   end
 
-  // Literal lane beside the command FIFO
-  logic [LNL_CLUSTER_BITS-1:0] lane_head;
-
-  lnl_storage #(
-      .WIDTH(LNL_CLUSTER_BITS),
-      .DEPTH(LNL_CMD_DEPTH)
-  ) u_literal (
-      .clk       (clk),
-      .write     (literal_push && !cmd_full),
-      .write_addr(cmd_write_ptr),
-      .write_data(literal_data),
-      .read_addr (cmd_read_ptr),
-      .read_data (lane_head)
-  );
-
-  assign cmd.valid   = !cmd_empty;
-  assign cmd.cmd     = lnl_cmd_t'(cmd_head);
-  assign cmd.literal = lane_head;
-
   // Record queue
   lnl_fifo #(
-      .WIDTH(RecW),
+      .WIDTH(REC_W),
       .DEPTH(LNL_REC_DEPTH)
   ) u_rec_fifo (
       .clk      (clk),
@@ -146,7 +124,7 @@ module lnl_decode_queues
     if (rst || clear) begin
       rec_read_ptr <= '0;
     end else if (rec.pop && !rec_empty) begin
-      rec_read_ptr <= (rec_read_ptr == RecLast) ? '0 : rec_read_ptr + 1'b1;
+      rec_read_ptr <= (rec_read_ptr == REC_LAST) ? '0 : rec_read_ptr + 1'b1;
     end
   end
 
@@ -156,7 +134,7 @@ module lnl_decode_queues
   logic          rec_forward;
 
   lnl_storage #(
-      .WIDTH(GeometryW),
+      .WIDTH(GEOMETRY_W),
       .DEPTH(LNL_REC_DEPTH)
   ) u_rec_geometry (
       .clk       (clk),

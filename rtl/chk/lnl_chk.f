@@ -15,6 +15,7 @@ rtl/chk/lnl_misr_chk.sv
 rtl/chk/lnl_slice_assembler_chk.sv
 rtl/chk/lnl_decode_controller_chk.sv
 rtl/chk/lnl_decode_queues_chk.sv
+rtl/chk/lnl_rf_fifo_chk.sv
 rtl/chk/lnl_capture_clock_chk.sv
 rtl/chk/lnl_scan_sequencer_chk.sv
 rtl/chk/lnl_fifo_formal_chk.sv

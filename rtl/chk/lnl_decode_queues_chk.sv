@@ -9,8 +9,6 @@ module lnl_decode_queues_chk
     input logic                                 cmd_pop,
     input logic                                 cmd_valid,
     input logic          [   LNL_CMD_CNT_W-1:0] cmd_count,
-    input logic          [                 5:0] cmd_write_ptr,
-    input logic          [                 5:0] cmd_read_ptr,
     input logic                                 literal_push,
     input lnl_cmd_kind_e                        cmd_kind,
     input logic                                 rec_push,
@@ -53,10 +51,7 @@ module lnl_decode_queues_chk
   a_literal_with_cmd :
   assert property (literal_push == (cmd_push && cmd_kind == LNL_CMD_LITERAL));
 
-  // Read pointer copies agree with the FIFO counts
-  a_cmd_pointers :
-  assert property (6'(cmd_write_ptr - cmd_read_ptr) == cmd_count[5:0]);
-
+  // Record read pointer copy agrees with the queue count
   a_rec_pointers :
   assert property (
       (rec_write_ptr >= rec_read_ptr ?
@@ -73,8 +68,6 @@ bind lnl_decode_queues lnl_decode_queues_chk u_decode_queues_chk (
     .cmd_pop      (cmd.pop),
     .cmd_valid    (cmd.valid),
     .cmd_count    (cmd_count),
-    .cmd_write_ptr(cmd_write_ptr),
-    .cmd_read_ptr (cmd_read_ptr),
     .literal_push (literal_push),
     .cmd_kind     (cmd_data.kind),
     .rec_push     (rec_push),

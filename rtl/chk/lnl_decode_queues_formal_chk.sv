@@ -22,8 +22,8 @@ module lnl_decode_queues_formal_chk
     input lnl_record_t                          rec_head
 );
 
-  localparam int unsigned CountW = LNL_CMD_CNT_W;
-  localparam int unsigned RecCountW = LNL_REC_CNT_W;
+  localparam int unsigned COUNT_W = LNL_CMD_CNT_W;
+  localparam int unsigned REC_COUNT_W = LNL_REC_CNT_W;
 
   logic [7:0] watch_lfsr;
   logic       watch;
@@ -46,13 +46,13 @@ module lnl_decode_queues_formal_chk
   // Command occupancy and one watched command
   logic                            model_push;
   logic                            model_pop;
-  logic     [          CountW-1:0] model_count;
+  logic     [          COUNT_W-1:0] model_count;
   logic                            tracking;
-  logic     [          CountW-1:0] ahead;
+  logic     [          COUNT_W-1:0] ahead;
   lnl_cmd_t                        token;
   logic     [LNL_CLUSTER_BITS-1:0] token_literal;
 
-  assign model_push = cmd_push && (model_count != CountW'(LNL_CMD_DEPTH));
+  assign model_push = cmd_push && (model_count != COUNT_W'(LNL_CMD_DEPTH));
   assign model_pop  = cmd_pop && (model_count != '0);
 
   always_ff @(posedge clk) begin
@@ -61,13 +61,13 @@ module lnl_decode_queues_formal_chk
       tracking    <= 1'b0;
       ahead       <= '0;
     end else begin
-      model_count <= model_count + CountW'(model_push) - CountW'(model_pop);
+      model_count <= model_count + COUNT_W'(model_push) - COUNT_W'(model_pop);
       if (tracking && model_pop) begin
         tracking <= (ahead != '0);
         ahead    <= ahead - 1'b1;
       end else if (!tracking && watch && model_push) begin
         tracking <= 1'b1;
-        ahead    <= model_count - CountW'(model_pop);
+        ahead    <= model_count - COUNT_W'(model_pop);
       end
     end
   end
@@ -81,12 +81,12 @@ module lnl_decode_queues_formal_chk
 
   // Record occupancy and one watched record, whose geometry is the one seen
   // the cycle after its header
-  logic          [RecCountW-1:0] rec_model;
+  logic          [REC_COUNT_W-1:0] rec_model;
   logic                          rec_pushed;
   logic                          rec_popped;
   logic                          rec_start;
   logic                          rec_tracking;
-  logic          [RecCountW-1:0] rec_ahead;
+  logic          [REC_COUNT_W-1:0] rec_ahead;
   logic                          rec_geometry_wait;
   logic                          owed_wait;
   lnl_record_t                   rec_token;
@@ -94,7 +94,7 @@ module lnl_decode_queues_formal_chk
   lnl_geometry_t                 owed_geometry;
   lnl_geometry_t                 head_record_geometry;
 
-  assign rec_pushed = rec_push && (rec_model != RecCountW'(LNL_REC_DEPTH));
+  assign rec_pushed = rec_push && (rec_model != REC_COUNT_W'(LNL_REC_DEPTH));
   assign rec_popped = rec_pop && (rec_model != '0);
   assign rec_start  = !rec_tracking && watch_record && rec_pushed;
 
@@ -106,7 +106,7 @@ module lnl_decode_queues_formal_chk
       rec_geometry_wait <= 1'b0;
       owed_wait         <= 1'b0;
     end else begin
-      rec_model         <= rec_model + RecCountW'(rec_pushed) - RecCountW'(rec_popped);
+      rec_model         <= rec_model + REC_COUNT_W'(rec_pushed) - REC_COUNT_W'(rec_popped);
       rec_geometry_wait <= rec_start && header_accept;
       owed_wait         <= header_accept && !rec_push;
       if (rec_tracking && rec_popped) begin
@@ -114,7 +114,7 @@ module lnl_decode_queues_formal_chk
         rec_ahead    <= rec_ahead - 1'b1;
       end else if (rec_start) begin
         rec_tracking <= 1'b1;
-        rec_ahead    <= rec_model - RecCountW'(rec_popped);
+        rec_ahead    <= rec_model - REC_COUNT_W'(rec_popped);
       end
     end
   end

@@ -10,6 +10,8 @@ SOURCES = [
     "rtl/lnl_word_if.sv",
     "rtl/lnl_storage.sv",
     "rtl/lnl_fifo.sv",
+    "rtl/fakeregfile_64x64.sv",
+    "rtl/lnl_rf_storage.sv",
     "rtl/lnl_tester_ingress.sv",
     "rtl/chk/lnl_tester_ingress_chk.sv",
     "dv/unit/ingress/lnl_ingress_tb.sv",

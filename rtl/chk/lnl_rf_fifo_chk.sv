@@ -15,7 +15,11 @@ module lnl_rf_fifo_chk #(
     input logic               empty,
     input logic               full,
     input logic [COUNT_W-1:0] count,
-    input logic               late_valid
+    input logic               late_valid,
+    input logic               store_write,
+    input logic [ ADDR_W-1:0] write_ptr,
+    input logic [ ADDR_W-1:0] fetch_addr,
+    input logic [COUNT_W-1:0] slot
 );
 
   logic [  WIDTH-1:0] ref_head;
@@ -63,21 +67,33 @@ module lnl_rf_fifo_chk #(
   a_late_third :
   assert property (late_valid |-> count == COUNT_W'(3));
 
+  // Only entries behind next go to the macro, and only the one right behind
+  // next is written in the cycle that fetches it
+  a_store_behind_next :
+  assert property (store_write |-> slot >= COUNT_W'(2));
+
+  a_store_not_fetched :
+  assert property ((store_write && slot != COUNT_W'(2)) |-> write_ptr != fetch_addr);
+
 endmodule
 
 bind lnl_rf_fifo lnl_rf_fifo_chk #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_rf_fifo_chk (
-    .clk       (clk),
-    .rst       (rst),
-    .clear     (clear),
-    .push      (push),
-    .push_data (push_data),
-    .pop       (pop),
-    .head      (head),
-    .empty     (empty),
-    .full      (full),
-    .count     (count),
-    .late_valid(late_valid)
+    .clk        (clk),
+    .rst        (rst),
+    .clear      (clear),
+    .push       (push),
+    .push_data  (push_data),
+    .pop        (pop),
+    .head       (head),
+    .empty      (empty),
+    .full       (full),
+    .count      (count),
+    .late_valid (late_valid),
+    .store_write(do_push && (slot >= FETCH_SLOT)),
+    .write_ptr  (write_ptr),
+    .fetch_addr (fetch_addr),
+    .slot       (slot)
 );

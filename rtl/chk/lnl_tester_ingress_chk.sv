@@ -17,7 +17,12 @@ module lnl_tester_ingress_chk
     input logic [       LNL_LANE_CNT_W-1:0]                   avail,
     input logic [       LNL_LANE_CNT_W-1:0]                   room,
     input logic [       LNL_LANE_CNT_W-1:0]                   popped,
-    input logic [   LNL_WORD_LANES_MAX-1:0][LNL_CHANNELS-1:0] data
+    input logic [   LNL_WORD_LANES_MAX-1:0][LNL_CHANNELS-1:0] data,
+    input logic                                               store_write,
+    input logic [                      4:0]                   store_row,
+    input logic [                      4:0]                   fetch_addr,
+    input logic [                      5:0]                   push_row,
+    input logic                                               row_done
 );
 
   localparam int unsigned COUNT_W = LNL_STREAM_FIFO_CNT_W;
@@ -83,6 +88,18 @@ module lnl_tester_ingress_chk
   // Coverage
   c_full_tick_dropped :
   cover property (dropped);
+
+  // Macro rows. A word written into the row being fetched reaches the next
+  // row through the late register, never through the macro's read.
+  a_store_behind_next :
+  assert property (store_write |-> push_row >= 6'd2);
+  a_store_not_fetched :
+  assert property ((store_write && push_row != 6'd2) |-> store_row != fetch_addr);
+  a_push_row_range :
+  assert property (fifo_push |-> push_row <= 6'd32);
+  c_late_merge :
+  cover property (fifo_push && push_row == 6'd2 ##1 row_done);
+
   c_four_words_moved :
   cover property (popped == LNL_LANE_CNT_W'(LANES));
 
@@ -104,5 +121,10 @@ bind lnl_tester_ingress lnl_tester_ingress_chk u_chk (
     .avail       (words.avail),
     .room        (words.room),
     .popped      (popped),
-    .data        (words.data)
+    .data        (words.data),
+    .store_write (fifo_push && (push_row >= FETCH_ROW)),
+    .store_row   (write_ptr[PTR_W-1:LANE_W]),
+    .fetch_addr  (fetch_addr),
+    .push_row    (push_row),
+    .row_done    (row_done)
 );

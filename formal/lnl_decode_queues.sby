@@ -1,14 +1,21 @@
-# Bounded proof, depth 12, of the command FIFO with its literal lane and of the
-# record queue with its geometry lane, at the full 64 and 3 entries
+# Bounded proofs of the command FIFO with its literals and the record queue
+# with its geometry lane: depth 12 at the full 64 commands, and depth 16 at 4
+# commands, where the FIFO fills and its pointers wrap
+[tasks]
+depth64
+depth4
+
 [options]
 mode bmc
-depth 12
+depth64: depth 12
+depth4: depth 16
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang lnl_pkg.sv lnl_cmd_if.sv lnl_record_if.sv lnl_expect_if.sv lnl_storage.sv lnl_fifo.sv lnl_decode_queues.sv lnl_decode_queues_formal.sv --top lnl_decode_queues_formal
+depth4: read_slang --no-synthesis-define lnl_pkg.sv lnl_cmd_if.sv lnl_record_if.sv lnl_expect_if.sv lnl_storage.sv lnl_fifo.sv fakeregfile_64x64.sv lnl_rf_storage.sv lnl_rf_fifo.sv lnl_decode_queues.sv lnl_decode_queues_formal.sv --top lnl_decode_queues_formal -G CMD_DEPTH=4
+depth64: read_slang --no-synthesis-define lnl_pkg.sv lnl_cmd_if.sv lnl_record_if.sv lnl_expect_if.sv lnl_storage.sv lnl_fifo.sv fakeregfile_64x64.sv lnl_rf_storage.sv lnl_rf_fifo.sv lnl_decode_queues.sv lnl_decode_queues_formal.sv --top lnl_decode_queues_formal
 prep -top lnl_decode_queues_formal
 flatten
 setundef -anyseq
@@ -20,5 +27,8 @@ rtl/lnl_record_if.sv
 rtl/lnl_expect_if.sv
 rtl/lnl_storage.sv
 rtl/lnl_fifo.sv
+rtl/fakeregfile_64x64.sv
+rtl/lnl_rf_storage.sv
+rtl/lnl_rf_fifo.sv
 rtl/lnl_decode_queues.sv
 formal/lnl_decode_queues_formal.sv

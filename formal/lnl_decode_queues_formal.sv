@@ -1,7 +1,10 @@
-// Watched command and record through lnl_decode_queues with their lanes
+// Watched command with its literal and watched record with its geometry
+// through lnl_decode_queues
 module lnl_decode_queues_formal
   import lnl_pkg::*;
-(
+#(
+    parameter int unsigned CMD_DEPTH = LNL_CMD_DEPTH
+) (
     input logic                                 clk,
     input logic                                 rst,
     input logic                                 clear,
@@ -37,7 +40,9 @@ module lnl_decode_queues_formal
   assign rec.pop      = rec_pop;
   assign expect_q.pop = 1'b0;
 
-  lnl_decode_queues u_dut (
+  lnl_decode_queues #(
+      .CMD_DEPTH(CMD_DEPTH)
+  ) u_dut (
       .clk            (clk),
       .rst            (rst),
       .clear          (clear),
@@ -84,9 +89,9 @@ module lnl_decode_queues_formal
   // Occupancy models, one watched command and one watched record
   logic                            model_push;
   logic                            model_pop;
-  logic     [          COUNT_W-1:0] model_count;
+  logic     [         COUNT_W-1:0] model_count;
   logic                            tracking;
-  logic     [          COUNT_W-1:0] ahead;
+  logic     [         COUNT_W-1:0] ahead;
   lnl_cmd_t                        token;
   logic     [LNL_CLUSTER_BITS-1:0] token_literal;
 
@@ -119,14 +124,14 @@ module lnl_decode_queues_formal
 
   // The watched record takes the geometry seen the cycle after its header
   logic          [REC_COUNT_W-1:0] rec_model;
-  logic                          rec_tracking;
-  logic                          rec_header_seen;
-  logic                          rec_geometry_wait;
+  logic                            rec_tracking;
+  logic                            rec_header_seen;
+  logic                            rec_geometry_wait;
   logic          [REC_COUNT_W-1:0] rec_ahead;
-  lnl_record_t                   rec_token;
-  lnl_geometry_t                 rec_token_geometry;
-  logic                          header_q;
-  logic                          rec_start;
+  lnl_record_t                     rec_token;
+  lnl_geometry_t                   rec_token_geometry;
+  logic                            header_q;
+  logic                            rec_start;
 
   assign rec_start = !rec_tracking && watch_record && rec_push;
 
@@ -178,7 +183,7 @@ module lnl_decode_queues_formal
     if (!started) begin
       assume (rst);
     end
-    assume (!cmd_push || (model_count < COUNT_W'(LNL_CMD_DEPTH)));
+    assume (!cmd_push || (model_count < COUNT_W'(CMD_DEPTH)));
     assume (!cmd_push || (cmd_data.kind != lnl_cmd_kind_e'(2'd3)));
     assume (!cmd_pop || (model_count != '0));
     assume (!header_accept || (!record_owed && (rec_model < REC_COUNT_W'(LNL_REC_DEPTH))));

@@ -6,7 +6,10 @@
 // cycle in which that slot may already be the head.
 module lnl_decode_queues
   import lnl_pkg::*;
-(
+#(
+    // Command FIFO depth, reduced only by the formal proof
+    parameter int unsigned CMD_DEPTH = LNL_CMD_DEPTH
+) (
     input logic clk,
     input logic rst,
     input logic clear,
@@ -66,7 +69,7 @@ module lnl_decode_queues
 
   lnl_rf_fifo #(
       .WIDTH(ENTRY_W),
-      .DEPTH(LNL_CMD_DEPTH)
+      .DEPTH(CMD_DEPTH)
   ) u_cmd_fifo (
       .clk      (clk),
       .rst      (rst),

@@ -1,7 +1,9 @@
 // Assertions on the decode controller's queues and lanes
 module lnl_decode_queues_chk
   import lnl_pkg::*;
-(
+#(
+    parameter int unsigned CMD_DEPTH = LNL_CMD_DEPTH
+) (
     input logic                                 clk,
     input logic                                 rst,
     input logic                                 clear,
@@ -30,7 +32,7 @@ module lnl_decode_queues_chk
 
   // No push into a full queue, no pop from an empty one
   a_cmd_push_room :
-  assert property (cmd_push |-> cmd_count < LNL_CMD_CNT_W'(LNL_CMD_DEPTH));
+  assert property (cmd_push |-> cmd_count < LNL_CMD_CNT_W'(CMD_DEPTH));
 
   a_cmd_pop_valid :
   assert property (cmd_pop |-> cmd_valid);
@@ -60,7 +62,9 @@ module lnl_decode_queues_chk
 
 endmodule
 
-bind lnl_decode_queues lnl_decode_queues_chk u_decode_queues_chk (
+bind lnl_decode_queues lnl_decode_queues_chk #(
+    .CMD_DEPTH(CMD_DEPTH)
+) u_decode_queues_chk (
     .clk          (clk),
     .rst          (rst),
     .clear        (clear),

@@ -1,7 +1,9 @@
 // Watched command and record through the decode queues and their lanes
 module lnl_decode_queues_formal_chk
   import lnl_pkg::*;
-(
+#(
+    parameter int unsigned CMD_DEPTH = LNL_CMD_DEPTH
+) (
     input logic                                 clk,
     input logic                                 rst,
     input logic                                 clear,
@@ -46,13 +48,13 @@ module lnl_decode_queues_formal_chk
   // Command occupancy and one watched command
   logic                            model_push;
   logic                            model_pop;
-  logic     [          COUNT_W-1:0] model_count;
+  logic     [         COUNT_W-1:0] model_count;
   logic                            tracking;
-  logic     [          COUNT_W-1:0] ahead;
+  logic     [         COUNT_W-1:0] ahead;
   lnl_cmd_t                        token;
   logic     [LNL_CLUSTER_BITS-1:0] token_literal;
 
-  assign model_push = cmd_push && (model_count != COUNT_W'(LNL_CMD_DEPTH));
+  assign model_push = cmd_push && (model_count != COUNT_W'(CMD_DEPTH));
   assign model_pop  = cmd_pop && (model_count != '0);
 
   always_ff @(posedge clk) begin
@@ -82,17 +84,17 @@ module lnl_decode_queues_formal_chk
   // Record occupancy and one watched record, whose geometry is the one seen
   // the cycle after its header
   logic          [REC_COUNT_W-1:0] rec_model;
-  logic                          rec_pushed;
-  logic                          rec_popped;
-  logic                          rec_start;
-  logic                          rec_tracking;
+  logic                            rec_pushed;
+  logic                            rec_popped;
+  logic                            rec_start;
+  logic                            rec_tracking;
   logic          [REC_COUNT_W-1:0] rec_ahead;
-  logic                          rec_geometry_wait;
-  logic                          owed_wait;
-  lnl_record_t                   rec_token;
-  lnl_geometry_t                 rec_token_geometry;
-  lnl_geometry_t                 owed_geometry;
-  lnl_geometry_t                 head_record_geometry;
+  logic                            rec_geometry_wait;
+  logic                            owed_wait;
+  lnl_record_t                     rec_token;
+  lnl_geometry_t                   rec_token_geometry;
+  lnl_geometry_t                   owed_geometry;
+  lnl_geometry_t                   head_record_geometry;
 
   assign rec_pushed = rec_push && (rec_model != REC_COUNT_W'(LNL_REC_DEPTH));
   assign rec_popped = rec_pop && (rec_model != '0);
@@ -158,7 +160,9 @@ module lnl_decode_queues_formal_chk
 
 endmodule
 
-bind lnl_decode_queues lnl_decode_queues_formal_chk u_formal_chk (
+bind lnl_decode_queues lnl_decode_queues_formal_chk #(
+    .CMD_DEPTH(CMD_DEPTH)
+) u_formal_chk (
     .clk            (clk),
     .rst            (rst),
     .clear          (clear),

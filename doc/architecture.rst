@@ -173,11 +173,65 @@ output in the next cycle, about six levels of XOR.
 Storage
 -------
 
-Every FIFO is lnl_fifo on an lnl_storage flop array. No array exceeds 4,096
-bits: the command FIFO keeps its 64 literal words in a separate 64 by 64
-array beside it, the tester stream FIFO is four interleaved banks of 32 by 16
-so that the window can take four words a cycle, and the prefetch FIFO is 32
-by 65 (a word and its bad flag).
+The small queues (the record queue, the expect queue, the failure log and the
+in-field prefetch FIFO) are lnl_fifo on an lnl_storage flop array. No flop
+array exceeds 4,096 bits, and the largest is the prefetch FIFO at 32 by 65 (a
+word and its bad flag).
+
+Queue storage
+~~~~~~~~~~~~~
+
+The two large queues keep their entries in the ASAP7 platform's 1R1W
+register-file macro (fakeregfile_64x64, 64 words of 64 bits with a bit write
+mask), which the RTL reaches only through the lnl_rf_storage wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Entries
+     - Entry
+     - Macros
+   * - Command FIFO (lnl_rf_fifo in lnl_decode_queues)
+     - 64
+     - A command (42 bits) and its literal cluster (64 bits)
+     - 2
+   * - Tester stream FIFO (lnl_tester_ingress)
+     - 128 words in 32 rows
+     - Four 16-bit stream words, written one at a time through the mask
+     - 1
+
+The macro registers its read address, so data comes one cycle after the
+address. If the head were read from the macro, a push into an empty FIFO would
+reach the head a cycle late, and so would a push at count 1 followed by a pop,
+or a pop and a push together at count 1 or 2. We therefore keep the head entry
+and the entry after it in flops. A push that lands in either of them is
+written there directly, and only older entries are written into the macro.
+Every cycle the macro reads the entry behind the next one, addressed from the
+read pointer of the coming cycle, so a pop refills the next entry at once. The
+stream FIFO does the same with whole rows: its head and next rows hold the
+four oldest words at any alignment, so the window can still take four words a
+cycle.
+
+The liberty times rdata_out from rclk only, with no arc from the write port,
+so the model returns the old word when a word is read on the edge that writes
+it. That happens only when a push lands right behind the next entry. The
+pushed data then waits one cycle in a late register, which is taken instead of
+the macro's read data.
+
+Count, empty, full, push and pop acceptance and the head are the same as
+lnl_fifo's in every cycle, so every queue holds the same entries in the same
+cycles as with flop arrays and the schedule does not move. The miter in
+formal/lnl_rf_fifo.sby proves lnl_rf_fifo equal to lnl_fifo without a bound
+at width 2 and depths 4, 5 and 8 (`make formal`), and dv/tests/test_fifo_rf.py
+runs it against a queue model on the macro's simulation model at the command
+entry's full shape.
+
+The simulation model (rtl/fakeregfile_64x64.sv) is written from the macro's
+LEF and liberty, since the platform's own Verilog model has one address and
+ORs on write. It is hidden when SYNTHESIS is defined, so Yosys takes the macro
+as a black box from the liberty that syn/asap7_libs.tcl reads, and the timing
+scripts read the same liberty.
 
 In-field build
 --------------

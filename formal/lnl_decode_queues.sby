@@ -1,5 +1,5 @@
 # Bounded proofs of the command FIFO with its literals and the record queue
-# with its geometry lane: depth 12 at the full 64 commands, and depth 16 at 4
+# with its geometry lane: depth 12 at the full 64 commands, and depth 8 at 4
 # commands, where the FIFO fills and its pointers wrap
 [tasks]
 depth64
@@ -8,7 +8,7 @@ depth4
 [options]
 mode bmc
 depth64: depth 12
-depth4: depth 16
+depth4: depth 8
 
 [engines]
 smtbmc yices

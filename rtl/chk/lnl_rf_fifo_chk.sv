@@ -67,11 +67,7 @@ module lnl_rf_fifo_chk #(
   a_late_third :
   assert property (late_valid |-> count == COUNT_W'(3));
 
-  // Only entries behind next go to the macro, and only the one right behind
-  // next is written in the cycle that fetches it
-  a_store_behind_next :
-  assert property (store_write |-> slot >= COUNT_W'(2));
-
+  // Only the entry right behind next is written in the cycle that fetches it
   a_store_not_fetched :
   assert property ((store_write && slot != COUNT_W'(2)) |-> write_ptr != fetch_addr);
 

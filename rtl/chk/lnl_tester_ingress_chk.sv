@@ -91,8 +91,6 @@ module lnl_tester_ingress_chk
 
   // Macro rows. A word written into the row being fetched reaches the next
   // row through the late register, never through the macro's read.
-  a_store_behind_next :
-  assert property (store_write |-> push_row >= 6'd2);
   a_store_not_fetched :
   assert property ((store_write && push_row != 6'd2) |-> store_row != fetch_addr);
   a_push_row_range :

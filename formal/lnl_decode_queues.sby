@@ -1,17 +1,18 @@
-# Bounded proofs of the command FIFO with its literals and the record queue
-# with its geometry lane: depth 12 at the full 64 commands, and depth 8 at 4
-# commands, where the FIFO fills and its pointers wrap
+# The command FIFO with its literals and the record queue with its geometry
+# lane: an unbounded proof at 4 commands, where the FIFO fills and its
+# pointers wrap, and a bounded one, depth 12, at the full 64 commands
 [tasks]
-depth64
 depth4
+depth64
 
 [options]
-mode bmc
+depth4: mode prove
+depth64: mode bmc
 depth64: depth 12
-depth4: depth 8
 
 [engines]
-smtbmc yices
+depth4: abc pdr
+depth64: smtbmc yices
 
 [script]
 depth4: read_slang --no-synthesis-define lnl_pkg.sv lnl_cmd_if.sv lnl_record_if.sv lnl_expect_if.sv lnl_storage.sv lnl_fifo.sv fakeregfile_64x64.sv lnl_rf_storage.sv lnl_rf_fifo.sv lnl_decode_queues.sv lnl_decode_queues_formal.sv --top lnl_decode_queues_formal -G CMD_DEPTH=4

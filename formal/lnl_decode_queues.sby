@@ -1,14 +1,22 @@
-# Bounded proof, depth 12, of the command FIFO with its literal lane and of the
-# record queue with its geometry lane, at the full 64 and 3 entries
+# The command FIFO with its literals and the record queue with its geometry
+# lane: an unbounded proof at 4 commands, where the FIFO fills and its
+# pointers wrap, and a bounded one, depth 12, at the full 64 commands
+[tasks]
+depth4
+depth64
+
 [options]
-mode bmc
-depth 12
+depth4: mode prove
+depth64: mode bmc
+depth64: depth 12
 
 [engines]
-smtbmc yices
+depth4: abc pdr
+depth64: smtbmc yices
 
 [script]
-read_slang lnl_pkg.sv lnl_cmd_if.sv lnl_record_if.sv lnl_expect_if.sv lnl_storage.sv lnl_fifo.sv lnl_decode_queues.sv lnl_decode_queues_formal.sv --top lnl_decode_queues_formal
+depth4: read_slang --no-synthesis-define lnl_pkg.sv lnl_cmd_if.sv lnl_record_if.sv lnl_expect_if.sv lnl_storage.sv lnl_fifo.sv fakeregfile_64x64.sv lnl_rf_storage.sv lnl_rf_fifo.sv lnl_decode_queues.sv lnl_decode_queues_formal.sv --top lnl_decode_queues_formal -G CMD_DEPTH=4
+depth64: read_slang --no-synthesis-define lnl_pkg.sv lnl_cmd_if.sv lnl_record_if.sv lnl_expect_if.sv lnl_storage.sv lnl_fifo.sv fakeregfile_64x64.sv lnl_rf_storage.sv lnl_rf_fifo.sv lnl_decode_queues.sv lnl_decode_queues_formal.sv --top lnl_decode_queues_formal
 prep -top lnl_decode_queues_formal
 flatten
 setundef -anyseq
@@ -20,5 +28,8 @@ rtl/lnl_record_if.sv
 rtl/lnl_expect_if.sv
 rtl/lnl_storage.sv
 rtl/lnl_fifo.sv
+rtl/fakeregfile_64x64.sv
+rtl/lnl_rf_storage.sv
+rtl/lnl_rf_fifo.sv
 rtl/lnl_decode_queues.sv
 formal/lnl_decode_queues_formal.sv

@@ -37,10 +37,22 @@ ci:
 	$(MAKE) lint elab
 	$(MAKE) -j4 --output-sync=target test coverage formal mutants
 
-.PHONY: mutants
+.PHONY: mutants mutants-ci mutants-check
+
+# MUTANT_JOBS rows run side by side; RECORD=1 writes outcomes and seconds into
+# the table
+MUTANT_JOBS ?= 1
+MUTANT_ARGS = --jobs $(MUTANT_JOBS) $(if $(filter 1,$(RECORD)),--record)
 
 mutants: cloud
-	LNL_BUILD_DIR=$(CURDIR)/build/mut $(PY) dv/mutants/mutants.py run
+	LNL_BUILD_DIR=$(CURDIR)/build/mut $(PY) dv/mutants/mutants.py run $(MUTANT_ARGS)
+
+mutants-ci: cloud
+	LNL_BUILD_DIR=$(CURDIR)/build/mut_ci $(PY) dv/mutants/mutants.py run \
+	  --subset dv/mutants/ci_rows.txt $(MUTANT_ARGS)
+
+mutants-check:
+	$(PY) dv/mutants/mutants.py check
 
 # Synthesis onto ASAP7 and setup timing at the slow corner:
 # $(call synth_run,folder under build,synthesis script,timing script)

@@ -1,46 +1,63 @@
 #!/usr/bin/env bash
-# Draw new mutant rows: draw.sh CONTROL_COUNT DATAPATH_COUNT MODULE...
+# Draw rows up to each unit's quota: draw.sh SEED_FILE MODULE...
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-declare -A count=([control]=$1 [datapath]=$2)
-shift 2
+seed=$1
+shift
 table=dv/mutants/mutants.tsv
-seed=dv/mutants/shuf.seed
 helper=dv/mutants/mutants.py
+python=${PY:-python3}
+test -s "$seed" || { echo "random source $seed is missing or empty" >&2; exit 1; }
 
 # Header of a new table
 if [[ ! -f $table ]]; then
   printf '# Deliberate test bugs, each planted alone in a copy of rtl/ for mutation testing\n' >"$table"
-  printf 'id\tfile\tline\told\tnew\ttest\tstatus\n' >>"$table"
+  printf 'id\tfile\tline\told\tnew\ttests\tstatus\tseconds\n' >>"$table"
 fi
 
-files=()
-for module in "$@"; do
-  files+=("rtl/$module.sv")
-done
 last_id() {
-  awk -F'\t' '/^m[0-9]/ { n = substr($1, 2) + 0 } END { print n + 0 }' "$table"
+  awk -F'\t' '/^m[0-9]/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table"
 }
 
-next=$(last_id)
-candidates=$(python3 "$helper" candidates "${files[@]}")
+for module in "$@"; do
+  file=rtl/$module.sv
+  test -f "$file" || { echo "no file $file" >&2; exit 1; }
+  need=$("$python" "$helper" need "$file")
+  if ((need == 0)); then
+    echo "$module: quota met"
+    continue
+  fi
 
-# Lines from control logic and from datapath
-for class in control datapath; do
-  { grep -P "^$class\t" <<<"$candidates" || true; } |
-    shuf --random-source="$seed" -n "${count[$class]}" |
-    while IFS=$'\t' read -r _ file line text; do
-      fault=$(python3 "$helper" faults "$file" "$line" | shuf --random-source="$seed" -n 1)
+  # Half of the new rows from control lines, half from datapath lines, the
+  # other class making up for a short one
+  candidates=$("$python" "$helper" candidates "$file")
+  controls=$(grep -c -P '^control\t' <<<"$candidates" || true)
+  datapaths=$(grep -c -P '^datapath\t' <<<"$candidates" || true)
+  declare -A count=([control]=$(((need + 1) / 2)) [datapath]=$((need / 2)))
+  if ((datapaths < count[datapath])); then
+    count[control]=$((need - datapaths))
+    count[datapath]=$datapaths
+  elif ((controls < count[control])); then
+    count[datapath]=$((need - controls))
+    count[control]=$controls
+  fi
+  if ((count[control] + count[datapath] > controls + datapaths)); then
+    echo "$module: needs $need rows, has $((controls + datapaths)) candidate lines" >&2
+    exit 1
+  fi
+  tests=$("$python" "$helper" tests "$file")
 
-      # Default catching test: the unit test that builds the file
-      test=$(git grep -l "$file" -- 'dv/tests/*.py' 'dv/unit/*.f' | sed -n 1p)
-      if [[ $test == *.f ]]; then
-        test=$(git grep -l "$test" -- 'dv/tests/*.py' | sed -n 1p)
-      fi
-
-      next=$((next + 1))
-      printf 'm%02d\t%s\t%s\t%s\t%s\t%s\tdrawn\n' "$next" "$file" "$line" "$text" "$fault" "$test" >>"$table"
-    done
-  next=$(last_id)
+  for class in control datapath; do
+    next=$(last_id)
+    { grep -P "^$class\t" <<<"$candidates" || true; } |
+      shuf --random-source="$seed" -n "${count[$class]}" |
+      while IFS=$'\t' read -r _ _ line text; do
+        fault=$("$python" "$helper" faults "$file" "$line" | shuf --random-source="$seed" -n 1)
+        next=$((next + 1))
+        printf 'm%02d\t%s\t%s\t%s\t%s\t%s\tdrawn\t\n' \
+          "$next" "$file" "$line" "$text" "$fault" "$tests" >>"$table"
+      done
+  done
+  echo "$module: drew $need rows (${count[control]} control, ${count[datapath]} datapath)"
 done

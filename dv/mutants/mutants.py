@@ -1,6 +1,7 @@
-"""One-line RTL faults: candidate lines, the faults of a line, and the table run."""
+"""One-line RTL faults: candidate lines, the faults of a line, the quota check and the table run."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import pathlib
@@ -12,9 +13,24 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+SUBSET = ROOT / "dv" / "mutants" / "ci_rows.txt"
 WORK = pathlib.Path(os.environ.get("LNL_BUILD_DIR", ROOT / "build")).resolve() / "mutants"
-TEST_TIMEOUT = 1800
+COLUMNS = ("id", "file", "line", "old", "new", "tests", "status", "seconds")
+OUTCOMES = ("killed", "survived", "waived", "error")
+
+# Units, quota and waivers
+FILE_LISTS = ("rtl/lnl_tester.f", "rtl/lnl_infield.f")
+TOP_TESTS = {"rtl/lnl_tester.f": "dv/tests/test_top_sessions.py",
+             "rtl/lnl_infield.f": "dv/tests/test_top_infield.py"}
+LINES_PER_ROW = 60
+WAIVER_RATIO = 20
 MAX_WAIVERS = 2
+
+# Wall-clock limits: a row gets a multiple of its tests' time on the unchanged RTL
+BASE_TIMEOUT = 7200
+MIN_TIMEOUT = 600
+TIMEOUT_FACTOR = 3
+PROOF_TIMEOUT = 1800
 
 SKIP_START = ("module", "endmodule", "import", "parameter", "localparam", "input", "output",
               "inout", "logic", "wire", "typedef", "genvar", "for (", "$", "/*", "*")
@@ -166,30 +182,143 @@ def faults(text):
     return unique
 
 
+# Table
+
 def read_table():
     lines = TABLE.read_text().splitlines() if TABLE.exists() else []
     body = [line for line in lines if line and not line.startswith("#")]
     return list(csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE))
 
 
+def write_table(rows):
+    comments = [line for line in TABLE.read_text().splitlines() if line.startswith("#")]
+    body = ["\t".join(COLUMNS)] + ["\t".join(row.get(key) or "" for key in COLUMNS) for row in rows]
+    TABLE.write_text("\n".join(comments + body) + "\n")
+
+
+def module_lines(name):
+    return (ROOT / name).read_text().splitlines()
+
+
+def line_state(row, lines=None):
+    """'there' while the row's old text sits at its line, else 'moved to N' or 'gone'."""
+    lines = module_lines(row["file"]) if lines is None else lines
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return "there"
+    moved = [str(n) for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
+    return f"moved to {','.join(moved)}" if moved else "gone"
+
+
+def units():
+    """Module files of both builds that hold a line with a fault, and their line counts."""
+    names = []
+    for listing in FILE_LISTS:
+        for name in (ROOT / listing).read_text().split():
+            if name not in names and not name.startswith("//"):
+                names.append(name)
+    found = {}
+    for name in names:
+        lines = module_lines(name)
+        is_module = any(re.match(r"module\s", text) for text in lines)
+        if is_module and any(is_logic(text) and faults(text) for text in lines):
+            found[name] = len(lines)
+    return found
+
+
+def quota(line_count):
+    return max(1, -(-line_count // LINES_PER_ROW))
+
+
+def waived(row):
+    return row["status"].startswith("waived") or row["status"] == "equivalent"
+
+
+def waiver_limit(row_count):
+    return min(MAX_WAIVERS, row_count // WAIVER_RATIO)
+
+
+def check(rows, quiet=False):
+    """Rows per unit against the quota, and waivers against the limit; return the faults."""
+    problems = []
+    present = {}
+    for row in rows:
+        state = line_state(row)
+        if state == "there":
+            present[row["file"]] = present.get(row["file"], 0) + 1
+        else:
+            problems.append(f"{row['id']} {row['file']}:{row['line']} {state}")
+    for name, line_count in units().items():
+        need, have = quota(line_count), present.get(name, 0)
+        if not quiet:
+            print(f"unit\t{name}\t{line_count} lines\tquota {need}\t{have} rows", flush=True)
+        if have < need:
+            problems.append(f"{name} has {have} rows, under its quota of {need}")
+    count = sum(waived(row) for row in rows)
+    limit = waiver_limit(len(rows))
+    if count > limit:
+        problems.append(f"{count} rows waived, over the limit of {limit} for {len(rows)} rows")
+    for problem in problems:
+        print(f"check\t{problem}", flush=True)
+    return problems
+
+
+def tests_for(name):
+    """Unit tests that build the file, then the top-level tests of the builds holding it."""
+    lists = [str(path.relative_to(ROOT)) for path in sorted((ROOT / "dv" / "unit").rglob("*.f"))
+             if name in path.read_text().split()]
+    found = []
+    for test in sorted((ROOT / "dv" / "tests").glob("test_*.py")):
+        text = test.read_text()
+        if test.name not in TOP_TESTS.values() and (
+                name in text or any(f'"{listing}"' in text for listing in lists)):
+            found.append(str(test.relative_to(ROOT)))
+    for listing, test in TOP_TESTS.items():
+        if name in (ROOT / listing).read_text().split():
+            found.append(test)
+    return found
+
+
+def need(name):
+    """New rows the file still needs to meet its quota."""
+    present = sum(row["file"] == name and line_state(row) == "there" for row in read_table())
+    return max(0, quota(len(module_lines(name))) - present)
+
+
 def candidates(files):
     drawn = {(row["file"], row["old"]) for row in read_table()}
     for name in files:
-        for number, text in enumerate((ROOT / name).read_text().splitlines(), 1):
+        for number, text in enumerate(module_lines(name), 1):
             if is_logic(text) and faults(text) and (name, text.strip()) not in drawn:
                 print(f"{classify(code_part(text))}\t{name}\t{number}\t{text.strip()}")
+
+
+def follow(drop_gone):
+    """Move rows onto the line that now holds their text; drop rows whose line is gone."""
+    kept = []
+    for row in read_table():
+        state = line_state(row)
+        if state.startswith("moved to ") and "," not in state:
+            print(f"{row['id']}\t{row['line']} -> {state[9:]}")
+            row["line"] = state[9:]
+        elif state != "there":
+            print(f"{row['id']}\t{state}" + ("\tdropped" if state == "gone" and drop_gone else ""))
+            if state == "gone" and drop_gone:
+                continue
+        kept.append(row)
+    write_table(kept)
 
 
 # Table run
 
 def apply(row, copy):
-    """Plant the row's fault in the copy; on a mismatch name the lines that now hold it."""
+    """Plant the row's fault in the copy; on a mismatch say where its line went."""
     path = copy / row["file"]
     lines = path.read_text().split("\n")
+    state = line_state(row, [text for text in lines])
+    if state != "there":
+        return f"line {state}"
     number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        moved = [str(n) for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
-        return f"line moved to {','.join(moved)}" if moved else "line gone"
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] if row["new"] else ""
     path.write_text("\n".join(lines))
@@ -205,21 +334,30 @@ def copy_rtl(name, row=None):
     return copy, apply(row, copy) if row else None
 
 
-def run_test(copy, test):
-    env = {**os.environ, "LNL_RTL_ROOT": str(copy)}
-    cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", test]
+def run_tests(copy, tests, timeout):
+    """Run the tests in order on the copy up to the first failure; return the result and detail."""
+    env = {**os.environ, "LNL_RTL_ROOT": str(copy), "LNL_BUILD_DIR": str(copy)}
+    cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", *tests]
     try:
         res = subprocess.run(cmd, cwd=ROOT, env=env, capture_output=True, text=True,
-                             timeout=TEST_TIMEOUT)
-    except subprocess.TimeoutExpired:
-        return "timeout"
+                             timeout=timeout)
+    except subprocess.TimeoutExpired as expired:
+        out = (expired.stdout or b"").decode(errors="replace") if isinstance(
+            expired.stdout, bytes) else (expired.stdout or "")
+        (copy / "pytest.log").write_text(out)
+        return "timeout", f"no verdict within {timeout} s"
     out = res.stdout + res.stderr
     (copy / "pytest.log").write_text(out)
+    failed = re.findall(r"^(?:FAILED|ERROR) (\S+)", out, re.M)
     if "verilator build of" in out:
-        return "no-build"
+        return "no-build", failed[0] if failed else ""
     if "TimeoutExpired" in out:
-        return "timeout"
-    return "survived" if res.returncode == 0 else "killed"
+        return "timeout", failed[0] if failed else "a simulation ran past its wall-clock limit"
+    if res.returncode == 0:
+        return "survived", ""
+    if res.returncode == 1 and failed:
+        return "killed", failed[0]
+    return "error", f"pytest exit code {res.returncode}"
 
 
 def prove(copy, row):
@@ -235,55 +373,160 @@ def prove(copy, row):
     config.write_text("\n".join(sections))
     cmd = ["eqy", "-f", "-j", str(os.cpu_count()), "-d", str(copy / "eqy"), str(config)]
     try:
-        res = subprocess.run(cmd, cwd=copy, capture_output=True, text=True, timeout=TEST_TIMEOUT,
+        res = subprocess.run(cmd, cwd=copy, capture_output=True, text=True, timeout=PROOF_TIMEOUT,
                              env={**os.environ, "TMPDIR": "/tmp"})
     except subprocess.TimeoutExpired:
-        return "timeout"
+        return "timeout", f"eqy undecided within {PROOF_TIMEOUT} s"
     (copy / "eqy.log").write_text(res.stdout + res.stderr)
-    return "equivalent" if res.returncode == 0 else "not proved"
+    return ("waived", "proved equivalent") if res.returncode == 0 else ("error", "not proved")
 
 
-def run(ids):
-    rows = [row for row in read_table() if not ids or row["id"] in ids]
-    failures = 0
+def read_subset(path):
+    ids = []
+    for text in pathlib.Path(path).read_text().splitlines():
+        text = text.split("#", 1)[0].strip()
+        if text:
+            ids.append(text)
+    return ids
 
-    # Every catching test passes on the unchanged RTL
-    base, _ = copy_rtl("base")
-    for test in sorted({row["test"] for row in rows}):
-        result = run_test(base, test)
-        if result != "survived":
-            print(f"base\t{result}\t{test}", flush=True)
-            failures += 1
-    if failures:
-        print("catching tests fail on the unchanged RTL")
+
+def run_row(row, base_seconds):
+    """Plant one row and run its tests; return the outcome, the detail and the seconds."""
+    start = time.time()
+    copy, mismatch = copy_rtl(row["id"], row)
+    if mismatch:
+        outcome, detail = "error", mismatch
+    elif row["status"] == "equivalent":
+        outcome, detail = prove(copy, row)
+    else:
+        tests = row["tests"].split()
+        timeout = max(MIN_TIMEOUT, TIMEOUT_FACTOR * sum(base_seconds[test] for test in tests))
+        outcome, detail = run_tests(copy, tests, round(timeout))
+        if outcome == "survived" and waived(row):
+            outcome, detail = "waived", row["status"]
+        elif outcome == "killed" and waived(row):
+            detail += " (killed although waived)"
+        elif outcome in ("no-build", "timeout"):
+            outcome, detail = "error", f"{outcome}: {detail}"
+    if outcome == "killed":
+        shutil.rmtree(copy / "sim", ignore_errors=True)
+    return outcome, detail, time.time() - start
+
+
+def run(ids, jobs, record):
+    table = read_table()
+    problems = check(table)
+    rows = [row for row in table if not ids or row["id"] in ids]
+    unknown = sorted(set(ids) - {row["id"] for row in rows})
+    if unknown:
+        print(f"no such rows: {' '.join(unknown)}")
         return 1
 
-    # Rows marked equivalent are proved, every other row is simulated
-    counts = {}
-    waived = [row["id"] for row in rows if row["status"].startswith("waived")]
-    for row in rows:
-        start = time.time()
-        copy, mismatch = copy_rtl(row["id"], row)
-        if mismatch:
-            result = mismatch
-        elif row["status"] == "equivalent":
-            result = prove(copy, row)
-        else:
-            result = run_test(copy, row["test"])
-        counts[result] = counts.get(result, 0) + 1
-        excused = result in ("survived", "timeout") and row["id"] in waived
-        failures += result not in ("killed", "equivalent") and not excused
-        print(f"{row['id']}\t{result}{' (waived)' if excused else ''}\t"
-              f"{time.time() - start:.0f} s\t{row['test']}", flush=True)
+    # Every test passes on the unchanged RTL, which also times it
+    tests = sorted({test for row in rows for test in row["tests"].split()})
+    base_seconds, base_failures = {}, 0
+    start = time.time()
 
-    others = ", ".join(f"{n} {k}" for k, n in sorted(counts.items())
-                       if k not in ("killed", "survived"))
-    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived"
-          + (f", {others}" if others else "") + (f", {len(waived)} waived" if waived else ""))
-    if len(waived) > MAX_WAIVERS:
-        print(f"more than {MAX_WAIVERS} waivers")
+    def base_run(indexed):
+        index, test = indexed
+        copy, _ = copy_rtl(f"base{index:02d}")
+        began = time.time()
+        result, detail = run_tests(copy, [test], BASE_TIMEOUT)
+        shutil.rmtree(copy / "sim", ignore_errors=True)
+        return test, result, detail, time.time() - began
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for test, result, detail, seconds in pool.map(base_run, enumerate(tests)):
+            base_seconds[test] = seconds
+            print(f"base\t{result}\t{seconds:.0f} s\t{test}\t{detail}", flush=True)
+            base_failures += result != "survived"
+    base_total = time.time() - start
+    if base_failures:
+        print(f"{base_failures} tests fail or do not run on the unchanged RTL")
         return 1
-    return 1 if failures else 0
+
+    # Rows, each in its own copy
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(run_row, row, base_seconds): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome, detail, seconds = future.result()
+            results[row["id"]] = (outcome, detail, seconds)
+            print(f"{row['id']}\t{outcome}\t{seconds:.0f} s\t{detail}", flush=True)
+
+    # Results file, summary and the table's record
+    lines = ["id\toutcome\tseconds\tdetail"]
+    lines += [f"{row['id']}\t{results[row['id']][0]}\t{results[row['id']][2]:.0f}\t"
+              f"{results[row['id']][1]}" for row in rows]
+    (WORK / "results.tsv").write_text("\n".join(lines) + "\n")
+    counts = {key: 0 for key in OUTCOMES}
+    for outcome, _, _ in results.values():
+        counts[outcome] += 1
+    row_seconds = sum(seconds for _, _, seconds in results.values())
+    print(f"summary\t{len(rows)} rows: " + ", ".join(f"{counts[key]} {key}" for key in OUTCOMES)
+          + f"; rows {row_seconds / 60:.1f} min, base {base_total / 60:.1f} min, "
+          f"{jobs} at a time", flush=True)
+    if record:
+        for row in table:
+            if row["id"] in results:
+                outcome, _, seconds = results[row["id"]]
+                row["seconds"] = f"{seconds:.0f}"
+                if outcome == "killed" or (outcome == "survived"
+                                           and not row["status"].startswith("survived")):
+                    row["status"] = outcome
+        write_table(table)
+    if problems:
+        print(f"check failed: {len(problems)} problems listed above")
+    return 1 if problems or counts["survived"] or counts["error"] else 0
+
+
+def subset(seed, budget_minutes, out):
+    """Keep the listed rows and add, unit by unit in turn, seeded picks within the budget."""
+    rows = read_table()
+    by_id = {row["id"]: row for row in rows}
+    untimed = [row["id"] for row in rows if not row.get("seconds")]
+    if untimed:
+        print(f"rows without a measured time: {' '.join(untimed)}")
+        return 1
+    path = pathlib.Path(out)
+    chosen = [i for i in (read_subset(path) if path.exists() else []) if i in by_id]
+    pools = {}
+    for name in sorted({row["file"] for row in rows}):
+        ids = "\n".join(row["id"] for row in rows if row["file"] == name and row["id"] not in chosen)
+        picked = subprocess.run(["shuf", f"--random-source={seed}"], input=ids + "\n",
+                                capture_output=True, text=True, check=True).stdout.split()
+        pools[name] = picked
+    total = sum(float(by_id[i]["seconds"]) for i in chosen)
+    budget = budget_minutes * 60
+
+    # One row of every unit first, then further rounds while they fit
+    for name, pool in pools.items():
+        if pool and not any(by_id[i]["file"] == name for i in chosen):
+            first = pool.pop(0)
+            chosen.append(first)
+            total += float(by_id[first]["seconds"])
+    if total > budget:
+        print(f"one row per unit takes {total / 60:.1f} min, over the budget of {budget_minutes} min")
+        return 1
+    open_units = [name for name, pool in pools.items() if pool]
+    while open_units:
+        for name in list(open_units):
+            seconds = float(by_id[pools[name][0]]["seconds"])
+            if total + seconds > budget:
+                open_units.remove(name)
+                continue
+            chosen.append(pools[name].pop(0))
+            total += seconds
+            if not pools[name]:
+                open_units.remove(name)
+
+    order = [row["id"] for row in rows if row["id"] in chosen]
+    header = (f"# Rows of make mutants-ci, written by dv/mutants/mutants.py subset from {seed}\n"
+              f"# with a budget of {budget_minutes} min of measured row time ({total / 60:.1f} min)\n")
+    path.write_text(header + "\n".join(order) + "\n")
+    print(f"{len(order)} of {len(rows)} rows, {total / 60:.1f} min of measured row time")
+    return 0
 
 
 def main():
@@ -293,16 +536,39 @@ def main():
     fault = sub.add_parser("faults")
     fault.add_argument("file")
     fault.add_argument("line", type=int)
-    sub.add_parser("run").add_argument("ids", nargs="*")
+    sub.add_parser("tests").add_argument("file")
+    sub.add_parser("need").add_argument("file")
+    sub.add_parser("check")
+    sub.add_parser("follow").add_argument("--drop-gone", action="store_true")
+    runner = sub.add_parser("run")
+    runner.add_argument("ids", nargs="*")
+    runner.add_argument("--subset", help="file listing the row ids to run")
+    runner.add_argument("--jobs", type=int, default=1, help="rows run side by side")
+    runner.add_argument("--record", action="store_true",
+                        help="write each row's outcome and seconds into the table")
+    draw = sub.add_parser("subset")
+    draw.add_argument("--seed", required=True, help="random source for shuf")
+    draw.add_argument("--budget", type=float, required=True, help="minutes of measured row time")
+    draw.add_argument("--out", default=str(SUBSET))
     args = parser.parse_args()
 
     if args.command == "candidates":
         candidates(args.files)
     elif args.command == "faults":
-        text = (ROOT / args.file).read_text().splitlines()[args.line - 1]
-        print("\n".join(faults(text)))
+        print("\n".join(faults(module_lines(args.file)[args.line - 1])))
+    elif args.command == "tests":
+        print(" ".join(tests_for(args.file)))
+    elif args.command == "need":
+        print(need(args.file))
+    elif args.command == "check":
+        sys.exit(1 if check(read_table()) else 0)
+    elif args.command == "follow":
+        follow(args.drop_gone)
+    elif args.command == "subset":
+        sys.exit(subset(args.seed, args.budget, args.out))
     else:
-        sys.exit(run(set(args.ids)))
+        ids = set(args.ids) | set(read_subset(args.subset) if args.subset else [])
+        sys.exit(run(ids, args.jobs, args.record))
 
 
 if __name__ == "__main__":

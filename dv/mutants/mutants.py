@@ -438,7 +438,8 @@ def run(ids, jobs, record):
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for test, result, detail, seconds in pool.map(base_run, enumerate(tests)):
             base_seconds[test] = seconds
-            print(f"base\t{result}\t{seconds:.0f} s\t{test}\t{detail}", flush=True)
+            verdict = "passed" if result == "survived" else result
+            print(f"base\t{verdict}\t{seconds:.0f} s\t{test}\t{detail}", flush=True)
             base_failures += result != "survived"
     base_total = time.time() - start
     if base_failures:

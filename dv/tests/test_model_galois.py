@@ -113,3 +113,83 @@ def test_misr_is_step_plus_inputs():
     for word in words:
         state = step @ state + inject @ to_vector(word, 16)
     assert to_int(state) == compactor.misr(words)
+
+
+# The RTL on the basis vectors, read back as GF(2) matrices
+RTL_SOURCES = [
+    "rtl/lnl_pkg.sv",
+    "rtl/lnl_resp_if.sv",
+    "rtl/lnl_prpg.sv",
+    "rtl/lnl_misr.sv",
+    "rtl/chk/lnl_prpg_chk.sv",
+    "rtl/chk/lnl_misr_chk.sv",
+    "dv/unit/common/lnl_unit_clock.sv",
+    "dv/unit/prpg/tb_prpg_basis.sv",
+]
+
+
+def rtl_values(states):
+    from dv import sim
+
+    binary = sim.build("prpg_basis", "tb_prpg_basis", [str(sim.ROOT / s) for s in RTL_SOURCES])
+    listing = binary.parent / "states.hex"
+    listing.write_text("".join(f"{s:016x}\n" for s in states))
+    out = sim.run(binary, [f"+states={listing}"])
+    assert f"{len(states)} listed states" in out
+    values = {}
+    for line in out.splitlines():
+        fields = line.split()
+        if fields and fields[0].startswith(("zero_", "basis_", "listed_", "misr_")):
+            key = (fields[0], *(int(f) for f in fields[1:-1]))
+            assert key not in values, line
+            values[key] = int(fields[-1], 16)
+    return values
+
+
+def matrix_from(values, name, columns, *rest):
+    return GF2(np.stack([to_vector(values[(name, i, *rest)]) for i in range(columns)], axis=1))
+
+
+def test_rtl_maps_match_model_matrices():
+    states = random_states(24)
+    values = rtl_values(states)
+    step = step_matrix()
+    ones = GF2(np.ones(64, dtype=np.uint8))
+    zero = GF2(np.zeros(64, dtype=np.uint8))
+
+    # LFSR step
+    assert np.array_equal(matrix_from(values, "basis_step", 64), step)
+    for n, state in enumerate(states):
+        assert to_int(step @ to_vector(state)) == values[("listed_step", n)] == prpg.lfsr_step(state)
+
+    # Phase shifter with the cell mux: linear part and the inverted constant
+    for tap in range(64):
+        matrix = phase_shifter_matrix(tap)
+        assert np.array_equal(matrix_from(values, "basis_cluster", 64, tap, 0), matrix)
+        for inverted in (0, 1):
+            assert values[("zero_cluster", 0, tap, inverted)] == to_int(ones if inverted else zero)
+        for i in range(64):
+            assert values[("basis_cluster", i, tap, 1)] == values[("basis_cluster", i, tap, 0)] ^ prpg.MASK
+        for n, state in enumerate(states):
+            for inverted in (0, 1):
+                expected = matrix @ to_vector(state) + (ones if inverted else zero)
+                assert to_int(expected) == values[("listed_cluster", n, tap, inverted)]
+                assert to_int(expected) == prpg.cluster(state, tap, inverted)
+
+    # MISR: inputs enter at bits 0 to 15, a compare pattern drops disabled outputs
+    inject = GF2(np.eye(64, 16, dtype=np.uint8))
+    assert np.array_equal(matrix_from(values, "misr_input", 16), inject)
+    for k in range(16):
+        assert values[("misr_masked", k)] == 0
+    for i in range(64):
+        assert values[("misr_basis", i)] == 1 << i
+    assert np.array_equal(matrix_from(values, "misr_step", 64), step)
+    signature = GF2(np.zeros(64, dtype=np.uint8))
+    for n, state in enumerate(states):
+        data, compare, enable = state & 0xFFFF, (state >> 16) & 1, (state >> 32) & 0xFFFF
+        word = data & enable if compare else data
+        signature = step @ signature + inject @ to_vector(word, 16)
+        assert to_int(signature) == values[("misr_listed", n)]
+    assert to_int(signature) == compactor.misr([
+        (s & 0xFFFF) & ((s >> 32) & 0xFFFF) if (s >> 16) & 1 else s & 0xFFFF for s in states
+    ])

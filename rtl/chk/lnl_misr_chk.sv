@@ -12,6 +12,29 @@ module lnl_misr_chk
     input logic [ LNL_LFSR_W-1:0] signature
 );
 
+  // Package step with the compare mask
+  logic [LNL_OUTPUTS-1:0] entered;
+  logic [ LNL_LFSR_W-1:0] updated;
+
+  always_comb begin
+    entered = data;
+    for (int i = 0; i < LNL_OUTPUTS; i++) begin
+      if (compare && !enable[i]) begin
+        entered[i] = 1'b0;
+      end
+    end
+  end
+
+  assign updated = lnl_lfsr_step(signature, LNL_MISR_POLY) ^ LNL_LFSR_W'(entered);
+
+  a_reset :
+  assert property (@(posedge clk) rst |=> (signature == '0));
+
+  a_update :
+  assert property (@(posedge clk) disable iff (rst) (!clear && valid) |=> (signature == $past(
+      updated
+  )));
+
   a_clear :
   assert property (@(posedge clk) disable iff (rst) clear |=> (signature == '0));
 

@@ -8,11 +8,35 @@ module lnl_prpg_chk
     input logic      [LNL_LFSR_W-1:0] seed,
     input logic                       step,
     input lnl_cell_t                  cell_sel,
+    input logic      [LNL_LFSR_W-1:0] cluster,
     input logic      [LNL_LFSR_W-1:0] state
 );
 
+  // Package step and phase shifter with the cell mux
+  logic [LNL_LFSR_W-1:0] stepped;
+  logic [LNL_LFSR_W-1:0] expected_cluster;
+  logic                  extra;
+
+  assign stepped = lnl_lfsr_step(state, LNL_LFSR_POLY);
+  assign extra   = ((state >> cell_sel.tap) & LNL_LFSR_W'(1)) != '0;
+
+  always_comb begin
+    for (int j = 0; j < LNL_LFSR_W; j++) begin
+      expected_cluster[j] = (^(state & lnl_ps_row(j))) ^ extra ^ cell_sel.inverted;
+    end
+  end
+
+  a_reset :
+  assert property (@(posedge clk) rst |=> (state == '0));
+
   a_load :
   assert property (@(posedge clk) disable iff (rst) load |=> (state == $past(seed)));
+
+  a_step :
+  assert property (@(posedge clk) disable iff (rst) (!load && step) |=> (state == $past(stepped)));
+
+  a_cluster :
+  assert property (@(posedge clk) cluster == expected_cluster);
 
   a_hold :
   assert property (@(posedge clk) disable iff (rst) (!load && !step) |=> (state == $past(state)));
@@ -43,5 +67,6 @@ bind lnl_prpg lnl_prpg_chk u_chk (
     .seed    (seed),
     .step    (step),
     .cell_sel(cell_sel),
+    .cluster (cluster),
     .state   (state)
 );

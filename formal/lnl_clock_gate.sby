@@ -1,5 +1,6 @@
 # Unbounded proof with clk modelled as a free input (multiclock), all four
-# gates of lnl_capture_clock
+# gates of lnl_capture_clock. SYNTHESIS stays undefined, so the latch model
+# of lnl_clock_gate is read and not the library cell.
 [options]
 mode prove
 multiclock on
@@ -9,7 +10,7 @@ abc pdr
 
 [script]
 read_verilog -sv -formal lnl_step_formal.sv
-read_slang lnl_pkg.sv lnl_capture_if.sv lnl_clock_gate.sv lnl_capture_clock.sv lnl_clock_gate_formal.sv --top lnl_clock_gate_formal
+read_slang --no-synthesis-define lnl_pkg.sv lnl_capture_if.sv lnl_clock_gate.sv lnl_capture_clock.sv lnl_clock_gate_formal.sv --top lnl_clock_gate_formal
 prep -top lnl_clock_gate_formal
 
 [files]

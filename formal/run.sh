@@ -10,6 +10,16 @@ mkdir -p "$out"
 
 for sby_file in formal/*.sby; do
   job=$(basename "$sby_file" .sby)
+
+  # read_slang defines SYNTHESIS unless told not to, which would swap the
+  # clock gate's simulation model for the library cell
+  if grep -q 'lnl_clock_gate\.sv' "$sby_file" &&
+    grep -E 'read_slang' "$sby_file" | grep -qv -- '--no-synthesis-define'; then
+    printf '%-8s %-36s %s\n' ERROR "$job" 'reads lnl_clock_gate.sv with SYNTHESIS defined'
+    failed=$((failed + 1))
+    continue
+  fi
+
   tasks=$(sby --dumptasks "$sby_file")
   for task in ${tasks:-_}; do
     if [ "$task" = "_" ]; then

@@ -1,9 +1,13 @@
 // Codeword rows of lnl_huffman_decoder against the reference row in its
-// formal checker, for any request, window and accepted profile
+// formal checker, for any request, window and accepted profile. SHAPE limits
+// the request to one row shape, so that a longer code closes task by task.
 module lnl_huffman_decoder_formal
   import lnl_pkg::*;
 #(
-    parameter int unsigned MAX_LENGTH = LNL_MAX_CODE_LEN
+    parameter int unsigned MAX_LENGTH = LNL_MAX_CODE_LEN,
+    parameter int unsigned SHAPE      = 0,
+    parameter int unsigned LEFT_MIN   = 1,
+    parameter int unsigned LEFT_MAX   = LNL_BLOCKS_PER_CLUSTER
 ) (
     input logic                                                      clk,
     input logic          [ LNL_WINDOW_VIEW-1:0]                      window_bits,
@@ -22,6 +26,14 @@ module lnl_huffman_decoder_formal
   localparam int unsigned Lengths = LNL_MAX_CODE_LEN;
   localparam int unsigned CodeW = 18;
   localparam int unsigned KraftW = 24;
+
+  // Row shapes
+  localparam int unsigned ShapeAny = 0;
+  localparam int unsigned ShapeCellLength = 1;
+  localparam int unsigned ShapeFailCluster = 2;
+  localparam int unsigned ShapeLength = 3;
+  localparam int unsigned ShapeBlock = 4;
+  localparam int unsigned ShapeRaw = 5;
 
   lnl_window_if window ();
   lnl_dec_if dec ();
@@ -101,6 +113,52 @@ module lnl_huffman_decoder_formal
     assume (window_count <= LNL_WINDOW_CNT_W'(LNL_WINDOW_BITS));
     assume ((window_count >= LNL_WINDOW_CNT_W'(LNL_WINDOW_VIEW))
         || ((window_bits >> window_count) == '0));
+  end
+
+  // First codeword of the view against the fail-cluster codeword
+  logic [Lengths-1:0] first_code;
+  logic               fail_cluster_first;
+  logic               step_go;
+  logic               raw_go;
+
+  always_comb begin
+    for (int i = 0; i < Lengths; i++) begin
+      first_code[Lengths-1-i] = window_bits[i];
+    end
+  end
+
+  assign fail_cluster_first = ((first_code & tables.fail_cluster_mask) == tables.fail_cluster_code);
+  assign step_go = go && (op == LNL_DEC_STEP);
+  assign raw_go = go && ((op == LNL_DEC_RAW32) || (op == LNL_DEC_RAW64));
+
+  // One row shape per task
+  always_comb begin
+    case (SHAPE)
+      ShapeCellLength: assume (step_go && (mode == LNL_MODE_CELL) && !fail_cluster_first);
+      ShapeFailCluster: assume (step_go && (mode == LNL_MODE_CELL) && fail_cluster_first);
+      ShapeLength: assume (step_go && (mode == LNL_MODE_LENGTH));
+      ShapeBlock: assume (step_go && (mode == LNL_MODE_BLOCK));
+      ShapeRaw: assume (!step_go);
+      default: ;
+    endcase
+    assume ((blocks_left >= LNL_BLOCK_CNT_W'(LEFT_MIN))
+        && (blocks_left <= LNL_BLOCK_CNT_W'(LEFT_MAX)));
+  end
+
+  // Every slot taken, and a fail-block codeword at every slot that can hold one
+  for (genvar k = 0; k < LNL_ROW_CODES; k++) begin : g_slot_cover
+    always_comb begin
+      c_taken : cover (dec.taken == LNL_ROW_CODES'((1 << (k + 1)) - 1));
+      c_fail_block : cover (dec.taken[k] && dec.fail_block[k]);
+      c_fail_block_complete : cover (dec.taken[k] && dec.fail_block[k] && dec.complete);
+    end
+  end
+
+  always_comb begin
+    c_invalid : cover (dec.invalid);
+    c_starved : cover (window.starved);
+    c_held_by_room : cover (step_go && !room && !dec.take && !window.starved && !dec.invalid);
+    c_raw_take : cover (raw_go && dec.take);
   end
 
 endmodule

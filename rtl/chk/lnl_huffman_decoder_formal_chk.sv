@@ -21,6 +21,7 @@ module lnl_huffman_decoder_formal_chk
     input logic          [ LNL_WINDOW_VIEW-1:0]                      window_bits,
     input logic          [LNL_WINDOW_CNT_W-1:0]                      window_count,
     input logic          [   LNL_CONSUME_W-1:0]                      consume,
+    input logic          [   LNL_WINDOW_VIEW:0]                      consume_sel,
     input logic                                                      starved,
     input logic          [LNL_MAX_CODE_LEN-1:0][LNL_LEN_COUNT_W-1:0] len_count,
     input logic          [     LNL_INDEX_W-1:0]                      fail_cluster,
@@ -191,6 +192,81 @@ module lnl_huffman_decoder_formal_chk
   assign exp_starved = (raw_go && !raw_ready) || (step_go && !exp_taken[0] && !exp_invalid
       && (room || !((mode == LNL_MODE_LENGTH) || (mode == LNL_MODE_BLOCK && blocks_left == 1))));
 
+  // Bit account from the outputs alone: each taken slot holds the canonical
+  // codeword of its index and then its raw block, the slots follow one another
+  // from view bit 0, and the bits consumed are exactly the taken ones
+  logic [  Slots-1:0][OffsetW-1:0] slot_start;
+  logic [  Slots-1:0][OffsetW-1:0] slot_code_len;
+  logic [  Slots-1:0]              slot_code_ok;
+  logic [  Slots-1:0]              slot_block_ok;
+  logic [  Slots-1:0]              slot_is_block;
+  logic [  Slots-1:0]              slot_index_ok;
+  logic [OffsetW-1:0]              taken_end;
+  logic [OffsetW-1:0]              account;
+  logic                            taken_prefix;
+
+  always_comb begin
+    logic [OffsetW-1:0] offset;
+    logic [PaddedBits-1:0] shifted;
+    logic [Lengths-1:0] view_code;
+    logic [CodeW-1:0] codeword;
+    offset = '0;
+    taken_end = '0;
+    taken_prefix = 1'b1;
+    for (int k = 0; k < Slots; k++) begin
+      slot_start[k] = offset;
+      slot_code_len[k] = '0;
+      codeword = '0;
+      for (int l = 1; l <= Lengths; l++) begin
+        if ((CodeW'(index[k]) >= base[l]) && (CodeW'(index[k]) < base[l] + CodeW'(len_count[l-1])))
+            begin
+          slot_code_len[k] = OffsetW'(l);
+          codeword = first[l] + CodeW'(index[k]) - base[l];
+        end
+      end
+      slot_index_ok[k] = (CodeW'(index[k]) < symbols);
+      shifted = padded >> offset;
+      for (int i = 0; i < Lengths; i++) begin
+        view_code[Lengths-1-i] = shifted[i];
+      end
+      slot_code_ok[k] = (CodeW'(view_code >> (OffsetW'(Lengths) - slot_code_len[k])) == codeword);
+      slot_block_ok[k] = (raw_block[k] == LNL_BLOCK_BITS'(shifted >> slot_code_len[k]));
+      slot_is_block[k] = (mode == LNL_MODE_BLOCK) || ((mode == LNL_MODE_CELL) && (k > 0)
+          && fail_cluster_flag);
+      offset = offset + slot_code_len[k] + (fail_block_flag[k] ? OffsetW'(LNL_BLOCK_BITS) : '0);
+      if (taken[k]) begin
+        taken_end = offset;
+      end
+      if (k > 0 && taken[k] && !taken[k-1]) begin
+        taken_prefix = 1'b0;
+      end
+    end
+  end
+
+  assign account = (step_go && take) ? taken_end : ((raw_go && take) ? OffsetW'(raw_bits) : '0);
+
+  always_comb begin
+    if (profile_ok && request_ok) begin
+      a_account_consume : assert final (OffsetW'(consume) == account);
+      a_account_prefix : assert final (taken_prefix);
+      a_account_take : assert final (!step_go || (take == taken[0]));
+      a_account_within : assert final (LNL_WINDOW_CNT_W'(consume) <= window_count);
+      a_account_select : assert final (consume_sel == ((LNL_WINDOW_VIEW + 1)'(1) << consume));
+    end
+  end
+
+  for (genvar k = 0; k < Slots; k++) begin : g_account
+    always_comb begin
+      if (profile_ok && request_ok && step_go && taken[k]) begin
+        a_account_index : assert final (slot_index_ok[k]);
+        a_account_code : assert final (slot_code_ok[k]);
+        a_account_fail_block :
+        assert final (fail_block_flag[k] == (slot_is_block[k] && (index[k] == fail_block)));
+        a_account_block : assert final (!fail_block_flag[k] || slot_block_ok[k]);
+      end
+    end
+  end
+
   // The decoder has no clock, so we check settled values with deferred
   // immediate assertions
   always_comb begin
@@ -246,6 +322,7 @@ bind lnl_huffman_decoder lnl_huffman_decoder_formal_chk u_formal_chk (
     .window_bits      (window.bits),
     .window_count     (window.count),
     .consume          (window.consume),
+    .consume_sel      (window.consume_sel),
     .starved          (window.starved),
     .len_count        (profile.active.len_count),
     .fail_cluster     (profile.active.fail_cluster),

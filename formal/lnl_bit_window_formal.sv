@@ -121,12 +121,38 @@ module lnl_bit_window_formal
     end
   end
 
+  // Stream pointer: bits delivered to the window and bits the decoder took,
+  // counted from the session start, with the watched bit's stream position
+  localparam int unsigned PointerW = 16;
+
+  logic [PointerW-1:0] delivered;
+  logic [PointerW-1:0] pointer;
+  logic [PointerW-1:0] token_position;
+  logic [PointerW-1:0] token_offset;
+
+  assign token_offset = token_position - pointer;
+
+  always_ff @(posedge clk) begin
+    if (rst || start) begin
+      delivered <= '0;
+      pointer   <= '0;
+    end else begin
+      delivered <= delivered + PointerW'(moved) * PointerW'(WORD_W);
+      pointer   <= pointer + PointerW'(consume);
+    end
+    if (!tracking && catch_token) begin
+      token_position <= delivered + PointerW'(watch_lane) * PointerW'(WORD_W) +
+          PointerW'(watch_bit);
+    end
+  end
+
   // Window internals that make the argument inductive
   always_comb begin
     if (started && !rst) begin
       a_token_stored : assert (!tracking || (u_window.buffer[distance[6:0]] == token));
       a_padding_stored : assert ((u_window.buffer >> model_count) == '0);
       a_count_range : assert (model_count <= CountW'(LNL_WINDOW_BITS));
+      a_pointer_distance : assert (!tracking || (token_offset == PointerW'(distance)));
     end
   end
 
@@ -140,6 +166,12 @@ module lnl_bit_window_formal
           || (window.bits[distance[5:0]] == token));
       a_padding :
       assert ((model_count >= CountW'(LNL_WINDOW_VIEW)) || ((window.bits >> model_count) == '0));
+      // The window holds exactly the bits between the pointer and the delivered
+      // count, and view bit n is stream bit pointer + n
+      a_pointer_count : assert (PointerW'(window.count) == delivered - pointer);
+      a_pointer_view :
+      assert (!tracking || (token_offset >= PointerW'(LNL_WINDOW_VIEW))
+          || (window.bits[token_offset[5:0]] == token));
     end
   end
 

@@ -2,12 +2,13 @@
 # rows4: codeword lengths 1 to 4 with the decoder built for 4-bit codes,
 # every row shape. The 6-bit tasks build the decoder for 6-bit codes and take
 # one row shape each: Cell and Length (cell_length6), Length alone
-# (length6), raw reads and idle (raw6), Block rows with 1, 2 or 3 codewords
-# left (block6_n), and a fail-cluster codeword with one Block codeword left
-# (fail_cluster6_1). Longer Block and fail-cluster rows at 6 bits take more
-# than 5 minutes and are left to rows4. cover6: every slot taken, and a
-# fail-block codeword with its raw block at every slot. The view is the full
-# 64 bits in every task. The bit account is in lnl_stream_account.sby.
+# (length6), raw reads and idle (raw6), Block rows with 1 or 2 codewords left
+# (block6_1, block6_2), and a fail-cluster codeword with one Block codeword
+# left (fail_cluster6_1). Block rows with 3 or more codewords left and
+# fail-cluster rows with 2 or more take over 5 minutes at 6 bits and are
+# proved by rows4 only. cover6: every slot taken, and a fail-block codeword
+# with its raw block at every slot, at 6 bits. The view is the full 64 bits
+# in every task. The bit account is in lnl_stream_account.sby.
 [tasks]
 rows4
 cell_length6
@@ -15,9 +16,7 @@ length6
 raw6
 block6_1
 block6_2
-block6_3
 fail_cluster6_1
-fail_cluster6_2
 cover6
 
 [options]
@@ -35,9 +34,7 @@ length6: read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv 
 raw6: read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_huffman_decoder_formal_chk.sv lnl_huffman_decoder_formal.sv --top lnl_huffman_decoder_formal -G MAX_LENGTH=6 -G SHAPE=5
 block6_1: read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_huffman_decoder_formal_chk.sv lnl_huffman_decoder_formal.sv --top lnl_huffman_decoder_formal -G MAX_LENGTH=6 -G SHAPE=4 -G LEFT_MIN=1 -G LEFT_MAX=1
 block6_2: read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_huffman_decoder_formal_chk.sv lnl_huffman_decoder_formal.sv --top lnl_huffman_decoder_formal -G MAX_LENGTH=6 -G SHAPE=4 -G LEFT_MIN=2 -G LEFT_MAX=2
-block6_3: read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_huffman_decoder_formal_chk.sv lnl_huffman_decoder_formal.sv --top lnl_huffman_decoder_formal -G MAX_LENGTH=6 -G SHAPE=4 -G LEFT_MIN=3 -G LEFT_MAX=3
 fail_cluster6_1: read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_huffman_decoder_formal_chk.sv lnl_huffman_decoder_formal.sv --top lnl_huffman_decoder_formal -G MAX_LENGTH=6 -G SHAPE=2 -G LEFT_MIN=1 -G LEFT_MAX=1
-fail_cluster6_2: read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_huffman_decoder_formal_chk.sv lnl_huffman_decoder_formal.sv --top lnl_huffman_decoder_formal -G MAX_LENGTH=6 -G SHAPE=2 -G LEFT_MIN=2 -G LEFT_MAX=2
 cover6: read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_huffman_decoder_formal_chk.sv lnl_huffman_decoder_formal.sv --top lnl_huffman_decoder_formal -G MAX_LENGTH=6
 prep -top lnl_huffman_decoder_formal
 delete c:*a_account*

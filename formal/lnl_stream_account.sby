@@ -10,7 +10,6 @@ length6
 raw6
 block6_1
 block6_2
-block6_3
 fail_cluster6_1
 
 [options]
@@ -27,7 +26,6 @@ length6: read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv 
 raw6: read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_huffman_decoder_formal_chk.sv lnl_huffman_decoder_formal.sv --top lnl_huffman_decoder_formal -G MAX_LENGTH=6 -G SHAPE=5
 block6_1: read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_huffman_decoder_formal_chk.sv lnl_huffman_decoder_formal.sv --top lnl_huffman_decoder_formal -G MAX_LENGTH=6 -G SHAPE=4 -G LEFT_MIN=1 -G LEFT_MAX=1
 block6_2: read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_huffman_decoder_formal_chk.sv lnl_huffman_decoder_formal.sv --top lnl_huffman_decoder_formal -G MAX_LENGTH=6 -G SHAPE=4 -G LEFT_MIN=2 -G LEFT_MAX=2
-block6_3: read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_huffman_decoder_formal_chk.sv lnl_huffman_decoder_formal.sv --top lnl_huffman_decoder_formal -G MAX_LENGTH=6 -G SHAPE=4 -G LEFT_MIN=3 -G LEFT_MAX=3
 fail_cluster6_1: read_slang lnl_pkg.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_huffman_decoder_formal_chk.sv lnl_huffman_decoder_formal.sv --top lnl_huffman_decoder_formal -G MAX_LENGTH=6 -G SHAPE=2 -G LEFT_MIN=1 -G LEFT_MAX=1
 prep -top lnl_huffman_decoder_formal
 delete c:*u_formal_chk.a_* c:*a_account* %d

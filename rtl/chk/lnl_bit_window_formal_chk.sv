@@ -70,6 +70,31 @@ module lnl_bit_window_formal_chk
     end
   end
 
+  // Stream pointer: bits delivered and bits taken since the session start,
+  // with the watched bit's stream position
+  localparam int unsigned PointerW = 16;
+
+  logic [PointerW-1:0] delivered;
+  logic [PointerW-1:0] pointer;
+  logic [PointerW-1:0] token_position;
+  logic [PointerW-1:0] token_offset;
+
+  assign token_offset = token_position - pointer;
+
+  always_ff @(posedge clk) begin
+    if (rst || start) begin
+      delivered <= '0;
+      pointer   <= '0;
+    end else begin
+      delivered <= delivered + PointerW'(moved) * PointerW'(WORD_W);
+      pointer   <= pointer + PointerW'(consume);
+    end
+    if (catch_token) begin
+      token_position <= delivered + PointerW'(watch_lane) * PointerW'(WORD_W) +
+          PointerW'(watch_bit);
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -80,6 +105,11 @@ module lnl_bit_window_formal_chk
   a_token_in_view :
   assert property ((tracking && distance < CountW'(LNL_WINDOW_VIEW))
       |-> bits[distance[5:0]] == token);
+  a_pointer_count :
+  assert property (PointerW'(count) == delivered - pointer);
+  a_pointer_view :
+  assert property ((tracking && token_offset < PointerW'(LNL_WINDOW_VIEW))
+      |-> bits[token_offset[5:0]] == token);
 
 endmodule
 

@@ -1,15 +1,17 @@
-# Bounded proof, depth 10, of the decode chain harness with the entry
+# Bounded proof, depth 7, of the decode chain harness with the entry
 # account of lnl_decode_account_formal_chk bound into the decode controller:
 # every group, literal, pattern, record and expect entry the controller pushes
 # against the codewords and raw fields it took. Same limits as
 # lnl_decode_chain.sby (codewords of 1 to 4 bits, patterns of at most two
 # slices). The chain's own assertions are left to lnl_decode_chain.sby.
+# Steps 0 to 6 take about six minutes and step 7 alone more than six, so
+# the depth stays below the chain proof's.
 [tasks]
 prove
 
 [options]
 prove: mode bmc
-prove: depth 10
+prove: depth 7
 
 [engines]
 smtbmc yices

@@ -4,7 +4,7 @@
 # against the codewords and raw fields it took. Same limits as
 # lnl_decode_chain.sby (codewords of 1 to 4 bits, patterns of at most two
 # slices). The chain's own assertions are left to lnl_decode_chain.sby.
-# Steps 0 to 6 take about six minutes and step 7 alone more than six, so
+# Steps 0 to 6 take about five minutes and step 7 alone more than six, so
 # the depth stays below the chain proof's.
 [tasks]
 prove

@@ -35,7 +35,7 @@ test: cloud
 # Each of these keeps its own build folder, so they can run side by side
 ci:
 	$(MAKE) lint elab
-	$(MAKE) -j4 --output-sync=target test coverage formal mutants
+	$(MAKE) -j4 --output-sync=target test coverage formal mutants-ci
 
 .PHONY: mutants mutants-ci mutants-check
 
@@ -47,9 +47,12 @@ MUTANT_ARGS = --jobs $(MUTANT_JOBS) $(if $(filter 1,$(RECORD)),--record)
 mutants: cloud
 	LNL_BUILD_DIR=$(CURDIR)/build/mut $(PY) dv/mutants/mutants.py run $(MUTANT_ARGS)
 
+# The CI subset runs each listed row against the test that caught it, so it
+# fits beside the other CI targets; make mutants runs every row against every
+# test up to the top level
 mutants-ci: cloud
 	LNL_BUILD_DIR=$(CURDIR)/build/mut_ci $(PY) dv/mutants/mutants.py run \
-	  --subset dv/mutants/ci_rows.txt $(MUTANT_ARGS)
+	  --catching-only --subset dv/mutants/ci_rows.txt $(MUTANT_ARGS)
 
 mutants-check:
 	$(PY) dv/mutants/mutants.py check

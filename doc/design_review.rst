@@ -288,3 +288,78 @@ end to end. Each finding got its change and a test that fails without it.
        testbench drives and checks its ports and checker outputs only.
      - test_decode_controller.py, and the unit tests that use the common
        package (capture, sequencer, compactor, failure log)
+
+Review of the in-field build's code
+-----------------------------------
+
+The in-field build's RTL and testbench were read after they first ran end to
+end. Each finding got its change and a test that fails without it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - arvalid was built from logic. A request loaded in the cycle the session
+       ended was withdrawn through stop and ended, and the output was masked
+       by reset, so a raised request could fall before arready.
+     - Serious
+     - arvalid, rready, arid, araddr and arlen are flops. The end is taken
+       from the registered stop and ended, so nothing is loaded after it. A
+       burst decided in the end cycle rises in the next cycle and is owed
+       and drained like any other.
+     - test_axi_reader.py::test_end_around_request_load_with_slow_arready,
+       ::test_request_decided_at_end_is_drained,
+       ::test_no_request_decided_after_end,
+       ::test_request_held_through_drain_limit,
+       test_top_infield.py::test_infield_abort_around_request_load and
+       ::test_infield_request_held_past_drain_limit, the AXI checker and
+       formal/lnl_axi_reader.sby
+   * - 2
+     - pslverr was an OR of two flops and pready was masked by reset.
+     - Minor
+     - pready, pslverr and prdata are the register file's answer flops. The
+       one-wait-state rule is unchanged.
+     - test_regfile.py::test_apb_slave, the APB checker,
+       test_top_infield.py::test_infield_bus_outputs_change_at_clock_edges_only
+   * - 3
+     - STREAM_DRAIN and the stream descriptor could be rewritten during a
+       drain, and the reader used the new limit at once.
+     - Minor
+     - The STREAM registers refuse writes with PSLVERR while the reader
+       drains as well as while a session runs.
+     - test_regfile.py::test_regfile[infield],
+       test_top_infield.py::test_infield_stream_registers_locked_in_session_and_drain
+   * - 4
+     - With a burst length of 32 the reader could request only with an empty
+       prefetch FIFO and nothing owed, so bus latency showed as underruns at
+       short delivery periods.
+     - Serious
+     - The burst length is at most half the prefetch depth (16), and
+       STREAM_BURST refuses 17 to 32. The specification gives the memory
+       latency under which no underrun can occur.
+     - test_axi_reader.py::test_longest_burst_at_shortest_period_without_underrun
+       and ::test_latency_bound_with_every_point_needed,
+       test_top_infield.py::test_infield_longest_burst_at_shortest_period,
+       test_regs_header.py::test_stream_limits_match_package
+   * - 5
+     - The in-field testbench kept its own copy of the tester monitor, and the
+       two testbench tops repeated their clock and partition set-up, so a fix
+       in one could miss the other.
+     - Minor
+     - One monitor with the builds' differences as a flag and a case field,
+       and one bench (clock, partition, monitor, cycle watchdog) used by both
+       tops.
+     - test_top_bringup.py, test_top_sessions.py, test_top_cloud.py and
+       test_top_infield.py, all at zero deviation
+   * - 6
+     - The decode controller and the decode queues named their local
+       parameters in CamelCase, the other units in upper case.
+     - Minor
+     - Module-level constants are upper case in every unit.
+     - make lint

@@ -94,25 +94,49 @@ stall:
 session-time:
 	$(PY) dv/top_infield/session_time.py
 
-.PHONY: gate
+.PHONY: gate gate-infield
 
 NETLIST := build/synth/$(TOP_TESTER).v
+NETLIST_INFIELD := build/synth_infield/$(TOP_INFIELD).v
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+# Simulation models of macros in the netlists: those named fakeregfile* in the
+# RTL lists, plus any given in GATE_MODELS
+gate_models = $(shell grep -E '(^|/)fakeregfile[^/]*$$' $(1)) $(GATE_MODELS)
 
 $(NETLIST): $(shell cat $(F_TESTER)) syn/synth.tcl
 	$(MAKE) synth
 
-# Reset from unknown state and IDCODE in Icarus, then one session in Verilator
-gate: $(NETLIST)
+$(NETLIST_INFIELD): $(shell cat $(F_INFIELD)) syn/synth.tcl syn/synth_infield.tcl
+	$(MAKE) synth-infield
+
+# Reset from unknown state in Icarus, which must print TEST PASSED:
+# $(call gate_reset,testbench,netlist,RTL file list)
+define gate_reset
 	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
-	rm -f build/gate/reset.vvp build/gate/reset.log
+	@test -s $(2) || { echo "no netlist $(2)" >&2; exit 1; }
+	rm -f build/gate/$(1).vvp build/gate/$(1).log
 	mkdir -p build/gate
-	iverilog -g2012 -o build/gate/reset.vvp -s lnl_tb_gate_reset dv/gate/lnl_tb_gate_reset.sv \
-	  $(NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
-	vvp -n build/gate/reset.vvp > build/gate/reset.log; status=$$?; cat build/gate/reset.log; \
-	  test $$status -eq 0 && grep -q '^TEST PASSED' build/gate/reset.log && \
-	  ! grep -q 'TEST FAILED' build/gate/reset.log
-	$(PY) dv/gate/run_top_case.py top_c1_l8_single_chain
+	iverilog -g2012 -o build/gate/$(1).vvp -s $(1) dv/gate/$(1).sv $(2) \
+	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v $(call gate_models,$(3))
+	vvp -n build/gate/$(1).vvp > build/gate/$(1).log; status=$$?; cat build/gate/$(1).log; \
+	  test $$status -eq 0 && grep -q '^TEST PASSED' build/gate/$(1).log && \
+	  ! grep -q 'TEST FAILED' build/gate/$(1).log
+endef
+
+# Tester netlist: reset and IDCODE in Icarus, then two sessions in Verilator,
+# the second with X chains and compare unloads
+gate: $(NETLIST) cloud
+	$(call gate_reset,lnl_tb_gate_reset,$(NETLIST),$(F_TESTER))
+	$(PY) dv/gate/run_top_case.py top_c1_l8_single_chain \
+	  $(addprefix --model ,$(GATE_MODELS))
+	$(PY) dv/gate/run_top_case.py top_c255_l16_dense_failed_clusters --x-chains \
+	  $(addprefix --model ,$(GATE_MODELS))
+
+# In-field netlist: reset and register reads in Icarus, then one session
+gate-infield: $(NETLIST_INFIELD) cloud
+	$(call gate_reset,lnl_tb_gate_reset_infield,$(NETLIST_INFIELD),$(F_INFIELD))
+	$(PY) dv/gate/run_top_case.py --build infield infield_c130_l24_stream \
+	  $(addprefix --model ,$(GATE_MODELS))
 
 .PHONY: coverage
 

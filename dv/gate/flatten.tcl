@@ -1,19 +1,19 @@
-# Netlist with the cells' Liberty functions inlined, for Verilator
+# Netlist with the cells' Liberty functions inlined, for Verilator. The caller
+# names the top, the netlist and the output in LNL_GATE_TOP, LNL_GATE_NETLIST
+# and LNL_GATE_FLAT.
 yosys -import
 
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-set out build/gate
-
-foreach lib [list \
-  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz] {
-  read_liberty -ignore_miss_func $lib_dir/$lib
+source syn/asap7_libs.tcl
+foreach lib $libs {
+  read_liberty -ignore_miss_func $lib
 }
-read_verilog build/synth/lnl_top_tester.v
-hierarchy -check -top lnl_top_tester
+
+read_verilog $::env(LNL_GATE_NETLIST)
+
+# read_liberty skips the clock-gate cells, whose function is a state table, so
+# they stay instances like the macros (fakeregfile_64x64) and are simulated from
+# their own models
+hierarchy -top $::env(LNL_GATE_TOP)
 flatten
 opt_clean -purge
-write_verilog -noattr $out/lnl_top_tester_flat.v
+write_verilog -noattr $::env(LNL_GATE_FLAT)

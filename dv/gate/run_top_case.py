@@ -1,4 +1,4 @@
-"""One top-level session case on the synthesized netlist, in Verilator."""
+"""One top-level session case on a synthesized netlist, in Verilator."""
 
 import argparse
 import json
@@ -10,66 +10,106 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 from dv import sim  # noqa: E402
 
 OUT = ROOT / "build" / "gate"
-NETLIST = ROOT / "build" / "synth" / "lnl_top_tester.v"
-FLAT = OUT / "lnl_top_tester_flat.v"
+CASES = ROOT / "dv" / "tests" / "cases"
+
+# Library cells that Yosys can't inline from Liberty, simulated from our own model
+CELL_MODELS = [ROOT / "dv" / "gate" / "ICGx1_ASAP7_75t_R.sv"]
+
+BUILDS = {
+    "tester": dict(top="lnl_top_tester", netlist=ROOT / "build" / "synth" / "lnl_top_tester.v",
+                   file_list="rtl/lnl_tester.f", testbench="lnl_tb_top", testbench_list="dv/top/lnl_tb.f",
+                   synth="make synth"),
+    "infield": dict(top="lnl_top_infield", netlist=ROOT / "build" / "synth_infield" / "lnl_top_infield.v",
+                    file_list="rtl/lnl_infield.f", testbench="lnl_tb_infield_top",
+                    testbench_list="dv/top_infield/lnl_tb_infield.f", synth="make synth-infield"),
+}
 
 
-def generate(name):
-    spec = json.loads((ROOT / "dv" / "tests" / "cases" / "top_sessions.json").read_text())[name]
+def macro_models(file_list):
+    """Simulation models of the platform macros that the netlist instantiates, from the RTL list."""
+    return [path for path in sim.file_list(file_list) if pathlib.Path(path).stem.startswith("fakeregfile")]
+
+
+def tester_case(name):
+    import test_top_sessions
+    spec = test_top_sessions.CASES[name]
+    out = test_top_sessions.write_case(spec, OUT / "cases" / name)
+    return spec, out
+
+
+def infield_case(name):
+    from dv.top_infield import lnl_tb_infield_cases
+    spec = json.loads((CASES / "top_infield.json").read_text())[name]
     out = OUT / "cases" / name
-    args = [sys.executable, "-m", "lnl_model.cases", "top", "--seed", str(spec["seed"]),
-            "--chains", str(spec["chains"]), "--length", str(spec["length"]),
-            "--patterns", str(spec["patterns"]), "--capture", "cloud", "--out", str(out)]
-    for flag in ("lbist", "setup", "hold"):
-        if flag in spec:
-            args += [f"--{flag}", str(spec[flag])]
-    for flag in ("swap", "compare", "fail_last"):
-        if spec.get(flag):
-            args.append("--" + flag.replace("_", "-"))
-    if spec.get("x_chains"):
-        sys.exit(f"{name}: X chains are not handled here")
-    subprocess.run(args, cwd=ROOT / "dv" / "model", check=True)
-    return out
+    lnl_tb_infield_cases.write_case(spec, out)
+    return spec, out
 
 
-def flatten():
-    if FLAT.exists() and FLAT.stat().st_mtime > NETLIST.stat().st_mtime:
+def flatten(build, flat):
+    netlist = build["netlist"]
+    if flat.exists() and flat.stat().st_mtime > netlist.stat().st_mtime:
         return
-    subprocess.run(["yosys", "-q", "-l", str(OUT / "flatten.log"), "-c",
-                    str(ROOT / "dv" / "gate" / "flatten.tcl")],
-                   cwd=ROOT, check=True, env={**os.environ, "TMPDIR": "/tmp"})
+    env = {**os.environ, "TMPDIR": "/tmp", "LNL_GATE_TOP": build["top"], "LNL_GATE_NETLIST": str(netlist),
+           "LNL_GATE_FLAT": str(flat)}
+    subprocess.run(["yosys", "-q", "-l", str(flat.with_suffix(".log")), "-c",
+                    str(ROOT / "dv" / "gate" / "flatten.tcl")], cwd=ROOT, check=True, env=env)
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("case", nargs="?", default="top_c1_l8_single_chain")
+    parser.add_argument("case")
+    parser.add_argument("--build", choices=sorted(BUILDS), default="tester")
     parser.add_argument("--seed", type=int, default=3)
+    parser.add_argument("--x-chains", action="store_true", help="require X chains and compare unloads")
+    parser.add_argument("--model", action="append", default=[], help="extra simulation model")
     args = parser.parse_args()
-    if not NETLIST.exists():
-        sys.exit("no netlist: run make synth")
+    build = BUILDS[args.build]
+    if not build["netlist"].exists():
+        sys.exit(f"no netlist {build['netlist']}: run {build['synth']}")
     OUT.mkdir(parents=True, exist_ok=True)
 
     start = time.monotonic()
-    case = generate(args.case)
-    flatten()
-    subprocess.run(["make", "-s", "-C", str(ROOT / "dv" / "cloud"), f"OUT={OUT / 'cloud'}"],
-                   check=True)
+    if args.build == "tester":
+        spec, case = tester_case(args.case)
+    else:
+        spec, case = infield_case(args.case)
+    if args.x_chains:
+        if not spec.get("compare"):
+            sys.exit(f"{args.case} has no compare unload")
+        import test_top_sessions
+        chains = test_top_sessions.x_chains(spec["chains"]) if spec.get("x_chains") == "auto" else []
+        if not chains:
+            sys.exit(f"{args.case} has no X chains")
+        print(f"X chains {chains}, masked by the case", flush=True)
+
+    flat = OUT / f"{build['top']}_flat.v"
+    flatten(build, flat)
+    models = [str(path) for path in CELL_MODELS] + macro_models(build["file_list"]) + args.model
+    for model in models:
+        if not pathlib.Path(model).exists():
+            sys.exit(f"no simulation model {model}")
+
+    # Binaries go under build/gate beside the flat netlist
     sim.BUILD = OUT
-    binary = sim.build("top_netlist", "lnl_tb_top",
-                       [str(FLAT)] + sim.file_list("dv/top/lnl_tb.f"),
+    binary = sim.build(f"{args.build}_netlist", build["testbench"],
+                       [str(flat)] + models + sim.file_list(build["testbench_list"]),
                        extra=["--timescale", "1ns/1ps", "-Wno-UNOPTFLAT"])
     built = time.monotonic()
     print(f"built in {built - start:.0f} s", flush=True)
 
-    out = sim.run(binary, [f"+case={case}", "+scenario=normal",
-                           f"+cloud_table={OUT / 'cloud' / 'cloud_gates.txt'}"],
-                  timeout=3600, seed=args.seed)
+    if args.build == "tester":
+        from dv.top import lnl_tb_run
+        out = lnl_tb_run.run_case(binary, case, timeout=3600, seed=args.seed)
+    else:
+        from dv.top_infield import lnl_tb_infield_run
+        out = lnl_tb_infield_run.run_case(binary, case, timeout=3600, seed=args.seed)
     print(out[-2000:])
-    print(f"ran in {time.monotonic() - built:.0f} s")
+    print(f"{args.build} netlist, {args.case}: passed in {time.monotonic() - built:.0f} s")
 
 
 if __name__ == "__main__":

@@ -1,11 +1,314 @@
 Test plan
 =========
 
-Every test runs under pytest from dv/tests and drives a Verilator testbench,
-the reference model, or both. Expected values come from the reference model in
+The tests of ``make test`` run under pytest from dv/tests and drive a
+Verilator testbench, the reference model, or both. Expected values come from the reference model in
 dv/model or from a model written into the test from the interface
 specification, never from the design. Random tests use fixed seeds, and the
 seeds and case parameters live in dv/tests/cases.
+
+Requirements and their tests
+----------------------------
+
+The tables below take each verification requirement in turn and name the
+test that shows it and the make target that runs it. A test is named as
+file::function under dv/tests, with the case in brackets where the function
+is parametrized. Where a property is proved, the proof is named by its .sby
+file in formal/.
+
+Models of the outside world
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Shown by
+     - Target
+   * - Tester (dv/top/lnl_tb_tester.sv): drives the channels on the model's
+       ticks and compares chan_out on the enabled outputs only
+     - test_top_sessions.py::test_top_session (every case),
+       test_top_bringup.py::test_top_bringup_catches_a_wrong_response
+       (one flipped expected bit must fail the run)
+     - ``make test``
+   * - Partition (dv/top/lnl_tb_partition.sv): 256 chains whose capture logic
+       is the Yosys netlist of dv/cloud, with four X sources that take fresh
+       random values at every capture
+     - test_top_cloud.py::test_top_cloud_rtl_table_and_kyupy_agree,
+       test_top_cloud.py::test_top_cloud_x_sources_reach_only_listed_chains,
+       test_top_sessions.py::test_top_hidden_x_keeps_signature
+     - ``make test``
+   * - AXI memory with injected errors (dv/top_infield/lnl_tb_axi_memory.sv)
+     - test_top_infield.py::test_infield_error (SLVERR, DECERR, early and
+       missing RLAST, underrun), test_top_infield.py::test_infield_bus_error_timing_independent_of_latency,
+       test_top_infield.py::test_infield_lost_beat_never_holds_done
+     - ``make test``
+   * - JTAG driver (dv/top/lnl_tb_jtag_pkg.sv) and APB driver
+       (dv/top_infield/lnl_tb_apb_pkg.sv)
+     - Every tester-build and in-field top-level test, in particular
+       test_top_sessions.py::test_top_register_rules_during_session and
+       test_top_infield.py::test_infield_register_rules
+     - ``make test``
+
+Reference model
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Shown by
+     - Target
+   * - Encoder: cell selection by hit count
+     - test_model_encoder.py::test_cells_chosen_by_hit_count
+     - ``make test``
+   * - Encoder: failed clusters
+     - test_model_encoder.py::test_failed_cluster_exactly_where_no_cell_fits,
+       test_model_roundtrip.py::test_raw_blocks_and_forced_failures
+     - ``make test``
+   * - Encoder: group-length quantization
+     - test_model_encoder.py::test_group_is_the_longest_power_of_two
+     - ``make test``
+   * - Decoder
+     - test_model_roundtrip.py::test_round_trip,
+       test_model_roundtrip.py::test_swap_and_masks,
+       test_model_errors.py::test_actions_of_a_small_stream
+     - ``make test``
+   * - Cycle predictor
+     - test_model_predictor.py (every test), test_model_rows.py (hand-worked
+       rows), and every top-level session, which the RTL must match to the
+       cycle
+     - ``make test``
+   * - Compactor
+     - test_model_compactor.py::test_three_outputs_per_chain_and_48_per_output,
+       test_model_compactor.py::test_compaction_is_xor_of_unmasked_chains,
+       test_compactor.py::test_rtl_columns_match_spec
+     - ``make test``
+   * - MISR
+     - test_model_galois.py::test_misr_is_step_plus_inputs,
+       test_prpg_misr.py::test_prpg_misr
+     - ``make test``
+   * - galois: LFSR, phase shifter and MISR as GF(2) maps
+     - test_model_galois.py::test_polynomial_is_primitive,
+       test_model_galois.py::test_step_matrix_has_maximal_order,
+       test_model_galois.py::test_step_matrix_matches_step,
+       test_model_galois.py::test_phase_shifter_matrix_matches_clusters,
+       test_model_galois.py::test_phase_shifter_rank,
+       test_model_galois.py::test_misr_is_step_plus_inputs
+     - ``make test``
+   * - kyupy: good-machine responses of the cloud netlist
+     - test_top_cloud.py::test_top_cloud_rtl_table_and_kyupy_agree. The
+       model's capture in every top-level case comes from kyupy
+       (lnl_model.cloud).
+     - ``make test``
+
+The galois tests check the model's maps. The RTL is held to the same maps by
+test_prpg_misr.py::test_prpg_misr, whose vectors come from equations written
+in the test.
+
+Invariants
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Shown by
+     - Target
+   * - Every care bit reaches its chain cell, and every X bit equals the
+       model's pseudorandom fill
+     - test_top_sessions.py::test_top_session (the monitor compares every
+       loaded cell with the model's load before the first capture of each
+       pattern), test_decode_chain.py::test_model_stream (every slice),
+       test_model_roundtrip.py::test_round_trip (care bits)
+     - ``make test``
+   * - No codeword is lost or duplicated
+     - formal/lnl_decode_chain.sby (bounded, depth 10),
+       formal/lnl_bit_window.sby, test_decode_chain.py::test_model_stream
+       (bits consumed in every cycle against the model), and the same
+       properties as SVA in rtl/chk/lnl_decode_controller_chk.sv in every
+       test that builds the decode chain
+     - ``make formal``, ``make test``
+   * - A masked chain never reaches an output or the MISR
+     - test_compactor.py::test_random_masks_latency_context,
+       test_model_compactor.py::test_masked_chain_never_reaches_an_output,
+       test_top_sessions.py::test_top_hidden_x_keeps_signature (three seeds
+       of X values, one signature), the X-chain case of ``make gate``
+     - ``make test``, ``make gate``
+   * - No gated pulse is shorter than a full period
+     - formal/lnl_clock_gate.sby,
+       test_capture_clock.py::test_bursts_pass_through_and_resets (the
+       domain monitor fails a pulse shorter than a full high phase), and the
+       top-level monitors, which fail a domain_clk edge off a clk edge
+     - ``make formal``, ``make test``
+
+Corner cases
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Shown by
+     - Target
+   * - Chain count not a multiple of 64
+     - test_decode_chain.py::test_last_cluster_width (255, 193, 65 and 1
+       chains), test_top_sessions.py::test_top_session[top_c65_l20_narrow_last_cluster]
+       and the other cases at 193, 255, 117 and 1 chains
+     - ``make test``
+   * - A cluster group crossing a slice and a pattern boundary
+     - test_decode_chain.py::test_crafted_stream[group_crosses_slice_and_pattern],
+       test_decode_controller.py::test_decode_controller[long_group_one_slice_patterns]
+       (one group over more than 1,000 patterns of one slice),
+       test_model_roundtrip.py::test_group_crosses_pattern_boundary
+     - ``make test``
+   * - Raw block bits straddling ingress words
+     - test_window_decoder.py::test_raw_blocks_straddle_words (16-bit words),
+       test_window_decoder.py::test_raw_blocks_straddle_wide_words (64-bit
+       words), test_decode_chain.py::test_crafted_stream[raw_blocks_straddling_words]
+     - ``make test``
+   * - A profile swap with a codeword arriving in the swap cycle
+     - test_window_decoder.py::test_profile_swap_with_codeword_arriving,
+       test_decode_chain.py::test_crafted_stream[swap_codeword_in_swap_cycle]
+     - ``make test``
+   * - Reset during a capture burst
+     - test_top_sessions.py::test_top_core_reset_during_capture,
+       test_top_infield.py::test_infield_reset_mid_capture,
+       test_capture_clock.py::test_bursts_pass_through_and_resets
+     - ``make test``
+   * - The last selectable, inverted cell
+     - test_decode_chain.py::test_crafted_stream[last_cell_inverted] (cell
+       31 is tap 63 inverted), test_prpg_misr.py::test_prpg_misr (every tap,
+       normal and inverted)
+     - ``make test``
+
+Formal properties
+~~~~~~~~~~~~~~~~~
+
+Each proof also exists as concurrent SVA in a bound checker under rtl/chk,
+which runs in the Verilator tests of its unit and of both tops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Proof
+     - Target
+   * - Pulse count of the clock controller
+     - formal/lnl_capture_clock.sby (tasks requests, count and progress,
+       unbounded), SVA in rtl/chk/lnl_capture_clock_formal_chk.sv
+     - ``make formal``
+   * - Glitch freedom of the clock gates
+     - formal/lnl_clock_gate.sby (unbounded, clk a free input), SVA in
+       rtl/chk/lnl_clock_gate_formal_chk.sv
+     - ``make formal``
+   * - Stream conservation through decoder and assembler, at reduced sizes
+     - formal/lnl_decode_chain.sby (codewords of 1 to 4 bits, patterns of at
+       most two slices, bounded at depth 10), formal/lnl_bit_window.sby
+       (16-bit and 64-bit words), formal/lnl_huffman_decoder.sby,
+       formal/lnl_decode_queues.sby (bounded at depth 12),
+       formal/lnl_slice_assembler.sby, formal/lnl_fifo.sby (depths 3 and 4)
+     - ``make formal``
+
+Targets, CI and sign-off
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement
+     - Shown by
+     - Target
+   * - Schedule: zero deviation on every stream word, scan-out bit and
+       capture pulse
+     - test_top_sessions.py::test_top_session,
+       test_top_infield.py::test_infield_session
+     - ``make test``
+   * - Stall overhead at most 20% on the seeded 2% cube sets
+     - test_model_predictor.py::test_stall_target_and_split (model, asserts
+       the 20%), test_top_stall.py::test_stall_overhead (the design's STALLS
+       and SHIFTS against the model at 256 by 1,024)
+     - ``make test``, ``make stall``
+   * - Capture: launch-to-capture spacing of one period, no pulse outside
+       the programmed count
+     - test_top_sessions.py::test_top_session (every pulse against the model,
+       cycle by cycle), test_capture_clock.py::test_bursts_pass_through_and_resets,
+       formal/lnl_capture_clock.sby
+     - ``make test``, ``make formal``
+   * - In-field session time to the model's cycle
+     - dv/top_infield/session_time.py at full size,
+       test_top_infield.py::test_infield_session_time_reduced
+     - ``make session-time``, ``make test``
+   * - Lint, Verilator -Wall and slang on each build, waivers with reasons
+     - syn/lint_waivers.vlt
+     - ``make lint``
+   * - Elaboration: no unintended latch, loop, undriven or multiply driven net
+     - syn/elab.ys, syn/elab_infield.ys
+     - ``make elab``
+   * - Tests directed and random on fixed seeds, with backpressure, errors,
+       reset under traffic, random initial state and assertions on
+     - test_decode_chain.py::test_model_stream[model_backpressure],
+       test_axi_reader.py::test_random_configurations,
+       test_top_infield.py::test_infield_error,
+       test_top_sessions.py::test_top_session_from_random_initial_state,
+       test_top_infield.py::test_infield_random_initial_state, and the
+       reset tests below. Every Verilator build has --assert and the bound
+       checkers.
+     - ``make test``
+   * - Coverage: 90% of lines and branches, exclusions with reasons, every
+       cover point
+     - dv/coverage/report.py, dv/coverage/exclusions.txt
+     - ``make coverage``
+   * - Formal proofs at small sizes
+     - formal/run.sh
+     - ``make formal``
+   * - Planted faults: 30 or more drawn lines, at most two waived
+     - dv/mutants/mutants.tsv, drawn by dv/mutants/draw.sh
+     - ``make mutants``
+   * - Full-size synthesis and timing
+     - syn/synth.tcl, syn/sta.tcl and their in-field versions
+     - ``make synth``, ``make synth-infield``
+   * - The synthesized netlist passes a top-level test, and from X in Icarus
+       leaves reset with every control output known
+     - dv/gate (see Gate level)
+     - ``make gate``, ``make gate-infield``
+
+Resets
+~~~~~~
+
+The tester build has two resets, rst_n for the core and the TAP reset
+(trst_n, or five tck cycles with tms high). The in-field build has rst_n
+alone, which also resets the AXI and APB ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Alone, in mid-traffic
+     - Access in the first cycle after it ends
+   * - Tester core reset
+     - test_top_sessions.py::test_top_core_reset_during_capture,
+       test_top_sessions.py::test_top_core_reset_during_shift,
+       test_top_sessions.py::test_top_core_reset_while_request_in_flight
+     - The same two reset tests and test_top_sessions.py::test_top_access_after_core_reset:
+       a register request whose Update-DR meets the first tck cycle after
+       the release must be refused, and a sync word in the first tick must
+       start nothing
+   * - Tester TAP reset
+     - test_top_sessions.py::test_top_tap_reset_by_trst,
+       test_top_sessions.py::test_top_tap_reset_by_tms (in a running session,
+       which must keep zero deviation),
+       test_top_sessions.py::test_top_tap_reset_while_request_in_flight
+     - The same tests: IDCODE is shifted from the first tck cycle after the
+       TAP reset, then a register read
+   * - In-field rst_n
+     - test_top_infield.py::test_infield_reset_mid_burst,
+       test_top_infield.py::test_infield_reset_mid_capture,
+       test_top_infield.py::test_infield_reset_mid_apb_access
+     - The same tests and test_top_infield.py::test_infield_access_in_first_cycle_after_reset:
+       an APB read with its access phase in cycle 1 and an sm_start in cycle 1
+
+All of these run under ``make test``.
 
 Tester build
 ------------
@@ -64,8 +367,9 @@ Tester build
        rules, the APB4 slave (wait state, PSLVERR, PSTRB), TAP states and
        instructions, TAP reset alone and core reset alone in mid-request
    * - test_model_*.py
-     - Reference model: code, round trip, compactor, galois checks of the
-       LFSR, phase shifter and MISR, predictor rules, hand-worked rows of
+     - Reference model: code, round trip, the encoder's cell choice by hit
+       count, failed clusters and power-of-two groups, compactor, galois
+       checks of the LFSR, phase shifter and MISR, predictor rules, hand-worked rows of
        every shape, the command pipeline, each error kind, abort and the
        watchdog
    * - test_top_*.py
@@ -109,3 +413,49 @@ In-field build
        mid-burst, mid-capture and mid-APB access with an access and an
        sm_start in the first cycle after reset, random initial state, and a
        reduced session of the session-time shape
+
+Gate level
+----------
+
+The gate-level runs take the flat netlists of ``make synth`` and
+``make synth-infield``. The reset check runs in Icarus with the platform's
+cell models, so every flop starts at X and every input is X while rst_n is
+low. The sessions run the top-level testbenches in Verilator on the netlist,
+flattened with the cells' Liberty functions (dv/gate/flatten.tcl). Cells
+without a Liberty function (the clock-gate cells) are simulated from
+dv/gate/ICGx1_ASAP7_75t_R.sv, and macro models are taken from the RTL list (any
+file named fakeregfile*) or from ``GATE_MODELS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What must hold
+     - Target
+   * - lnl_tb_gate_reset (tester, Icarus)
+     - In reset and for 64 cycles after it scan_enable, scan_in, chan_out and
+       domain_clk are known at both clk phases, with the reset values of the
+       Reset section. IDCODE reads back after the TAP reset and after an IR
+       scan.
+     - ``make gate``
+   * - top_c1_l8_single_chain (tester, Verilator)
+     - Zero deviation against the model
+     - ``make gate``
+   * - top_c255_l16_dense_failed_clusters (tester, Verilator)
+     - Zero deviation with X chains 201, 214, 230 and 231 masked and compare
+       unloads, so the masking and the response checker run on gates
+     - ``make gate``
+   * - lnl_tb_gate_reset_infield (in-field, Icarus)
+     - Every output known at both clk phases in reset and after it, scan
+       ports, pready, arvalid, irq and the safety-manager state low, then
+       APB reads of ID and of the reset values of STATUS, SE_TIMING, the
+       stream registers and the interrupt registers, a refused read of an
+       unmapped address and a WATCHDOG write read back, each with one wait
+       state
+     - ``make gate-infield``
+   * - infield_c130_l24_stream (in-field, Verilator)
+     - Zero deviation against the model
+     - ``make gate-infield``
+
+A run fails on a missing netlist or model, on any X that a check sees, on a
+simulator crash, and when TEST PASSED is missing.

@@ -127,10 +127,8 @@ endef
 # the second with X chains and compare unloads
 gate: $(NETLIST) cloud
 	$(call gate_reset,lnl_tb_gate_reset,$(NETLIST),$(F_TESTER))
-	$(PY) dv/gate/run_top_case.py top_c1_l8_single_chain \
-	  $(addprefix --model ,$(GATE_MODELS))
-	$(PY) dv/gate/run_top_case.py top_c255_l16_dense_failed_clusters --x-chains \
-	  $(addprefix --model ,$(GATE_MODELS))
+	$(PY) dv/gate/run_top_case.py top_c1_l8_single_chain top_c255_l16_dense_failed_clusters \
+	  --masked top_c255_l16_dense_failed_clusters $(addprefix --model ,$(GATE_MODELS))
 
 # In-field netlist: reset and register reads in Icarus, then one session
 gate-infield: $(NETLIST_INFIELD) cloud

@@ -442,8 +442,9 @@ file named fakeregfile*) or from ``GATE_MODELS``.
      - Zero deviation against the model
      - ``make gate``
    * - top_c255_l16_dense_failed_clusters (tester, Verilator)
-     - Zero deviation with X chains 201, 214, 230 and 231 masked and compare
-       unloads, so the masking and the response checker run on gates
+     - Zero deviation with compare unloads and the 23 chains (192 to 252)
+       that can hold an X after a capture masked, so the masking and the
+       response checker run on gates
      - ``make gate``
    * - lnl_tb_gate_reset_infield (in-field, Icarus)
      - Every output known at both clk phases in reset and after it, scan

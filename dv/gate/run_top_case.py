@@ -60,12 +60,24 @@ def flatten(build, flat):
                     str(ROOT / "dv" / "gate" / "flatten.tcl")], cwd=ROOT, check=True, env=env)
 
 
+def check_masked(name, spec):
+    """A case that must show masking on gates: X chains inside its chain count and compare unloads."""
+    import test_top_sessions
+    if not spec.get("compare"):
+        sys.exit(f"{name} has no compare unload")
+    chains = test_top_sessions.x_chains(spec["chains"]) if spec.get("x_chains") == "auto" else []
+    if not chains:
+        sys.exit(f"{name} has no X chains")
+    print(f"{name}: X chains {chains}, masked by the case", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("case")
+    parser.add_argument("cases", nargs="+")
     parser.add_argument("--build", choices=sorted(BUILDS), default="tester")
     parser.add_argument("--seed", type=int, default=3)
-    parser.add_argument("--x-chains", action="store_true", help="require X chains and compare unloads")
+    parser.add_argument("--masked", action="append", default=[],
+                        help="one of the cases that must hold X chains and compare unloads")
     parser.add_argument("--model", action="append", default=[], help="extra simulation model")
     args = parser.parse_args()
     build = BUILDS[args.build]
@@ -74,18 +86,13 @@ def main():
     OUT.mkdir(parents=True, exist_ok=True)
 
     start = time.monotonic()
-    if args.build == "tester":
-        spec, case = tester_case(args.case)
-    else:
-        spec, case = infield_case(args.case)
-    if args.x_chains:
-        if not spec.get("compare"):
-            sys.exit(f"{args.case} has no compare unload")
-        import test_top_sessions
-        chains = test_top_sessions.x_chains(spec["chains"]) if spec.get("x_chains") == "auto" else []
-        if not chains:
-            sys.exit(f"{args.case} has no X chains")
-        print(f"X chains {chains}, masked by the case", flush=True)
+    cases = {}
+    for name in args.cases:
+        spec, cases[name] = tester_case(name) if args.build == "tester" else infield_case(name)
+        if name in args.masked:
+            check_masked(name, spec)
+    for name in set(args.masked) - set(cases):
+        sys.exit(f"{name} is not among the cases run")
 
     flat = OUT / f"{build['top']}_flat.v"
     flatten(build, flat)
@@ -99,17 +106,17 @@ def main():
     binary = sim.build(f"{args.build}_netlist", build["testbench"],
                        [str(flat)] + models + sim.file_list(build["testbench_list"]),
                        extra=["--timescale", "1ns/1ps", "-Wno-UNOPTFLAT"])
-    built = time.monotonic()
-    print(f"built in {built - start:.0f} s", flush=True)
+    print(f"built in {time.monotonic() - start:.0f} s", flush=True)
 
     if args.build == "tester":
-        from dv.top import lnl_tb_run
-        out = lnl_tb_run.run_case(binary, case, timeout=3600, seed=args.seed)
+        from dv.top import lnl_tb_run as runner
     else:
-        from dv.top_infield import lnl_tb_infield_run
-        out = lnl_tb_infield_run.run_case(binary, case, timeout=3600, seed=args.seed)
-    print(out[-2000:])
-    print(f"{args.build} netlist, {args.case}: passed in {time.monotonic() - built:.0f} s")
+        from dv.top_infield import lnl_tb_infield_run as runner
+    for name, case in cases.items():
+        began = time.monotonic()
+        out = runner.run_case(binary, case, timeout=3600, seed=args.seed)
+        print(out[-1500:])
+        print(f"{args.build} netlist, {name}: passed in {time.monotonic() - began:.0f} s", flush=True)
 
 
 if __name__ == "__main__":

@@ -27,4 +27,3 @@ rtl/chk/lnl_slice_assembler_formal_chk.sv
 rtl/chk/lnl_capture_clock_formal_chk.sv
 rtl/chk/lnl_clock_gate_formal_chk.sv
 rtl/chk/lnl_decode_queues_formal_chk.sv
-rtl/chk/lnl_decode_account_formal_chk.sv

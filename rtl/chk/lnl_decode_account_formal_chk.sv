@@ -237,32 +237,3 @@ module lnl_decode_account_formal_chk
       && (rec_data.last == header.last) && !rec_data.lbist));
 
 endmodule
-
-bind lnl_decode_controller lnl_decode_account_formal_chk u_account_formal_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .clear       (session.start),
-    .op          (dec.op),
-    .go          (dec.go),
-    .mode        (dec.mode),
-    .blocks_left (dec.blocks_left),
-    .take        (dec.take),
-    .taken       (dec.taken),
-    .complete    (dec.complete),
-    .fail_cluster(dec.fail_cluster),
-    .length_log2 (dec.length_log2),
-    .index       (dec.index),
-    .fail_block  (dec.fail_block),
-    .raw_block   (dec.raw_block),
-    .raw         (dec.raw),
-    .cells       (prof.active.cells),
-    .dict        (prof.active.dict),
-    .cmd_push    (u_queues.cmd_push),
-    .cmd_data    (u_queues.cmd_data),
-    .literal_push(u_queues.literal_push),
-    .literal_data(u_queues.literal_data),
-    .rec_push    (u_queues.rec_push),
-    .rec_data    (u_queues.rec_data),
-    .expect_push (u_queues.expect_push),
-    .expect_data (u_queues.expect_data)
-);

@@ -210,12 +210,17 @@ def line_state(row, lines=None):
     return f"moved to {','.join(moved)}" if moved else "gone"
 
 
+# Simulation models of the platform's macros stand for hard cells, not our logic
+MACRO_MODEL = re.compile(r"(^|/)fakeregfile_\w+\.sv$")
+
+
 def units():
     """Module files of both builds that hold a line with a fault, and their line counts."""
     names = []
     for listing in FILE_LISTS:
         for name in (ROOT / listing).read_text().split():
-            if name not in names and not name.startswith("//"):
+            if (name not in names and not name.startswith("//")
+                    and not MACRO_MODEL.search(name)):
                 names.append(name)
     found = {}
     for name in names:

@@ -9,7 +9,7 @@ abc pdr
 
 [script]
 read_verilog -sv -formal lnl_step_formal.sv
-read_slang lnl_pkg.sv lnl_capture_if.sv lnl_clock_gate.sv lnl_capture_clock.sv lnl_clock_gate_formal.sv --top lnl_clock_gate_formal
+read_slang -U SYNTHESIS lnl_pkg.sv lnl_capture_if.sv lnl_clock_gate.sv lnl_capture_clock.sv lnl_clock_gate_formal.sv --top lnl_clock_gate_formal
 prep -top lnl_clock_gate_formal
 
 [files]

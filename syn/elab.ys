@@ -1,12 +1,14 @@
 # Elaboration checks of the tester build. read_slang ties a net that nothing
 # drives to x, so the Makefile runs slang's undriven analysis before this script.
-read_slang -f rtl/lnl_tester.f --top lnl_top_tester
+# read_slang defines SYNTHESIS by itself, and the undefine keeps the clock
+# gate's latch and AND model rather than the library cell
+read_slang -U SYNTHESIS -f rtl/lnl_tester.f --top lnl_top_tester
 hierarchy -check -top lnl_top_tester
 proc
 flatten
 opt_clean
 
-# Latches only inside the clock-gate wrapper
+# Latches only in the clock gate's simulation model
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$_DLATCH_* t:$_DLATCH?_* t:$_DLATCHSR_* %u %u %u %u %u a:src=*lnl_clock_gate.sv* %d
 
 # Combinational loops, multiply driven and undriven nets

@@ -1,11 +1,13 @@
 # Elaboration checks of the in-field build, as for the tester build
-read_slang -f rtl/lnl_infield.f --top lnl_top_infield
+# read_slang defines SYNTHESIS by itself, and the undefine keeps the clock
+# gate's latch and AND model rather than the library cell
+read_slang -U SYNTHESIS -f rtl/lnl_infield.f --top lnl_top_infield
 hierarchy -check -top lnl_top_infield
 proc
 flatten
 opt_clean
 
-# Latches only inside the clock-gate wrapper
+# Latches only in the clock gate's simulation model
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$_DLATCH_* t:$_DLATCH?_* t:$_DLATCHSR_* %u %u %u %u %u a:src=*lnl_clock_gate.sv* %d
 
 # Combinational loops, multiply driven and undriven nets

@@ -26,8 +26,12 @@ chformal -remove
 yosys rename -wire
 opt -purge
 
-# Latches, flops, then timing-driven mapping of the logic at 3000 ps
-techmap -map $platform/yoSys/cells_latch_R.v
+# The clock gates are library cells here, so no latch may be left
+select -assert-none {t:$dlatch} {t:$adlatch} {t:$dlatchsr} {t:$_DLATCH_*} {t:$_DLATCH?_*} \
+  {t:$_DLATCHSR_*} %u %u %u %u %u
+select -assert-min 1 t:ICGx1_ASAP7_75t_R
+
+# Flops, then timing-driven mapping of the logic at 3000 ps
 dfflibmap {*}$lib_args {*}$dont_use
 opt
 setundef -zero

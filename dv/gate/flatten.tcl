@@ -12,6 +12,7 @@ foreach lib [list \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz] {
   read_liberty -ignore_miss_func $lib_dir/$lib
 }
+read_verilog dv/gate/icg_cell.v
 read_verilog build/synth/lnl_top_tester.v
 hierarchy -check -top lnl_top_tester
 flatten

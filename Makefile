@@ -120,3 +120,26 @@ coverage: cloud
 	rm -rf build/cov
 	LNL_BUILD_DIR=$(CURDIR)/build/cov LNL_COVERAGE=1 $(PY) -m pytest -q dv/tests
 	$(PY) dv/coverage/report.py --data build/cov/coverage/data --out build/cov/coverage
+
+.PHONY: pnr pnr-infield
+
+# Layout with the stock OpenROAD flow: the build's decode loop block to an
+# abstract at both corners, then the top around it, then the sign-off table.
+# $(call pnr_run,build,block)
+PNR_FLOW = $(MAKE) -C $(FLOW_HOME) --no-print-directory
+define pnr_run
+	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	rm -rf build/pnr/$(1)
+	mkdir -p build/pnr/$(1)
+	$(PNR_FLOW) WORK_HOME=$(CURDIR)/build/pnr/$(1) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(1)/$(2)/config.mk generate_abstract \
+	  > build/pnr/$(1)/block.log 2>&1 || { tail -n 40 build/pnr/$(1)/block.log; exit 1; }
+	$(PNR_FLOW) WORK_HOME=$(CURDIR)/build/pnr/$(1) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(1)/config.mk finish \
+	  > build/pnr/$(1)/top.log 2>&1 || { tail -n 40 build/pnr/$(1)/top.log; exit 1; }
+	$(PY) syn/signoff.py build/pnr/$(1)
+endef
+
+pnr:
+	$(call pnr_run,tester,lnl_decode_loop_tester)
+
+pnr-infield:
+	$(call pnr_run,infield,lnl_decode_loop_infield)

@@ -1,0 +1,14 @@
+# Tester build top, with its decode loop as a hardened block
+export DESIGN_NAME = lnl_top_tester
+export DESIGN_NICKNAME = lnl_tester
+export BLOCKS = lnl_decode_loop_tester
+include $(dir $(lastword $(MAKEFILE_LIST)))../top.mk
+
+export VERILOG_FILES = $(addprefix $(LNL_ROOT)/,$(shell cat $(LNL_ROOT)/rtl/lnl_tester.f))
+export SDC_FILE = $(LNL_ROOT)/syn/lnl.sdc
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+
+# Pins of the block on the two paths that cross its edge
+export LNL_CROSSING = decode_error *error* profile_tables *table*

@@ -11,4 +11,4 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 
 # Pins of the block on the two paths that cross its edge
-export LNL_CROSSING = decode_error *error* profile_tables *table*
+export LNL_CROSSING = decode_error *error* profile_tables *profile*

@@ -11,33 +11,64 @@ set_clock_uncertainty 50 [get_clocks {clk tck}]
 # its strobe is high, so no path between the two clocks is timed.
 set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
 
+# Domain clocks
+# Each domain clock is a generated clock of clk at the output of its clock
+# gate, and a second one where it leaves at the port. The partition's ports
+# below are timed against the port clocks. The gate is found as the driver of
+# the port net, so the names inside the netlist do not matter.
+set domain_clocks {}
+for { set d 0 } { $d < 4 } { incr d } {
+  set port [get_ports "domain_clk\[$d\]"]
+  set gate_pin [get_pins -of_objects [get_nets [get_full_name $port]] -filter "direction == output"]
+  if { [llength $gate_pin] != 1 } {
+    error "domain_clk\[$d\] is not driven by one clock gate"
+  }
+  create_generated_clock -name gclk_$d -source [get_ports clk] -divide_by 1 $gate_pin
+  create_generated_clock -name domain_clk_$d -source $gate_pin -divide_by 1 $port
+  lappend domain_clocks domain_clk_$d
+}
+
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
 set_load 4.0 [all_outputs]
 
-# Tester channels, reset and the partition's scan-out
-set clk_inputs [get_ports {rst_n chan_in[*] scan_out[*]}]
+# Tester channels and reset
+# The tester drives and strobes its channels against clk and takes a third of
+# the period on each side. rst_n asserts the reset synchronizer at once and is
+# timed for recovery and removal at its flops.
+set clk_inputs [get_ports {rst_n chan_in[*]}]
 set_input_delay -clock clk -max 1000 $clk_inputs
 set_input_delay -clock clk -min 100 $clk_inputs
+set_output_delay -clock clk -max 1000 [get_ports {chan_out[*]}]
+set_output_delay -clock clk -min -100 [get_ports {chan_out[*]}]
 
-# Responses and scan-in
-set clk_outputs [get_ports {chan_out[*] scan_in[*]}]
-set_output_delay -clock clk -max 1000 $clk_outputs
-set_output_delay -clock clk -min -100 $clk_outputs
+# Partition budget
+# Half the period belongs to the partition: the wires to its 256 chain heads
+# and their setup for scan_in and scan_enable, and its flops' clock-to-output
+# and the wires back for scan_out. The other half is ours. A chain may sit in
+# any domain, so each port is timed against all four domain clocks. For hold
+# the partition keeps its own tree's skew, so scan_in and scan_enable need
+# only change after the domain clock has left the port (0 ps), and scan_out
+# stays valid 100 ps after its domain clock edge.
+set partition_max [expr { $clk_period / 2 }]
+set partition_in [get_ports {scan_out[*]}]
+set partition_out [get_ports {scan_in[*] scan_enable}]
+foreach clock $domain_clocks {
+  set_input_delay -clock $clock -max $partition_max -add_delay $partition_in
+  set_input_delay -clock $clock -min 100 -add_delay $partition_in
+  set_output_delay -clock $clock -max $partition_max -add_delay $partition_out
+  set_output_delay -clock $clock -min 0 -add_delay $partition_out
+}
 
 # In launch-on-shift the scan-enable fall leaves its flop at the launch edge
-# and must cross the partition's scan-enable tree before the capture edge one
-# period later. It therefore stays a single-cycle path with no multicycle
-# relaxation, and the tree gets half the period as its own output delay.
-set_output_delay -clock clk -max 1500 [get_ports scan_enable]
-set_output_delay -clock clk -min -100 [get_ports scan_enable]
+# and must reach every chain before the capture edge one period later. It
+# therefore stays a single-cycle path with no multicycle relaxation, although
+# setup and hold of 4 to 64 cycles would allow one in launch-on-capture.
 
-# TAP pins, sampled on the rising and driven on the falling edge of tck
+# TAP pins, sampled on the rising and driven on the falling edge of tck.
+# trst_n is timed for recovery and removal at the TAP's flops.
 set tck_inputs [get_ports {tms tdi trst_n}]
 set_input_delay -clock tck -max 3000 $tck_inputs
 set_input_delay -clock tck -min 500 $tck_inputs
 set_output_delay -clock tck -max 3000 [get_ports tdo]
 set_output_delay -clock tck -min -500 [get_ports tdo]
-
-# domain_clk leaves as the partition's clocks, gated copies of clk, so it is
-# timed as a clock at the partition and carries no I/O delay here.

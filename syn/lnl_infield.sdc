@@ -4,15 +4,35 @@ set clk_period 3000
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# Domain clocks
+# Each domain clock is a generated clock of clk at the output of its clock
+# gate, and a second one where it leaves at the port. The partition's ports
+# below are timed against the port clocks. The gate is found as the driver of
+# the port net, so the names inside the netlist do not matter.
+set domain_clocks {}
+for { set d 0 } { $d < 4 } { incr d } {
+  set port [get_ports "domain_clk\[$d\]"]
+  set gate_pin [get_pins -of_objects [get_nets [get_full_name $port]] -filter "direction == output"]
+  if { [llength $gate_pin] != 1 } {
+    error "domain_clk\[$d\] is not driven by one clock gate"
+  }
+  create_generated_clock -name gclk_$d -source [get_ports clk] -divide_by 1 $gate_pin
+  create_generated_clock -name domain_clk_$d -source $gate_pin -divide_by 1 $port
+  lappend domain_clocks domain_clk_$d
+}
+
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
 set_load 4.0 [all_outputs]
 
-# AXI, APB and the safety manager all run on clk, as does the partition's scan-out
+# AXI, APB, the safety manager and reset
+# The interconnect and the safety manager run on clk and take a third of the
+# period on each side. rst_n asserts the reset synchronizer at once and is
+# timed for recovery and removal at its flops.
 set clk_inputs [get_ports {
   rst_n arready rid[*] rdata[*] rresp[*] rlast rvalid
   psel penable pwrite paddr[*] pwdata[*] pstrb[*] pprot[*]
-  sm_start scan_out[*]
+  sm_start
 }]
 set_input_delay -clock clk -max 1000 $clk_inputs
 set_input_delay -clock clk -min 100 $clk_inputs
@@ -21,14 +41,29 @@ set clk_outputs [get_ports {
   arid[*] araddr[*] arlen[*] arsize[*] arburst[*] arcache[*] arprot[*] arvalid rready
   prdata[*] pready pslverr irq
   sm_busy sm_done sm_pass sm_fail sm_error[*] sm_cycles[*]
-  scan_in[*]
 }]
 set_output_delay -clock clk -max 1000 $clk_outputs
 set_output_delay -clock clk -min -100 $clk_outputs
 
-# The launch-on-shift scan-enable fall is a single-cycle path, as in the
-# tester build, and the partition's tree gets half the period.
-set_output_delay -clock clk -max 1500 [get_ports scan_enable]
-set_output_delay -clock clk -min -100 [get_ports scan_enable]
+# Partition budget
+# Half the period belongs to the partition: the wires to its 256 chain heads
+# and their setup for scan_in and scan_enable, and its flops' clock-to-output
+# and the wires back for scan_out. The other half is ours. A chain may sit in
+# any domain, so each port is timed against all four domain clocks. For hold
+# the partition keeps its own tree's skew, so scan_in and scan_enable need
+# only change after the domain clock has left the port (0 ps), and scan_out
+# stays valid 100 ps after its domain clock edge.
+set partition_max [expr { $clk_period / 2 }]
+set partition_in [get_ports {scan_out[*]}]
+set partition_out [get_ports {scan_in[*] scan_enable}]
+foreach clock $domain_clocks {
+  set_input_delay -clock $clock -max $partition_max -add_delay $partition_in
+  set_input_delay -clock $clock -min 100 -add_delay $partition_in
+  set_output_delay -clock $clock -max $partition_max -add_delay $partition_out
+  set_output_delay -clock $clock -min 0 -add_delay $partition_out
+}
 
-# domain_clk leaves as the partition's clocks and carries no I/O delay here.
+# In launch-on-shift the scan-enable fall leaves its flop at the launch edge
+# and must reach every chain before the capture edge one period later. It
+# therefore stays a single-cycle path with no multicycle relaxation, although
+# setup and hold of 4 to 64 cycles would allow one in launch-on-capture.

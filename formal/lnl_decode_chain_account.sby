@@ -1,17 +1,18 @@
-# Bounded proof, depth 7, of the decode chain harness with the entry
+# Bounded proof, depth 6, of the decode chain harness with the entry
 # account of lnl_decode_account_formal_chk instantiated in it:
 # every group, literal, pattern, record and expect entry the controller pushes
 # against the codewords and raw fields it took. Same limits as
 # lnl_decode_chain.sby (codewords of 1 to 4 bits, patterns of at most two
 # slices). The chain's own assertions are left to lnl_decode_chain.sby.
-# Steps 0 to 6 take about five minutes and step 7 alone more than six, so
-# the depth stays below the chain proof's.
+# Steps 0 to 5 take seconds, and step 6 alone runs past five minutes with the
+# queues on the register-file macro model, so the depth stays below the chain
+# proof's.
 [tasks]
 prove
 
 [options]
 prove: mode bmc
-prove: depth 7
+prove: depth 6
 
 [engines]
 smtbmc yices

@@ -4,10 +4,22 @@ set -u
 cd "$(dirname "$0")/.."
 
 out=build/formal
-passed=0
-failed=0
+# Tasks run side by side, each with its own folder and 600 s limit
+jobs=${LNL_FORMAL_JOBS:-3}
 mkdir -p "$out"
+rm -f "$out"/results.txt
 
+run_task() {
+  local sby_file=$1 task=$2 dir=$3 start status
+  start=$(date +%s)
+  timeout 600 sby -f -d "$dir" "$sby_file" $task >/dev/null 2>&1
+  status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null || echo ERROR)
+  printf '%-8s %-36s %4ss\n' "$status" "$(basename "$dir")" $(($(date +%s) - start))
+}
+export -f run_task
+
+list=$out/tasks.txt
+: >"$list"
 for sby_file in formal/*.sby; do
   job=$(basename "$sby_file" .sby)
 
@@ -15,30 +27,27 @@ for sby_file in formal/*.sby; do
   # clock gate's simulation model for the library cell
   if grep -q 'lnl_clock_gate\.sv' "$sby_file" &&
     grep -E 'read_slang' "$sby_file" | grep -qv -- '--no-synthesis-define'; then
-    printf '%-8s %-36s %s\n' ERROR "$job" 'reads lnl_clock_gate.sv with SYNTHESIS defined'
-    failed=$((failed + 1))
+    printf '%-8s %-36s %s\n' ERROR "$job" 'reads lnl_clock_gate.sv with SYNTHESIS defined' \
+      >>"$out"/results.txt
     continue
   fi
 
   tasks=$(sby --dumptasks "$sby_file")
   for task in ${tasks:-_}; do
     if [ "$task" = "_" ]; then
-      dir=$out/$job
-      task=
+      printf '%s _ %s\n' "$sby_file" "$out/$job" >>"$list"
     else
-      dir=$out/${job}_$task
-    fi
-    start=$(date +%s)
-    timeout 600 sby -f -d "$dir" "$sby_file" $task >/dev/null 2>&1
-    status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null || echo ERROR)
-    printf '%-8s %-36s %4ss\n' "$status" "$(basename "$dir")" $(($(date +%s) - start))
-    if [ "$status" = "PASS" ]; then
-      passed=$((passed + 1))
-    else
-      failed=$((failed + 1))
+      printf '%s %s %s\n' "$sby_file" "$task" "$out/${job}_$task" >>"$list"
     fi
   done
 done
 
+# "_" stands for a file without tasks
+xargs -P "$jobs" -L 1 bash -c 'run_task "$0" "${1/#_/}" "$2"' <"$list" >>"$out"/results.txt
+cat "$out"/results.txt
+
+passed=$(grep -c '^PASS ' "$out"/results.txt)
+failed=$(grep -vc '^PASS ' "$out"/results.txt)
+expected=$(wc -l <"$list")
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$failed" -eq 0 ] && [ "$passed" -eq "$expected" ]

@@ -231,8 +231,13 @@ def units():
     return found
 
 
-def quota(line_count):
-    return max(1, -(-line_count // LINES_PER_ROW))
+def fault_lines(name):
+    return sum(1 for text in module_lines(name) if is_logic(text) and faults(text))
+
+
+def quota(name, line_count):
+    """One row per 60 lines, at least one, and never more than the lines that take a fault."""
+    return min(max(1, -(-line_count // LINES_PER_ROW)), fault_lines(name))
 
 
 def waived(row):
@@ -257,7 +262,7 @@ def check(rows, quiet=False, quota_binds=True):
         else:
             problems.append(f"{row['id']} {row['file']}:{row['line']} {state}")
     for name, line_count in units().items():
-        need, have = quota(line_count), present.get(name, 0)
+        need, have = quota(name, line_count), present.get(name, 0)
         if not quiet:
             print(f"unit\t{name}\t{line_count} lines\tquota {need}\t{have} rows", flush=True)
         if have < need:
@@ -294,7 +299,7 @@ def tests_for(name):
 def need(name):
     """New rows the file still needs to meet its quota."""
     present = sum(row["file"] == name and line_state(row) == "there" for row in read_table())
-    return max(0, quota(len(module_lines(name))) - present)
+    return max(0, quota(name, len(module_lines(name))) - present)
 
 
 def candidates(files):

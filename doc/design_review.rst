@@ -363,3 +363,98 @@ end. Each finding got its change and a test that fails without it.
      - Minor
      - Module-level constants are upper case in every unit.
      - make lint
+
+Review of the physical build
+----------------------------
+
+After synthesis the tester build was about 161,000 cells, which no flat
+layout on these machines can route. The plan added a physical build (queue
+storage in the register-file macro, the pointer loop as a hardened block,
+library clock gates and generated domain clocks), and it was read once more
+against the flow and the synthesized netlist. The layout runs that cover
+these rows have not been made yet, so each row says which runs stand and
+which do not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The block of window, decoder and controller was about 61,300 cells,
+       and about 65,000 with the queue logic the controller held, before
+       buffering and clock-tree repair. The top was about 55,600. Neither run
+       fitted the limit of about 60,000 cells.
+     - Serious
+     - Only the loop is in the block (lnl_decode_loop_tester and
+       lnl_decode_loop_infield): window, decoder, controller state, the
+       command stage registers and a copy of the active decode tables.
+       Command formation and the queues are in the core, and the queues'
+       storage is in register-file macros. If the block is over the limit
+       after clock-tree repair, the decoder forms index and raw block only at
+       the taken slots' offsets.
+     - make synth-block (59,240 cells and 1,069 flops after synthesis, 1.3%
+       under the limit before repair). The cell count after repair and the
+       peak memory of each layout run are in the sign-off table of make pnr,
+       which has not been run on the design.
+   * - 2
+     - The macro reads one cycle after the address. A push into an empty
+       FIFO, a push at count 1 followed by a pop, or a pop and a push
+       together at count 1 or 2 would reach the head a cycle late.
+     - Serious
+     - Head and next entries (rows of four words in the stream FIFO) are
+       flops loaded straight from push data while the FIFO is short. The
+       macro only prefetches the entry behind next. A push that lands right
+       behind next waits one cycle in a late register, because the macro
+       returns the old word on a read during a write.
+     - formal/lnl_rf_fifo.sby (miter against lnl_fifo, unbounded at depths 4,
+       5 and 8), formal/lnl_decode_queues.sby (unbounded at a command depth
+       of 4, bounded at 12 steps at full depth), test_fifo_rf.py, the bound
+       checkers of the FIFO and the ingress, and every top-level test at zero
+       deviation
+   * - 3
+     - The worst paths after synthesis crossed the block edge: the decode
+       error into the session controller's stop and cycle count (+660 ps),
+       and the active decode tables from the profile tables into the decoder
+       (+724 ps). Block I/O delays fixed before the top exists would fail
+       after layout.
+     - Serious
+     - The block keeps its own copy of the active decode tables, loaded at
+       the swap from registered inputs, so the tables reach the decoder from
+       block flops. The decode error stays combinational, because a register
+       would move the stop and the cycle count. It leaves the block about
+       1,810 ps after the clock, and the block SDC leaves the session
+       controller 1,100 ps. Every block port has a budget, and a port without
+       one stops the SDC.
+     - make synth-block (loop +921 ps, error out at 1,813 ps). The sign-off
+       table of make pnr names both paths after clock-tree synthesis against
+       the block's abstract and after routing (not run on the design).
+   * - 4
+     - With two corners the abstract is written as slow and fast libraries,
+       but the top read one typical library at both corners, so it found no
+       library or checked hold with slow arcs. One block could not serve both
+       builds, whose windows differ.
+     - Serious
+     - Each block's abstract is written at both corners, and the top reads
+       the slow library at WC and the fast one at BC, keeping out the typical
+       library the flow adds. One block per build, each with its own config
+       and SDC.
+     - Hold at BC into and out of the block in the sign-off table of make pnr
+       and make pnr-infield (not run on the design; run on a small block and
+       top, where it found a post-route hold miss of 12.8 ps at the
+       register-file inputs)
+   * - 5
+     - The register-file macros have their power pins on M4 only, and the
+       stock grid reaches macros from M5, so they were left unpowered with
+       the flow's grid check off.
+     - Serious
+     - The project's grid script (syn/pnr/pdn.tcl) gives the macros M5
+       stripes down to their M4 rails and up to M6, and the grid check runs
+       after the grid is built and on the routed layout.
+     - Grid check in make pnr. On a small top with one register file the
+       project grid passes and the stock grid fails with the macro's VDD
+       unconnected.

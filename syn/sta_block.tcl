@@ -1,5 +1,5 @@
 # Cells, flops and setup slack of the pointer loop block alone at the ASAP7
-# slow corner, with budgets on its inputs and outputs
+# slow corner, with the port budgets of its layout SDC
 if { ![info exists top] } {
   set top lnl_decode_loop_tester
 }
@@ -14,29 +14,12 @@ foreach lib $libs {
 read_verilog $out/$top.v
 link_design $top
 
-# Clock, drive and load of the builds
-set clk_period 3000
-create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
-set_load 4.0 [all_outputs]
-
-# Budgets. Inputs that leave a flop or a short mux in the top get a third of
-# the period, the queue pops the half that the consumers' pop logic needs.
-# Outputs that leave a flop here get a third for the top's own logic, and the
-# outputs formed in the loop keep the half of the period the block is given.
-set data_inputs [get_ports {start stop lbist_patterns* static_mask* word_data* word_avail*
-  profile_source* profile_activated swap_ok}]
-set pop_inputs [get_ports {cmd_pop rec_pop expect_pop}]
-set_input_delay -clock clk -max 1000 $data_inputs
-set_input_delay -clock clk -max 1500 $pop_inputs
-set_input_delay -clock clk -min 100 [concat $data_inputs $pop_inputs]
-set registered_outputs [get_ports {stage* cmd_count* rec_count* expect_count*}]
-set loop_outputs [get_ports {word_room* starved swap_req rec_push rec_data* header_accept
-  expect_push expect_data* error_valid error_code*}]
-set_output_delay -clock clk -max 2000 $registered_outputs
-set_output_delay -clock clk -max 1500 $loop_outputs
-set_output_delay -clock clk -min -100 [concat $registered_outputs $loop_outputs]
+# Clock, drive, load and port budgets of the block's layout
+if { [string match *infield $top] } {
+  read_sdc syn/pnr/infield/$top/$top.sdc
+} else {
+  read_sdc syn/pnr/tester/$top/$top.sdc
+}
 
 proc worst_setup {args} {
   set ends [find_timing_paths -path_delay max -group_path_count 1 {*}$args]

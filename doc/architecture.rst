@@ -357,7 +357,16 @@ a needed delivery point is an underrun, and a bad word raises a bus error only
 where it is needed. The read ID carries a session tag, so beats of an earlier
 session that return late are dropped. Done never waits for the bus: a
 separate draining status refuses a new start until the beats owed have
-returned or the drain limit has passed.
+returned or the drain limit has passed, and the stream registers refuse
+writes while a session runs or the reader drains.
+
+A burst is at most 16 beats, half the prefetch FIFO, so the reader can ask
+for the next burst while the previous one is still being delivered. With a
+burst of 32 the FIFO would be one burst deep and bus latency would show as
+underruns at short delivery periods. Every AXI and APB output is a flop. The
+reader takes the session end from the registered stop, so it never loads a
+request after the end, and a request raised in the cycle after the end is
+held until ARREADY and drained like any other.
 
 A start from the safety manager or from CTRL.start restarts the tick phase
 counter, so the session length does not depend on when it was started. The

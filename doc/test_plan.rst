@@ -203,11 +203,32 @@ which runs in the Verilator tests of its unit and of both tops.
        rtl/chk/lnl_clock_gate_formal_chk.sv
      - ``make formal``
    * - Stream conservation through decoder and assembler, at reduced sizes
-     - formal/lnl_decode_chain.sby (codewords of 1 to 4 bits, patterns of at
-       most two slices, bounded at depth 10), formal/lnl_bit_window.sby
-       (16-bit and 64-bit words), formal/lnl_huffman_decoder.sby,
-       formal/lnl_decode_queues.sby (bounded at depth 12),
+     - formal/lnl_huffman_decoder.sby and formal/lnl_stream_account.sby (one
+       step, every row shape at codes of up to 4 bits and most shapes at 6
+       bits: the bits the window gives up are the taken codewords with their
+       raw blocks, in slot order, or the raw field), formal/lnl_bit_window.sby
+       (the window against a stream pointer, unbounded, 16-bit and 64-bit
+       words), formal/lnl_decode_chain.sby (codewords and commands through
+       decoder, controller, queues and assembler, codes of 1 to 4 bits,
+       patterns of at most two slices, bounded at depth 10),
+       formal/lnl_decode_chain_account.sby (every command, literal, record
+       and expect entry against the codewords and raw fields taken, bounded
+       at depth 6), formal/lnl_decode_queues.sby (unbounded at a command depth
+       of 4, bounded at 12 steps at full depth), formal/lnl_rf_fifo.sby (the
+       register-file FIFO equal to lnl_fifo, unbounded at depths 4, 5 and 8),
        formal/lnl_slice_assembler.sby, formal/lnl_fifo.sby (depths 3 and 4)
+     - ``make formal``
+   * - PRPG, phase shifter, cell mux and MISR equal to the package's step
+       functions
+     - formal/lnl_prpg.sby and formal/lnl_misr.sby (unbounded, full width),
+       SVA in rtl/chk/lnl_prpg_chk.sv and rtl/chk/lnl_misr_chk.sv;
+       test_model_galois.py compares the RTL's maps on every basis vector
+       with the model's GF(2) matrices
+     - ``make formal``, ``make test``
+   * - AXI reader outputs from flops, no request after the session end, a
+       raised request held until ARREADY
+     - formal/lnl_axi_reader.sby (k-induction), SVA in
+       rtl/chk/lnl_axi_reader_chk.sv
      - ``make formal``
 
 Targets, CI and sign-off
@@ -322,6 +343,13 @@ Tester build
      - Sync word only when armed, sampling phase, FIFO full drops ticks, no
        sampling in reset, first tick after reset, up to four words handed to
        the window in one cycle
+   * - test_fifo_rf.py
+     - The register-file FIFO on the macro model against an independent
+       queue model, cycle by cycle: push into empty, push at count 1 then
+       pop, pop with push at count 1 and 2, empty and full, clear, random
+       traffic
+   * - test_slice_assembler_restart.py
+     - An LBIST session stopped in mid-pattern, then a new LBIST session
    * - test_window_decoder.py
      - Random canonical codes (lengths 1 to 16, complete and incomplete),
        every row shape, blocks_left 1 to 8, rows cut by the window edge, the
@@ -402,7 +430,15 @@ In-field build
        missing RLAST with identical error cycles under two latencies, bad
        words never needed, underrun at a delivery point and at the end,
        drain ended by return and by limit, stale beats after abort and
-       retry, reset in mid-traffic
+       retry, reset in mid-traffic, an error or abort in every cycle around
+       a request load with ARREADY held low, a request decided at the end
+       raised and drained, a request held past the drain limit, the longest
+       allowed burst at the shortest delivery period, and the latency bound
+       of the specification at and one cycle past it
+   * - test_regfile.py (in-field)
+     - APB answers straight from flops with one wait state, partial strobes
+       refused, the stream registers refused during a session and during a
+       drain, burst lengths above 16 refused
    * - test_top_infield.py
      - The in-field build through its ports at zero deviation: stream only,
        LBIST only, LBIST plus top-up with both golden compares, every error
@@ -411,8 +447,15 @@ In-field build
        the four phases, LBIST refused before the profile is activated, a
        lost beat never holding done, a bad word never needed, resets in
        mid-burst, mid-capture and mid-APB access with an access and an
-       sm_start in the first cycle after reset, random initial state, and a
-       reduced session of the session-time shape
+       sm_start in the first cycle after reset, random initial state, a
+       reduced session of the session-time shape, an abort in every cycle
+       from three before to two after a request rise with ARREADY held five
+       cycles, a request held past the drain limit with the next session
+       behind it, the stream register lock in a session and in a drain and
+       the first cycle after it, the APB and AXI outputs changing only at clk
+       edges with their inputs glitched between edges, and the longest burst
+       at P = 1 at the memory model's longest latency and at the specified
+       bound
 
 Gate level
 ----------

@@ -283,9 +283,12 @@ Targets, CI and sign-off
    * - Formal proofs at small sizes
      - formal/run.sh
      - ``make formal``
-   * - Planted faults: 30 or more drawn lines, at most two waived
-     - dv/mutants/mutants.tsv, drawn by dv/mutants/draw.sh
-     - ``make mutants``
+   * - Planted faults: 30 or more drawn lines, at most two waived, one row
+       per 60 lines of every unit
+     - dv/mutants/mutants.tsv, drawn by dv/mutants/draw.sh, checked by
+       ``mutants.py check``
+     - ``make mutants`` (whole table), ``make mutants-ci`` (the rows with a
+       recorded kill or waiver, each against its catching test)
    * - Full-size synthesis and timing
      - syn/synth.tcl, syn/sta.tcl and their in-field versions
      - ``make synth``, ``make synth-infield``

@@ -119,7 +119,7 @@ make ci
 
 This is the test command that CI runs (.ci/run installs what it needs first).
 It runs `make lint elab`, then `make test coverage formal mutants-ci` side by
-side, each in its own build folder. @CI_TIME@
+side, each in its own build folder. A run of .ci/run in a fresh clone took 76 minutes on 8 cores, with `make test` at 56 minutes and `make coverage` at 74 of them.
 
 | Target | What it does |
 |---|---|
@@ -156,11 +156,11 @@ routing.
 |---|---|---|---|
 | Lint, Verilator -Wall and slang, both builds (this tree) | no warning, waivers with reasons | no warning | `make lint` |
 | Elaboration checks, both builds (this tree) | no latch outside the clock gate's simulation model, no loop, no undriven or multiply driven net | none | `make elab` |
-| Tests (this tree) | @TESTS@ | all pass | `make test` |
+| Tests (this tree) | 571 passed, 0 failed, 3 opt-in tests skipped | all pass | `make test` |
 | Schedule deviation, top-level cases of both builds (this tree) | 0 cycles on every stream word, shift pulse, capture pulse, scan-enable edge, scan-out value and error stop | 0 | `make test` |
-| Coverage of the RTL, whole test suite (this tree) | @COVERAGE@ | 90% lines, 90% branches, every cover point | `make coverage` |
-| Formal proofs (this tree) | @FORMAL@ | all pass | `make formal` |
-| Planted faults, CI subset (this tree) | @MUTANTS@ | every listed row killed or waived | `make mutants-ci` |
+| Coverage of the RTL, whole test suite (this tree) | 99.4% of lines, 98.8% of branches, 200 of 200 cover points, 9 exclusions with reasons | 90% lines, 90% branches, every cover point | `make coverage` |
+| Formal proofs (this tree) | 35 tasks passed, 0 failed | all pass | `make formal` |
+| Planted faults, CI subset (this tree) | 44 rows: 42 killed, 2 waived as equivalent | every listed row killed or waived | `make mutants-ci` |
 | Planted faults, whole table | 110 rows: 44 with a recorded kill or waiver (42 killed, 2 waived), 1 survived (m51), 65 drawn and not yet run | every row killed, at most 2 waived | `make mutants` (not run in full) |
 | Pointer loop block of the tester build (this tree) | 59,240 cells, 1,069 flops, worst setup +40 ps with the layout SDC's budgets (window to error_valid +51 ps), decoder loop +921 ps | at least 0 | `make synth-block` |
 | Stall overhead, uniform 2% set, 256 x 1,024, 16 patterns | 8.4% (1,454 stall ticks / 17,408 shift ticks, all stream-bound) | at most 20% | `make stall` |

@@ -222,10 +222,8 @@ each against its catching test only.
   path to fail after layout.
 - The planted-fault table is not run in full. 65 rows (the units rewritten
   for the physical build and the in-field findings, and m56, m61 to m73) are
-  drawn and not run, m51 survived its tests (likely equivalent, unproved, and
-  the waiver limit is used up), and m47's kill by
-  test_slice_assembler_restart.py was run by hand on its copy, not by the
-  runner.
+  drawn and not run, and m51 survived its tests (likely equivalent,
+  unproved, and the waiver limit is used up).
 - Two planted faults (m02 in the ingress, m16 in the slice assembler) are
   waived as equivalent on written reasoning only, because their equivalence
   rests on another unit's behaviour.

@@ -53,7 +53,8 @@ manager.
 
 ## Features
 
-Everything listed here is built and covered by `make test`.
+Everything listed here is built and covered by `make test`, except the
+clock-gate cell mapping, which `make synth` checks.
 
 - Tester ingress with sync-word start, a 128-word stream FIFO and a window
   that takes up to four stream words a cycle. The stream FIFO, the command

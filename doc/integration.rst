@@ -1,0 +1,759 @@
+Lunel-LBIST integration guide
+=============================
+
+Lunel-LBIST sits beside one scan partition of up to 256 chains of up to 1,024
+cells and runs its test. It drives the chain heads, the scan enable and four
+capture-domain clocks, and it reads the chain tails back. There are two
+builds of the same core. The tester build takes its stream from 16 tester
+channels and is configured over an IEEE 1149.1 TAP. The in-field build reads
+its stream from memory over AXI4, is configured over APB4 and reports to a
+safety manager. This guide covers what an SoC team needs to take either build
+into a chip. The interface specification stays the reference for every cycle
+and register rule, and this guide refers to it rather than repeating it.
+
+Builds and file lists
+---------------------
+
+Each build has its own file list in rtl/, in compile order with lnl_pkg
+first. The lists hold synthesizable SystemVerilog only. The bound checkers in
+rtl/chk have their own lists (lnl_chk.f and lnl_chk_infield.f) and are meant
+for simulation and the proofs, never for synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Top
+     - File list
+     - Register-file macros
+     - Clock gates
+   * - Tester
+     - lnl_top_tester
+     - rtl/lnl_tester.f
+     - 3 (command FIFO 2, stream FIFO 1)
+     - 4
+   * - In-field
+     - lnl_top_infield
+     - rtl/lnl_infield.f
+     - 2 (command FIFO)
+     - 4
+
+Neither top has a parameter. The partition limits (256 chains, 1,024 cells,
+four domains, 16 channels and outputs) are constants in lnl_pkg, and every
+test runs at these values. A smaller partition needs no change to the RTL,
+because its chain count and chain length are set at run time in the profile
+(PROF_GEOMETRY).
+
+Define ``SYNTHESIS`` in synthesis. It selects the library clock-gate cell
+inside lnl_clock_gate and hides the register-file simulation model, so the
+macro is read from its liberty as a black box. Simulation reads the latch
+model of the clock gate and rtl/fakeregfile_64x64.sv. We run the lists
+through Verilator 5.052, slang and Yosys with read_slang (``make lint``,
+``make elab``).
+
+Tester build ports
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Connects to
+   * - clk
+     - in
+     - 1
+     - Functional clock, 333 MHz
+   * - rst_n
+     - in
+     - 1
+     - Reset, active low, driven from the tester in step with clk
+   * - tck, tms, tdi, trst_n
+     - in
+     - 1 each
+     - Chip TAP pins (trst_n active low)
+   * - tdo
+     - out
+     - 1
+     - Chip TDO, changes on the falling edge of tck
+   * - chan_in
+     - in
+     - 16
+     - Tester scan-in channels
+   * - chan_out
+     - out
+     - 16
+     - Tester scan-out channels
+   * - scan_in
+     - out
+     - 256
+     - Heads of chains 0 to 255
+   * - scan_out
+     - in
+     - 256
+     - Tails (last cells) of chains 0 to 255
+   * - scan_enable
+     - out
+     - 1
+     - Scan-enable of every scan flop of the partition, high to shift
+   * - domain_clk
+     - out
+     - 4
+     - Clock roots of the four capture domains
+
+In-field build ports
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Connects to
+   * - clk, rst_n
+     - in
+     - 1 each
+     - Functional clock and reset, which is also the AXI and APB reset
+   * - arid, araddr, arlen, arsize, arburst, arcache, arprot, arvalid
+     - out
+     - 4, 40, 8, 3, 2, 4, 3, 1
+     - AXI4 read address channel to the memory that holds the stream
+   * - arready
+     - in
+     - 1
+     - AXI4 read address channel
+   * - rid, rdata, rresp, rlast, rvalid
+     - in
+     - 4, 64, 2, 1, 1
+     - AXI4 read data channel
+   * - rready
+     - out
+     - 1
+     - AXI4 read data channel
+   * - psel, penable, pwrite, paddr, pwdata, pstrb, pprot
+     - in
+     - 1, 1, 1, 14, 32, 4, 3
+     - APB4 requester (paddr is a byte address)
+   * - prdata, pready, pslverr
+     - out
+     - 32, 1, 1
+     - APB4 requester
+   * - irq
+     - out
+     - 1
+     - Interrupt controller, active-high level
+   * - sm_start
+     - in
+     - 1
+     - Safety manager, one-cycle start pulse
+   * - sm_busy, sm_done, sm_pass, sm_fail, sm_error, sm_cycles
+     - out
+     - 1, 1, 1, 1, 4, 64
+     - Safety manager
+   * - scan_in, scan_out, scan_enable, domain_clk
+     - 
+     - 
+     - As in the tester build
+
+The AXI port is a read-only manager. It has no write channels, so the
+interconnect must tie off the write side of this manager port. It issues
+INCR bursts of 8-byte beats with arcache 0x2 and arprot 0, and it never
+crosses a 4 KB boundary.
+
+Tie-offs
+~~~~~~~~
+
+Every input except pprot is used, so nothing has to be tied off in a full
+configuration. These are the cases that come up in practice:
+
+* Chains the partition does not have (at or above its chain count) are
+  always masked, so their scan_out value never reaches an output. Tie those
+  scan_out inputs low anyway, to keep X out of simulation.
+* A domain_clk output that drives no chain can be left open. Every shift
+  still pulses it.
+* In the in-field build, tie sm_start low if only software starts sessions.
+  pprot is not checked and may be tied to any value.
+* In the tester build, connect trst_n to the chip's TRST or to its power-on
+  reset. If it is tied high, the TAP must be taken through Test-Logic-Reset
+  (five tck cycles with tms high) before its first use, because nothing else
+  resets it.
+
+Library cells behind wrappers
+-----------------------------
+
+The RTL reaches the register-file macro, the clock gates and the
+synchronizers only through wrappers. A port to another library changes the
+wrapper and the synthesis scripts, never the units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Cell in this repository
+     - Instances
+     - What a replacement must do
+   * - lnl_rf_storage
+     - fakeregfile_64x64, the ASAP7 platform's 64 by 64 register file
+     - 3 (tester), 2 (in-field)
+     - One write port with a per-bit write mask and one read port whose
+       data follows a registered address by one cycle, both on clk
+   * - lnl_clock_gate
+     - ICGx1_ASAP7_75t_R, with its scan enable tied low
+     - 4, in lnl_capture_clock
+     - Latch-based integrated clock gate, enable sampled while clk is low
+   * - lnl_reset_sync
+     - Two flops with asynchronous clear
+     - 1 on clk, plus 1 on tck in the tester build
+     - Asynchronous assertion, release after two rising edges
+   * - lnl_sync_bit
+     - Two flops with synchronous reset
+     - 2 (tester build, TAP handshake)
+     - Two-stage level synchronizer
+
+The FIFOs on the register file never use read data from a word that is
+written on the same edge, and they never read a word before writing it. A
+replacement therefore needs no particular read-during-write behaviour and no
+initial contents. The write mask is taken as active high (a 1 writes the bit).
+The ASAP7 liberty does not state the polarity, so check it in the target
+library's datasheet. To swap the macro, change the instance inside
+lnl_rf_storage, the liberty in syn/asap7_libs.tcl, and the REGFILE settings in
+syn/pnr/common.mk. rtl/fakeregfile_64x64.sv is a simulation model only.
+
+To swap the clock gate, replace the cell name and pins in the ``SYNTHESIS``
+branch of lnl_clock_gate and the cell name in the check of syn/synth.tcl. Its
+scan enable stays tied low, because the partition's shift already runs
+through the gate's own enable. ``make synth`` fails if a latch is left after
+generic synthesis or if no clock-gate cell is found.
+
+The timing in the specification counts on two stages in every synchronizer.
+A synchronizer cell from the target library must keep that depth, or the
+register-access latency of the TAP moves.
+
+Clocks and resets
+-----------------
+
+Functional clock
+~~~~~~~~~~~~~~~~
+
+The block runs on one clock, clk, at 333 MHz (3,000 ps in both SDCs). Scan
+shift and the tester channels run at a quarter of that on enables, in ticks
+of four cycles, and capture pulses are single clk pulses passed by the clock
+gates. No other clock exists in the in-field build. The tester clock must be
+phase-locked to clk, because the tester drives and strobes its channels on
+clk edges.
+
+Reset
+~~~~~
+
+rst_n asserts the reset at once and releases it through lnl_reset_sync, two
+rising edges of clk later. Every control flop has a synchronous reset, so clk
+must run while rst_n is low. Hold rst_n low for at least two clk periods, and
+in the tester build also for at least three tck periods with tck running, so
+that the TAP side sees the reset. The specification counts cycles from edge 0,
+the first rising edge of clk at which rst_n is sampled high. The core leaves
+reset in cycle 1, and the tick phase counts from there.
+
+In the tester build the tester must know edge 0, because every channel word
+and every compare is placed on ticks counted from it. rst_n should therefore
+come from the tester, in step with clk. Both SDCs time rst_n as a clk input.
+In the in-field build a start reloads the tick phase, so the session schedule
+does not depend on when reset ended.
+
+Note that the AXI and APB outputs are synchronous-reset flops. They go low at
+the first clk edge of a reset, not at the falling edge of rst_n, and they hold
+their value for the rest of the cycle in which rst_n falls. An APB transfer
+that meets a reset before its pready edge is lost.
+
+The tck domain
+~~~~~~~~~~~~~~
+
+In the tester build the TAP controller, its instruction register and its data
+registers run on tck and are reset by trst_n, asynchronously as IEEE 1149.1
+requires. They are the only flops with an asynchronous reset apart from the
+reset synchronizers. TDO changes on the falling edge of tck. The SDC takes
+tck at 10,000 ps and declares clk and tck asynchronous.
+
+A register access crosses between the two clocks as a four-phase handshake.
+The TAP holds the request (write bit, address, data) in tck flops and raises
+a level request. lnl_tap_bridge synchronizes the request into clk, issues one
+register-bus request, and raises an acknowledge that the TAP synchronizes back
+into tck. The core reset reaches the tck side through its own lnl_reset_sync.
+
+A CDC check must treat the holding registers and the answer registers
+(error, read data) as stable under the handshake, because they cross without
+a synchronizer. The holding registers do not change while the request is
+high, and the answer does not change while the acknowledge is high.
+
+The partition
+-------------
+
+Hook-up
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Partition side
+   * - scan_in[c]
+     - Scan input of chain c, the cell next to it is cell 0
+   * - scan_out[c]
+     - Scan output of chain c, from its last cell (cell chain_length - 1)
+   * - scan_enable
+     - Scan-enable of every scan flop. High selects shift
+   * - domain_clk[d]
+     - Root of the clock tree of capture domain d, which holds chains 64d to
+       64d + 63
+
+Every chain used must hold exactly chain_length cells, so a partition with
+chains of different length must be balanced or padded at the head. The chain
+count and length go into PROF_GEOMETRY (1 to 256 chains, 1 to 1,024 cells).
+The reference model and the tests place chain c in domain c / 64, as the
+specification does. The core never looks at the assignment, but every
+expected response is computed with it.
+
+domain_clk is the partition's only clock. Outside a session, and during
+reset, each domain_clk follows clk, so the partition runs functionally on it
+with scan_enable low. From the start of a session the gates are closed, and
+they open only for the pulses below.
+
+Pulses
+~~~~~~
+
+Every pulse is one whole high phase of clk, passed by a latch-based gate, so
+no pulse is cut short. Between pulses the domain clock stays low. The cycles
+below count from k, the cycle of the last load shift pulse of a pattern, with
+U and H the scan-enable setup and hold from SE_TIMING.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Pulses
+   * - Shift
+     - One pulse on all four domains in the phase-2 cycle of a tick. A tick
+       that stalls has none, so the shift rate is at most 83.25 MHz
+   * - LOC capture
+     - scan_enable is low from cycle k + H, and the first capture pulse comes
+       in cycle k + H + U. Each enabled domain gets its 1 to 4 pulses in
+       consecutive cycles, in the descriptor's domain order, with gap idle
+       cycles between domains
+   * - LOS capture
+     - scan_enable falls at the edge of the launch shift pulse (cycle k), and
+       every enabled domain pulses in cycles k + 1 to k + its pulse count
+   * - After capture
+     - scan_enable is high from c + H for the last capture pulse in cycle c,
+       and the next shift waits at least U cycles more
+
+A pattern's capture descriptor (DESC, chosen by the header's capture code)
+gives the mode, the enabled domains, their pulse counts, the LOC order and
+the gap. In LOC, one pulse per domain gives a plain capture, and two or more
+pulses give at-speed launch and capture one 333 MHz period apart.
+
+Take U = H = 4, LOC, domains in order 0, 1, 2, 3, two pulses each and no gap.
+scan_enable is low from cycle k + 4, domain 0 pulses in cycles k + 8 and k + 9,
+domain 1 in k + 10 and k + 11, domain 2 in k + 12 and k + 13 and domain 3 in
+k + 14 and k + 15. scan_enable rises in cycle k + 19, and the next shift is on
+the first phase-2 cycle from k + 23 on.
+
+What the partition must meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Functional paths inside a domain must close at 3,000 ps, because launch and
+  capture are one clk period apart.
+* In LOS, the scan-enable fall must reach every scan flop within one clk
+  period of the launch edge. The SDC leaves the partition 1,500 ps of it, and
+  we keep scan_enable a single-cycle path for this reason. A pipelined scan
+  enable is not part of this release.
+* The core samples scan_out at the same clk edge that starts each shift pulse,
+  so a chain's last cell must hold its old value for 100 ps after its domain
+  clock edge at the port. scan_in and scan_enable change only after the domain
+  clock has left the port.
+* Any chain that can capture an X must be masked. LBIST patterns use the
+  static mask (STATIC_MASK) only, so every X chain must be in it, or the
+  signature is lost. Stream patterns can also mask per pattern (header mask
+  mode).
+
+Timing constraints
+------------------
+
+Start from the tester build's SDC (syn/lnl.sdc) or the in-field build's SDC
+(syn/lnl_infield.sdc). Both create clk, a generated clock at the output of
+each clock gate, and a second generated clock where each domain_clk leaves
+its port. The partition's ports are timed against those port clocks. The
+gate is found as the driver of the port net, so the constraint survives
+renaming. Both SDCs take a BUFx2_ASAP7_75t_R as the driver of every input and
+a load of 4.0 on every output, which should be replaced with the chip's own
+drive and load.
+
+clk has a period of 3,000 ps and tck (tester build) one of 10,000 ps, each
+with 50 ps of uncertainty. The I/O budgets are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Clock
+     - Delay max / min (ps)
+     - Reason
+   * - rst_n, chan_in (tester), every AXI, APB and sm input (in-field)
+     - clk
+     - input 1,000 / 100
+     - The tester or the interconnect takes a third of the period. rst_n is
+       timed for recovery and removal
+   * - chan_out (tester), every AXI, APB and sm output and irq (in-field)
+     - clk
+     - output 1,000 / -100
+     - A third of the period outside
+   * - scan_out
+     - each domain_clk port clock
+     - input 1,500 / 100
+     - Half the period belongs to the partition
+   * - scan_in, scan_enable
+     - each domain_clk port clock
+     - output 1,500 / 0
+     - Half the period belongs to the partition
+   * - tms, tdi, trst_n (tester)
+     - tck
+     - input 3,000 / 500
+     - trst_n is timed for recovery and removal
+   * - tdo (tester)
+     - tck
+     - output 3,000 / -500
+     - Driven on the falling edge of tck
+
+The SDCs carry no timing exception other than the asynchronous clk and tck
+groups, and scan_enable has no multicycle path. The layout flow in syn/pnr hardens the pointer loop block first with its own
+SDC, and the top SDC above applies around it.
+
+Tester session over the TAP
+---------------------------
+
+TAP access
+~~~~~~~~~~
+
+The instruction register has 4 bits and captures 0b0001.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Code
+     - Data register
+   * - IDCODE (selected after a TAP reset)
+     - 0b0001
+     - 32 bits, LNL_IDCODE_VALUE, with the release in its version field as
+       in VERSION
+   * - REG_ACCESS
+     - 0b1000
+     - 46 bits, below
+   * - BYPASS
+     - 0b1111 and every other code
+     - 1 bit
+
+REG_ACCESS is shifted in bit 0 first, and the same scan shifts out what was
+captured at its Capture-DR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Shifted in
+   * - 0
+     - request, which hands the request to the core at Update-DR
+   * - 1
+     - write
+   * - 13:2
+     - word address
+   * - 45:14
+     - write data
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Captured
+   * - 0
+     - busy
+   * - 1
+     - error of the last completed request
+   * - 2
+     - refused, set by a refused request since the last capture
+   * - 13:3
+     - zero
+   * - 45:14
+     - read data of the last completed request
+
+One access is one scan with request set, followed by scans with request
+clear until busy reads 0. Refused set means the request never reached the
+core (the previous one was still busy, or the core was in reset), and it must
+be sent again. Error set means the register file refused it (a read-only or
+unmapped address, a locked register, or a value out of range) and nothing
+changed. The core performs the request in clk cycle u + 2, where u is the
+first rising edge of clk after the tck edge that leaves Update-DR.
+
+Steps
+~~~~~
+
+The reference model writes every value below for a session, given the
+partition's good-machine capture responses. For example,
+``python3 -m lnl_model.cases top`` in dv/model writes a case of the top-level
+testbench, with the register writes (config.txt), the stream words with their
+ticks (stream.txt) and the expected chan_out values with their compare
+enables (events.txt).
+
+#. Hold rst_n low (see Reset), then release it on a known clk edge. That edge
+   is edge 0, and tick T covers cycles 4T + 1 to 4T + 4.
+#. Reset the TAP with trst_n or five tck cycles with tms high. Shift IDCODE
+   and compare it with LNL_IDCODE_VALUE. Load REG_ACCESS.
+#. Read ID and compare it with LNL_ID_VALUE. Read VERSION.
+#. Write the profile into the shadow bank: LNL_REG_PROF_LEN_COUNT(0 to 3),
+   LNL_REG_PROF_CELL(0 to 7), LNL_REG_PROF_FAIL, LNL_REG_PROF_GEOMETRY,
+   LNL_REG_PROF_LOG2_LEN(0 to 3) and LNL_REG_PROF_DICT(0 to 7).
+#. Write LNL_PROFILE_COMMIT to PROFILE_CTRL. Read PROFILE_STATUS until the
+   shadow state is no longer committing (at most 24 cycles). Ready means the
+   profile was accepted. Empty with LNL_PROFILE_REFUSED set means it was
+   refused, and LNL_PROFILE_REASON gives the first rule it broke.
+#. Write LNL_PROFILE_ACTIVATE to PROFILE_CTRL. The shadow is then empty and
+   LNL_PROFILE_ACTIVE_BANK has changed.
+#. If a stream header swaps profiles, write the next profile into the shadow
+   and commit it in the same way. It must be ready before the swapping header
+   is decoded, or the session stops with a profile error.
+#. Write the session settings: LBIST (pattern count, cell, capture code and
+   LNL_LBIST_ONLY), SE_TIMING, WATCHDOG, LBIST_SEED, STREAM_SEED,
+   GOLDEN_LBIST, GOLDEN_FINAL, STATIC_MASK(0 to 7) and DESC(0 to 15). Each
+   64-bit value is two words, low word first.
+#. Write LNL_CTRL_START to CTRL and check that it completes without error.
+   STATUS then reads armed.
+#. Drive the sync word 0xB38F on chan_in (bit c on channel c) in tick T_s,
+   from the start of its phase-0 cycle to the end of its phase-3 cycle. The
+   session starts in cycle S = 4T_s + 4. While the core is armed, any tick
+   that carries the sync word starts the session, so keep it off the
+   channels until T_s.
+#. Drive stream word j in the j-th tick that the model lists after T_s. The
+   core drops the words of the other ticks, so their value does not matter.
+   The core gives no flow control, and the model's tick list is the only
+   schedule.
+#. For an unload shift with its pulse in cycle k, compare chan_out with the
+   model's value on the enabled outputs from cycle k + 1 until the next unload
+   shift. Every other tick is a don't-compare tick.
+#. After the model's end cycle, read STATUS until done is set, then read
+   pass, fail and the error code, CYCLES_LO and CYCLES_HI, PATTERNS, STALLS,
+   SHIFTS, MISR and LBIST_MISR. Read FAIL_LOG_STATUS, and for each entry read
+   FAIL_LOG0 and FAIL_LOG1 and write LNL_CTRL_FAIL_LOG_POP to CTRL.
+
+Status and settings can be read during a session. Configuration writes are
+refused from CTRL.start until done. The next CTRL.start clears the failure
+log, and LNL_CTRL_CLEAR clears done, pass, fail, the error code and the
+counters between sessions.
+
+Key-on session in the field
+---------------------------
+
+A key-on self-test runs N LBIST patterns from the PRPG and then the
+deterministic top-up patterns of the stream, read from memory. With the only
+bit of the LBIST register clear, the session goes on into the stream after
+the LBIST phase, so the top-up runs in the same session. The session length
+is fixed by the configuration and the stream, and the reference model gives
+it to the cycle. For example,
+4,096 LBIST patterns plus 8 top-up patterns at 256 by 1,024 take 16,882,165
+cycles (50.7 ms at 333 MHz), as ``make session-time`` measures against the
+model.
+
+Steps
+~~~~~
+
+Register addresses in the header are word addresses. The APB byte address is
+LNL_REG_BYTE(word). Every transfer has one wait state, and a refused write
+gets PSLVERR and changes nothing.
+
+#. Reset with clk running (see Reset). Read ID and VERSION.
+#. Load, commit and activate the profile as in steps 4 to 7 of the tester
+   session. The LBIST patterns take their geometry from the active profile at
+   the start, so it must be activated before the session.
+#. Write the session settings as in step 8 of the tester session. The goldens
+   are the signatures that the model gives for a good partition under exactly
+   these settings and this stream.
+#. Write the stream settings: STREAM_BASE_LO and STREAM_BASE_HI (the byte
+   address of word 0, a multiple of 8), STREAM_WORDS, STREAM_BURST (1 to 16
+   beats, 1 to 8 outstanding), STREAM_TIMING (delivery period P and start
+   delay D) and STREAM_DRAIN. The model's cycle count holds for these values
+   as long as memory meets the latency bound in the specification. Otherwise
+   the session stops with an underrun.
+#. Write LNL_IRQ_ALL to IRQ_STATUS to clear it, and enable the sources wanted
+   in IRQ_ENABLE.
+#. Start the session with a one-cycle pulse on sm_start, or by writing
+   LNL_CTRL_START to CTRL. The session starts in the cycle after, and sm_busy
+   rises then. A start while a session runs or the reader drains, or with no
+   committed active profile, is refused. A refused sm_start has no effect at
+   all, so the safety manager should check that sm_busy rose.
+#. Wait for irq or sm_done. Read STATUS, CYCLES_LO and CYCLES_HI. On error 3,
+   BUS_ERROR_LO and BUS_ERROR_HI hold the byte address of the bad word.
+#. Write one to the IRQ_STATUS bits that were set. Before the next start,
+   wait until sm_busy is low, which covers STREAM_STATUS draining.
+
+What the safety manager sees
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - sm_start
+     - Start pulse. Ignored when a start is refused or when CTRL.start is
+       accepted in the same cycle
+   * - sm_busy
+     - High from the start cycle until done, and while the reader drains
+       beats still owed
+   * - sm_done
+     - Session ended, as STATUS.done. Stays until the next start or
+       CTRL.clear
+   * - sm_pass, sm_fail
+     - Verdict of a session without error. pass needs the final MISR equal to
+       GOLDEN_FINAL, the MISR after the LBIST phase equal to GOLDEN_LBIST (if
+       N is above 0) and no expect word mismatch
+   * - sm_error
+     - Error code, below. Neither pass nor fail is set after an error
+   * - sm_cycles
+     - Session cycle count, as CYCLES. A session without error must end on
+       the model's count, so the safety manager can compare it with a
+       constant
+
+STATUS also shows the two golden compares separately (LBIST and final
+signature match), which tells an LBIST failure from a top-up failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Header name
+     - Cause
+   * - 0
+     - LNL_ERROR_NONE
+     - No error
+   * - 1
+     - LNL_ERROR_FRAMING
+     - Bad header, invalid codeword, or a group past the last pattern
+   * - 2
+     - LNL_ERROR_PROFILE
+     - A header swaps profiles and the shadow is not ready
+   * - 3
+     - LNL_ERROR_BUS
+     - A needed stream word came back with SLVERR, DECERR or a misplaced
+       RLAST
+   * - 4
+     - LNL_ERROR_UNDERRUN
+     - The prefetch FIFO was empty at a needed delivery point, or the decoder
+       ran out of bits after the last stream word
+   * - 5
+     - LNL_ERROR_TIMEOUT
+     - The session cycle count reached WATCHDOG
+   * - 6
+     - LNL_ERROR_ABORT
+     - CTRL.abort was written
+
+Errors 3 and 4 occur in the in-field build only.
+
+Example in C
+~~~~~~~~~~~~
+
+The example runs one key-on session started by software. The register values
+come from the reference model, and the SoC supplies the base address.
+
+.. code-block:: c
+
+   #include <stdint.h>
+   #include "lnl_regs.h"
+
+   #define LNL(base, word) (*(volatile uint32_t *)((base) + LNL_REG_BYTE(word)))
+
+   struct lnl_write {
+     uint32_t word;
+     uint32_t value;
+   };
+
+   struct lnl_keyon {
+     const struct lnl_write *profile; /* shadow bank, from the encoder */
+     unsigned profile_writes;
+     uint32_t lbist;                  /* LNL_LBIST(...) */
+     uint32_t se_timing;              /* LNL_SE_TIMING(...) */
+     uint32_t watchdog;
+     uint64_t lbist_seed, stream_seed, golden_lbist, golden_final;
+     uint32_t static_mask[8];
+     uint32_t desc[16];
+     uint64_t stream_base;
+     uint32_t stream_words;
+     uint64_t cycles;                 /* the model's session length */
+   };
+
+   static void lnl_write64(uintptr_t base, uint32_t word, uint64_t value)
+   {
+     LNL(base, word) = (uint32_t)value;
+     LNL(base, word + 1) = (uint32_t)(value >> 32);
+   }
+
+   int lnl_keyon(uintptr_t base, const struct lnl_keyon *k)
+   {
+     uint32_t status;
+     uint64_t cycles;
+
+     if (LNL(base, LNL_REG_ID) != LNL_ID_VALUE)
+       return -1;
+
+     /* Profile */
+     for (unsigned i = 0; i < k->profile_writes; i++)
+       LNL(base, k->profile[i].word) = k->profile[i].value;
+     LNL(base, LNL_REG_PROFILE_CTRL) = LNL_PROFILE_COMMIT;
+     do {
+       status = LNL(base, LNL_REG_PROFILE_STATUS);
+     } while (LNL_PROFILE_SHADOW(status) == LNL_SHADOW_COMMITTING);
+     if (LNL_PROFILE_SHADOW(status) != LNL_SHADOW_READY)
+       return -2; /* LNL_PROFILE_REASON(status) says why */
+     LNL(base, LNL_REG_PROFILE_CTRL) = LNL_PROFILE_ACTIVATE;
+
+     /* Session */
+     LNL(base, LNL_REG_LBIST) = k->lbist;
+     LNL(base, LNL_REG_SE_TIMING) = k->se_timing;
+     LNL(base, LNL_REG_WATCHDOG) = k->watchdog;
+     lnl_write64(base, LNL_REG_LBIST_SEED_LO, k->lbist_seed);
+     lnl_write64(base, LNL_REG_STREAM_SEED_LO, k->stream_seed);
+     lnl_write64(base, LNL_REG_GOLDEN_LBIST_LO, k->golden_lbist);
+     lnl_write64(base, LNL_REG_GOLDEN_FINAL_LO, k->golden_final);
+     for (unsigned i = 0; i < 8; i++)
+       LNL(base, LNL_REG_STATIC_MASK(i)) = k->static_mask[i];
+     for (unsigned i = 0; i < 16; i++)
+       LNL(base, LNL_REG_DESC(i)) = k->desc[i];
+
+     /* Stream, with the reset burst and timing */
+     lnl_write64(base, LNL_REG_STREAM_BASE_LO, k->stream_base);
+     LNL(base, LNL_REG_STREAM_WORDS) = k->stream_words;
+     LNL(base, LNL_REG_STREAM_BURST) = LNL_STREAM_BURST(16u, 4u);
+     LNL(base, LNL_REG_STREAM_TIMING) = LNL_STREAM_TIMING(16u, 64u);
+
+     /* Start and wait */
+     LNL(base, LNL_REG_IRQ_STATUS) = LNL_IRQ_ALL;
+     LNL(base, LNL_REG_CTRL) = LNL_CTRL_CLEAR;
+     LNL(base, LNL_REG_CTRL) = LNL_CTRL_START;
+     status = LNL(base, LNL_REG_STATUS);
+     if (!(status & (LNL_STATUS_RUNNING | LNL_STATUS_DONE)))
+       return -3; /* start refused */
+     do {
+       status = LNL(base, LNL_REG_STATUS);
+     } while (!(status & LNL_STATUS_DONE));
+
+     if (LNL_STATUS_ERROR(status) != LNL_ERROR_NONE)
+       return -16 - (int)LNL_STATUS_ERROR(status);
+     cycles = LNL(base, LNL_REG_CYCLES_LO);
+     cycles |= (uint64_t)LNL(base, LNL_REG_CYCLES_HI) << 32;
+     if (cycles != k->cycles)
+       return -4;
+     return (status & LNL_STATUS_PASS) ? 0 : 1;
+   }
+
+A program that polls STATUS reads it while the session runs, which is
+allowed. An interrupt-driven one would enable LNL_IRQ_DONE in IRQ_ENABLE and
+wait for irq instead. The clear before the start makes a refused start show
+up as neither running nor done.

@@ -27,7 +27,8 @@ Ports
    * - rst_n
      - in
      - 1
-     - Core reset, active low, sampled on clk
+     - Core reset, active low, asserted at once and released on clk (see
+       Reset)
    * - tck
      - in
      - 1

@@ -184,7 +184,7 @@ Library cells behind wrappers
 -----------------------------
 
 The RTL reaches the register-file macro, the clock gates and the
-synchronizers only through wrappers. A port to another library changes the
+synchronizers only through wrappers. A move to another library changes the
 wrapper and the synthesis scripts, never the units.
 
 .. list-table::
@@ -212,12 +212,14 @@ wrapper and the synthesis scripts, never the units.
      - 2 (tester build, TAP handshake)
      - Two-stage level synchronizer
 
-The FIFOs on the register file never use read data from a word that is
-written on the same edge, and they never read a word before writing it. A
-replacement therefore needs no particular read-during-write behaviour and no
-initial contents. The write mask is taken as active high (a 1 writes the bit).
-The ASAP7 liberty does not state the polarity, so check it in the target
-library's datasheet. To swap the macro, change the instance inside
+The FIFOs on the register file read it in every cycle, and they ignore the
+read data of a word that was never written or that is written on the same
+edge. A replacement therefore needs no particular read-during-write
+behaviour and no initial contents. The command FIFO writes whole words, and
+the tester stream FIFO writes one 16-bit stream word at a time through the
+mask. The mask is taken as active high (a 1 writes the bit). The ASAP7
+liberty does not state the polarity, so check it in the target library's
+datasheet. To swap the macro, change the instance inside
 lnl_rf_storage, the liberty in syn/asap7_libs.tcl, and the REGFILE settings in
 syn/pnr/common.mk. rtl/fakeregfile_64x64.sv is a simulation model only.
 
@@ -367,10 +369,11 @@ What the partition must meet
   period of the launch edge. The SDC leaves the partition 1,500 ps of it, and
   we keep scan_enable a single-cycle path for this reason. A pipelined scan
   enable is not part of this release.
-* The core samples scan_out at the same clk edge that starts each shift pulse,
-  so a chain's last cell must hold its old value for 100 ps after its domain
-  clock edge at the port. scan_in and scan_enable change only after the domain
-  clock has left the port.
+* The core samples scan_out at the same clk edge that starts each shift
+  pulse. For hold, the SDC takes scan_out as valid until 100 ps after its
+  domain clock edge at the port, and lets scan_in and scan_enable change as
+  soon as that edge has left the port. The partition's own clock tree must
+  keep its skew within these figures.
 * Any chain that can capture an X must be masked. LBIST patterns use the
   static mask (STATIC_MASK) only, so every X chain must be in it, or the
   signature is lost. Stream patterns can also mask per pattern (header mask
@@ -519,8 +522,9 @@ enables (events.txt).
 #. Write LNL_PROFILE_ACTIVATE to PROFILE_CTRL. The shadow is then empty and
    LNL_PROFILE_ACTIVE_BANK has changed.
 #. If a stream header swaps profiles, write the next profile into the shadow
-   and commit it in the same way. It must be ready before the swapping header
-   is decoded, or the session stops with a profile error.
+   and commit it in the same way. The shadow stays writable during a session,
+   so this can also be done after the start. It must be ready before the
+   swapping header is decoded, or the session stops with a profile error.
 #. Write the session settings: LBIST (pattern count, cell, capture code and
    LNL_LBIST_ONLY), SE_TIMING, WATCHDOG, LBIST_SEED, STREAM_SEED,
    GOLDEN_LBIST, GOLDEN_FINAL, STATIC_MASK(0 to 7) and DESC(0 to 15). Each

@@ -610,6 +610,7 @@ count (cycles since S) equals it.
 The following rules settle the remaining corners of a session:
 
 * CTRL.abort while armed disarms the core and reports done with error 6.
+  CTRL.abort with no session armed or running has no effect.
 * An error in the cycle of the final compare wins, so neither pass nor fail
   is set.
 * When several errors arrive in one cycle, a decode error wins over a
@@ -618,7 +619,7 @@ The following rules settle the remaining corners of a session:
 * The LBIST pattern count is taken when CTRL.start is accepted.
 * A failure-log entry that arrives while the log is full is dropped and
   counted, even if a pop happens in the same cycle. An entry is in the log two
-  cycles after its unload response.
+  cycles after its unload response. A pop of an empty log has no effect.
 * CTRL.clear status leaves the two signature-match bits as they are.
 
 Capture descriptors

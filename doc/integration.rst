@@ -160,7 +160,10 @@ In-field build ports
 The AXI port is a read-only manager. It has no write channels, so the
 interconnect must tie off the write side of this manager port. It issues
 INCR bursts of 8-byte beats with arcache 0x2 and arprot 0, and it never
-crosses a 4 KB boundary.
+crosses a 4 KB boundary. A raised arvalid stays up until arready, also after
+the session has ended, so the interconnect must accept every request it is
+offered. A request that is never accepted holds back the first burst of the
+next session, which then underruns.
 
 Tie-offs
 ~~~~~~~~

@@ -564,10 +564,9 @@ deterministic top-up patterns of the stream, read from memory. With the only
 bit of the LBIST register clear, the session goes on into the stream after
 the LBIST phase, so the top-up runs in the same session. The session length
 is fixed by the configuration and the stream, and the reference model gives
-it to the cycle. For example,
-4,096 LBIST patterns plus 8 top-up patterns at 256 by 1,024 take 16,882,165
-cycles (50.7 ms at 333 MHz), as ``make session-time`` measures against the
-model.
+it to the cycle. For example, 4,096 LBIST patterns plus 8 top-up patterns at
+256 by 1,024 take 16,882,165 cycles (50.7 ms at 333 MHz), as
+``make session-time`` measures against the model.
 
 Steps
 ~~~~~
@@ -592,9 +591,10 @@ gets PSLVERR and changes nothing.
 #. Write LNL_IRQ_ALL to IRQ_STATUS to clear it, and enable the sources wanted
    in IRQ_ENABLE.
 #. Start the session with a one-cycle pulse on sm_start, or by writing
-   LNL_CTRL_START to CTRL. The session starts in the cycle after, and sm_busy
-   rises then. A start while a session runs or the reader drains, or with no
-   committed active profile, is refused. A refused sm_start has no effect at
+   LNL_CTRL_START to CTRL. The session starts in the cycle after the pulse
+   (or after the write's PREADY cycle), and sm_busy rises then. A start while
+   a session runs or the reader drains, with no committed active profile, or
+   with LNL_LBIST_ONLY and no LBIST pattern, is refused. A refused sm_start has no effect at
    all, so the safety manager should check that sm_busy rose.
 #. Wait for irq or sm_done. Read STATUS, CYCLES_LO and CYCLES_HI. On error 3,
    BUS_ERROR_LO and BUS_ERROR_HI hold the byte address of the bad word.

@@ -750,6 +750,10 @@ profile shadow, CTRL and the failure log stay writable during a session.
      - FAIL_LOG_STATUS
      - RO
      - 4:0 entries (0 to 16), 8 overflow, 31:16 dropped entries
+   * - 0x03F
+     - VERSION
+     - RO
+     - 31:16 major, 15:0 minor release number, 0x00010000 for release 1.0
    * - 0x040
      - PROFILE_CTRL
      - WO
@@ -825,6 +829,10 @@ The instruction register has 4 bits and captures 0b0001.
    * - BYPASS
      - 0b1111, and every other code
      - 1 bit
+
+The version field of IDCODE (bits 31:28) holds the major release number from
+VERSION, so release 1.0 gives 0x1 there and a minor release leaves IDCODE
+unchanged.
 
 REG_ACCESS shifts in (bit 0 first): bit 0 request, bit 1 write, bits 13:2
 address, bits 45:14 write data. At Update-DR with the request bit set the

@@ -24,6 +24,11 @@ module lnl_jtag_tap
   localparam int unsigned STATUS_ZERO_W = DR_W - LNL_REG_DATA_W - 3;
   localparam logic [LNL_IR_W-1:0] IR_CAPTURE = 4'b0001;
 
+  // A major number above 15 does not fit the four-bit IDCODE version field
+  if (LNL_VERSION.major > 16'd15) begin : g_version_check
+    $fatal(1, "LNL_VERSION.major does not fit the IDCODE version field");
+  end
+
   // REG_ACCESS layouts, shifted in and captured
   typedef struct packed {
     logic [LNL_REG_DATA_W-1:0] wdata;

@@ -118,13 +118,25 @@ package lnl_pkg;
   localparam int unsigned LNL_REG_ADDR_W = 12;
   localparam int unsigned LNL_APB_ADDR_W = LNL_REG_ADDR_W + 2;
   localparam int unsigned LNL_REG_DATA_W = 32;
-  localparam logic [31:0] LNL_IDCODE = 32'h1A4E_1C01;
+  localparam logic [15:0] LNL_IDCODE_PART = 16'hA4E1;
+  localparam logic [10:0] LNL_IDCODE_MANUFACTURER = 11'h600;
   localparam logic [31:0] LNL_BLOCK_ID = 32'h4C4E_4C31;
   localparam int unsigned LNL_IR_W = 4;
   localparam logic [3:0] LNL_IR_IDCODE = 4'b0001;
   localparam logic [3:0] LNL_IR_REG_ACCESS = 4'b1000;
   localparam logic [3:0] LNL_IR_BYPASS = 4'b1111;
   localparam int unsigned LNL_REG_DR_W = 46;
+
+  // Release, also in the IDCODE version field, which holds the major number
+  typedef struct packed {
+    logic [15:0] major;
+    logic [15:0] minor;
+  } lnl_version_t;
+
+  localparam lnl_version_t LNL_VERSION = '{major: 16'd1, minor: 16'd0};
+  localparam logic [31:0] LNL_IDCODE = {
+    LNL_VERSION.major[3:0], LNL_IDCODE_PART, LNL_IDCODE_MANUFACTURER, 1'b1
+  };
 
   typedef enum logic [1:0] {
     LNL_MASK_NONE   = 2'd0,
@@ -390,6 +402,7 @@ package lnl_pkg;
   localparam logic [11:0] LNL_REG_FAIL_LOG0 = 12'h030;
   localparam logic [11:0] LNL_REG_FAIL_LOG1 = 12'h031;
   localparam logic [11:0] LNL_REG_FAIL_LOG_STATUS = 12'h032;
+  localparam logic [11:0] LNL_REG_VERSION = 12'h03F;
   localparam logic [11:0] LNL_REG_STREAM_BASE_LO = 12'h050;
   localparam logic [11:0] LNL_REG_STREAM_BASE_HI = 12'h051;
   localparam logic [11:0] LNL_REG_STREAM_WORDS = 12'h052;

@@ -237,7 +237,7 @@ module lnl_regfile
       LNL_REG_ID, LNL_REG_STATUS, LNL_REG_CYCLES_LO, LNL_REG_CYCLES_HI, LNL_REG_PATTERNS,
       LNL_REG_STALLS, LNL_REG_SHIFTS, LNL_REG_MISR_LO, LNL_REG_MISR_HI,
       LNL_REG_LBIST_MISR_LO, LNL_REG_LBIST_MISR_HI, LNL_REG_FAIL_LOG0, LNL_REG_FAIL_LOG1,
-      LNL_REG_FAIL_LOG_STATUS, LNL_REG_PROFILE_STATUS:
+      LNL_REG_FAIL_LOG_STATUS, LNL_REG_PROFILE_STATUS, LNL_REG_VERSION:
       area = AREA_RO;
       LNL_REG_CTRL: area = AREA_CTRL;
       LNL_REG_LBIST, LNL_REG_SE_TIMING, LNL_REG_WATCHDOG, LNL_REG_LBIST_SEED_LO,
@@ -405,6 +405,7 @@ module lnl_regfile
       AREA_RO: begin
         unique case (addr)
           LNL_REG_ID: read_value = LNL_BLOCK_ID;
+          LNL_REG_VERSION: read_value = LNL_VERSION;
           LNL_REG_STATUS: read_value = status_reg;
           LNL_REG_CYCLES_LO: read_value = status.cycles[31:0];
           LNL_REG_CYCLES_HI: read_value = status.cycles[63:32];

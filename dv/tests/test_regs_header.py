@@ -21,7 +21,8 @@ NAMES = {
     "LBIST_MISR_LO": "LNL_REG_LBIST_MISR_LO", "LBIST_MISR_HI": "LNL_REG_LBIST_MISR_HI",
     "STATIC_MASK": "LNL_REG_STATIC_MASK(0)", "DESC": "LNL_REG_DESC(0)",
     "FAIL_LOG0": "LNL_REG_FAIL_LOG0", "FAIL_LOG1": "LNL_REG_FAIL_LOG1",
-    "FAIL_LOG_STATUS": "LNL_REG_FAIL_LOG_STATUS", "PROFILE_CTRL": "LNL_REG_PROFILE_CTRL",
+    "FAIL_LOG_STATUS": "LNL_REG_FAIL_LOG_STATUS", "VERSION": "LNL_REG_VERSION",
+    "PROFILE_CTRL": "LNL_REG_PROFILE_CTRL",
     "PROFILE_STATUS": "LNL_REG_PROFILE_STATUS", "PROF_LEN_COUNT": "LNL_REG_PROF_LEN_COUNT(0)",
     "PROF_CELL": "LNL_REG_PROF_CELL(0)", "PROF_FAIL": "LNL_REG_PROF_FAIL",
     "PROF_GEOMETRY": "LNL_REG_PROF_GEOMETRY", "PROF_LOG2_LEN": "LNL_REG_PROF_LOG2_LEN(0)",
@@ -133,3 +134,24 @@ def test_stream_limits_match_package(tmp_path):
     # two of the longest bursts fit the prefetch FIFO, so the next burst is
     # requested while the one before is still being delivered
     assert 2 * burst <= depth
+
+
+def package_release():
+    """Major and minor number of the package's version constant, and its IDCODE."""
+    text = (ROOT / "rtl" / "lnl_pkg.sv").read_text()
+    major, minor = re.search(r"LNL_VERSION = '\{major: 16'd(\d+), minor: 16'd(\d+)\};", text).groups()
+    part = re.search(r"LNL_IDCODE_PART = 16'h([0-9A-Fa-f]+);", text).group(1)
+    maker = re.search(r"LNL_IDCODE_MANUFACTURER = 11'h([0-9A-Fa-f]+);", text).group(1)
+    idcode = (int(major) & 0xF) << 28 | int(part, 16) << 12 | int(maker, 16) << 1 | 1
+    return int(major), int(minor), idcode
+
+
+def test_version_matches_package(tmp_path):
+    major, minor, idcode = package_release()
+    # release 1.0 of the specification, whose IDCODE carries the major number
+    assert (major, minor) == (1, 0)
+    assert idcode == 0x1A4E1C01
+    values = header_values(["LNL_VERSION_VALUE", "LNL_VERSION_MAJOR(LNL_VERSION_VALUE)",
+                            "LNL_VERSION_MINOR(LNL_VERSION_VALUE)", "LNL_IDCODE_VALUE",
+                            "LNL_IDCODE_VALUE >> 28"], tmp_path)
+    assert values == [major << 16 | minor, major, minor, idcode, major]

@@ -34,6 +34,7 @@
 #define LNL_REG_FAIL_LOG0 0x030u
 #define LNL_REG_FAIL_LOG1 0x031u
 #define LNL_REG_FAIL_LOG_STATUS 0x032u
+#define LNL_REG_VERSION 0x03Fu
 #define LNL_REG_PROFILE_CTRL 0x040u
 #define LNL_REG_PROFILE_STATUS 0x041u
 
@@ -60,6 +61,11 @@
 
 #define LNL_ID_VALUE 0x4C4E4C31u
 #define LNL_IDCODE_VALUE 0x1A4E1C01u
+
+/* VERSION, release 1.0; the IDCODE version field (bits 31:28) holds the major number */
+#define LNL_VERSION_MAJOR(v) (((v) >> 16) & 0xFFFFu)
+#define LNL_VERSION_MINOR(v) ((v) & 0xFFFFu)
+#define LNL_VERSION_VALUE 0x00010000u
 
 /* CTRL */
 #define LNL_CTRL_START (1u << 0)

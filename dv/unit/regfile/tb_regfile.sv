@@ -395,6 +395,7 @@ module tb_regfile #(
         12'h030,
         12'h031,
         12'h032,
+        12'h03F,
         12'h041
     };
     if (INFIELD) begin
@@ -405,7 +406,7 @@ module tb_regfile #(
     unmapped = '{
         12'h003,
         12'h033,
-        12'h03F,
+        12'h03E,
         12'h042,
         12'h07F,
         12'h084,
@@ -496,6 +497,7 @@ module tb_regfile #(
       read_refused(unmapped[i]);
     end
     read_expect(LNL_REG_ID, 32'h4C4E_4C31);
+    read_expect(LNL_REG_VERSION, 32'h0001_0000);
 
     // Invalid descriptors and scan-enable timing
     write_refused(LNL_REG_DESC + 3, 32'h001C_8000);
@@ -854,6 +856,7 @@ module tb_regfile #(
         if (!write) begin
           unique case (addr)
             LNL_REG_ID: want_data = 32'h4C4E_4C31;
+            LNL_REG_VERSION: want_data = 32'h0001_0000;
             LNL_REG_STATUS: want_data = {30'd0, status.running, status.armed};
             LNL_REG_PROFILE_STATUS: want_data = 32'(prof_cfg.shadow_state);
             LNL_REG_STREAM_STATUS: want_data = 32'(reader_status.draining);

@@ -1074,9 +1074,7 @@ with pready in cycle a is an abort error in cycle a (see Errors). Writes to
 IRQ_ENABLE and IRQ_STATUS take effect at the end of cycle a instead. pslverr is high in that cycle for an unmapped address, a write to a
 read-only register, a refused write, or a write whose pstrb is not 0xF, and
 the transfer then has no effect. prdata holds the read data in that cycle and
-zero on an error. pprot is not checked. Word address 0xFFF (byte offset
-0x3FFC) is reserved and never mapped, because a write with partial strobes
-reaches the register file as a write to that word and is refused there.
+zero on an error. pprot is not checked.
 
 A transfer whose access phase meets a core reset before its pready edge is
 lost, and pready does not rise for it. A transfer whose pready edge comes

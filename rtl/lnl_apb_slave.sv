@@ -2,8 +2,8 @@
 // bus request, and pready rises in the next cycle with the register file's
 // registered answer, so every transfer has exactly one wait state. pready,
 // pslverr and prdata are the register file's answer flops, with nothing in
-// between. A write with partial strobes goes out as a write to a word address
-// that is never mapped, so the register file refuses it like any other.
+// between. A write with partial strobes goes out with the refuse bit set, so
+// the register file answers it with an error and writes nothing.
 module lnl_apb_slave
   import lnl_pkg::*;
 (
@@ -32,8 +32,6 @@ module lnl_apb_slave
 
   localparam int unsigned BYTE_OFFSET_W = LNL_APB_ADDR_W - LNL_REG_ADDR_W;
   localparam logic [3:0] STROBE_FULL = 4'hF;
-  // The top word of the register space is reserved and never mapped
-  localparam logic [LNL_REG_ADDR_W-1:0] REFUSED_ADDR = '1;
 
   logic access_start;
   logic strobe_error;
@@ -45,8 +43,9 @@ module lnl_apb_slave
   // Register bus request
   assign bus.req = access_start;
   assign bus.write = pwrite;
-  assign bus.addr = strobe_error ? REFUSED_ADDR : paddr[LNL_APB_ADDR_W-1:BYTE_OFFSET_W];
+  assign bus.addr = paddr[LNL_APB_ADDR_W-1:BYTE_OFFSET_W];
   assign bus.wdata = pwdata;
+  assign bus.refuse = strobe_error;
 
   // Completion one cycle later, straight from the register file's flops
   assign pready = bus.ack;

@@ -216,8 +216,8 @@ module lnl_regfile
 
   assign addr = bus.addr;
   assign wdata = bus.wdata;
-  assign write_req = bus.req && bus.write;
-  assign read_req = bus.req && !bus.write;
+  assign write_req = bus.req && bus.write && !bus.refuse;
+  assign read_req = bus.req && !bus.write && !bus.refuse;
   assign session_busy = status.armed || status.running;
   assign shadow_empty = (prof_cfg.shadow_state == LNL_SHADOW_EMPTY);
   assign mask_word = addr[MASK_WORD_W-1:0];
@@ -606,7 +606,7 @@ module lnl_regfile
       fail_log_pop <= 1'b0;
     end else begin
       bus.ack <= bus.req;
-      bus.error <= bus.req && (bus.write ? write_error : read_error);
+      bus.error <= bus.req && (bus.refuse || (bus.write ? write_error : read_error));
       bus.rdata <= read_req ? read_value : '0;
       start_req <= ctrl_write && new_ctrl.start_session;
       abort_req <= ctrl_write && new_ctrl.abort_session;

@@ -35,6 +35,8 @@ module lnl_tap_bridge
       .q  (request_sync)
   );
 
+  assign bus.refuse = 1'b0;
+
   // The holding registers stay stable while request is high, so we copy them
   // without a second synchronizer. The acknowledge has its own flop because it
   // crosses into tck.

@@ -17,6 +17,8 @@ module lnl_apb_slave_chk
     input logic                      access_start,
     input logic                      strobe_error,
     input logic                      req,
+    input logic [LNL_REG_ADDR_W-1:0] addr,
+    input logic                      refuse,
     input logic                      ack,
     input logic                      error,
     input logic [LNL_REG_DATA_W-1:0] rdata
@@ -44,6 +46,11 @@ module lnl_apb_slave_chk
       pready == ack && pslverr == error && prdata == rdata);
   a_strobe_refused :
   assert property (@(posedge clk) disable iff (inactive) access_start && strobe_error |=> pslverr);
+  a_refuse_partial_strobe :
+  assert property (@(posedge clk) disable iff (inactive)
+      req |-> refuse == (pwrite && (pstrb != 4'hF)));
+  a_word_address :
+  assert property (@(posedge clk) disable iff (inactive) req |-> addr == paddr[LNL_APB_ADDR_W-1:2]);
 
   // Requester side: setup then access, with address and control held
   a_enable_with_select :
@@ -123,6 +130,8 @@ bind lnl_apb_slave lnl_apb_slave_chk u_lnl_apb_slave_chk (
     .access_start(access_start),
     .strobe_error(strobe_error),
     .req         (bus.req),
+    .addr        (bus.addr),
+    .refuse      (bus.refuse),
     .ack         (bus.ack),
     .error       (bus.error),
     .rdata       (bus.rdata)

@@ -7,6 +7,8 @@ module lnl_regfile_chk
     input logic                                  clk,
     input logic                                  rst,
     input logic                                  req,
+    input logic                                  write,
+    input logic                                  refuse,
     input logic                                  ack,
     input logic                                  error,
     input logic                                  session_busy,
@@ -22,6 +24,9 @@ module lnl_regfile_chk
     input logic                                  fail_log_pop,
     input logic                                  ctrl_start_write,
     input logic                                  write_ok,
+    input logic                                  accepted_write,
+    input logic                                  profile_change,
+    input logic                                  irq_enable_write,
     input logic                                  draining,
     input logic                                  active_valid,
     input logic                                  lbist_setting_ok,
@@ -55,6 +60,20 @@ module lnl_regfile_chk
   assert property (@(posedge clk) disable iff (inactive) ack |-> $past(req));
   a_error_with_ack :
   assert property (@(posedge clk) disable iff (inactive) error |-> ack);
+
+  // A refused request writes nothing and is answered with an error
+  a_refused_error :
+  assert property (@(posedge clk) disable iff (inactive) req && refuse |=> ack && error);
+  a_refused_no_write :
+  assert property (@(posedge clk) disable iff (inactive)
+      req && refuse |-> !accepted_write && !profile_change);
+  a_refused_no_effect :
+  assert property (@(posedge clk) disable iff (inactive) req && refuse |=> $stable(
+      cfg
+  ) && $stable(
+      stream_cfg
+  ) && !start_req && !abort_req && !clear_req && !fail_log_pop && !irq_enable_write &&
+      !irq_status_write);
 
   // Strobes come with an accepted write
   a_strobe_with_ack :
@@ -116,6 +135,10 @@ module lnl_regfile_chk
   ));
   a_irq_tester :
   assert property (@(posedge clk) disable iff (inactive) !INFIELD |-> !irq && (irq_status == '0));
+
+  // Refused writes that the register map alone would take
+  c_refused_write :
+  cover property (@(posedge clk) disable iff (inactive) req && refuse && write && write_ok);
 
   // Start refused for each reason
   c_start_refused_busy :
@@ -182,6 +205,8 @@ bind lnl_regfile lnl_regfile_chk #(
     .clk             (clk),
     .rst             (rst),
     .req             (bus.req),
+    .write           (bus.write),
+    .refuse          (bus.refuse),
     .ack             (bus.ack),
     .error           (bus.error),
     .session_busy    (session_busy),
@@ -197,6 +222,9 @@ bind lnl_regfile lnl_regfile_chk #(
     .fail_log_pop    (fail_log_pop),
     .ctrl_start_write(write_req && (area == AREA_CTRL) && new_ctrl.start_session),
     .write_ok        (write_ok),
+    .accepted_write  (accepted_write),
+    .profile_change  (prof_cfg.write || prof_cfg.commit || prof_cfg.activate),
+    .irq_enable_write(irq_enable_write),
     .draining        (reader_status.draining),
     .active_valid    (prof_cfg.active_valid),
     .lbist_setting_ok(lbist_setting_ok),

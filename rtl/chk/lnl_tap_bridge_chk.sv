@@ -5,6 +5,7 @@ module lnl_tap_bridge_chk (
     input logic request_sync,
     input logic acknowledge,
     input logic bus_req,
+    input logic bus_refuse,
     input logic bus_ack,
     input logic bus_error
 );
@@ -42,6 +43,8 @@ module lnl_tap_bridge_chk (
   assert property (@(posedge clk) disable iff (inactive) bus_req |-> !outstanding);
   a_req_pulse :
   assert property (@(posedge clk) disable iff (inactive) bus_req |=> !bus_req);
+  a_never_refused :
+  assert property (@(posedge clk) disable iff (inactive) bus_req |-> !bus_refuse);
 
   // Acknowledge order
   a_ack_rise :
@@ -80,6 +83,7 @@ bind lnl_tap_bridge lnl_tap_bridge_chk u_lnl_tap_bridge_chk (
     .request_sync(request_sync),
     .acknowledge (acknowledge),
     .bus_req     (bus.req),
+    .bus_refuse  (bus.refuse),
     .bus_ack     (bus.ack),
     .bus_error   (bus.error)
 );

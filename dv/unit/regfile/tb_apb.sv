@@ -245,6 +245,14 @@ module tb_apb;
     read_expect(LNL_REG_WATCHDOG, 32'h1234_5678, 1'b0);
     write_expect(LNL_REG_IRQ_ENABLE, 32'h1F, 4'h3, 1'b1);
     read_expect(LNL_REG_IRQ_ENABLE, 32'h0, 1'b0);
+    write_expect(LNL_REG_PROF_CELL, 32'h0000_0001, 4'h7, 1'b1);
+    write_expect(LNL_REG_PROFILE_CTRL, 32'h1, 4'hE, 1'b1);
+    write_expect(LNL_REG_SE_TIMING, 32'h0000_0808, 4'h1, 1'b1);
+    read_expect(LNL_REG_SE_TIMING, 32'h0000_0404, 1'b0);
+
+    // The top word is an ordinary unmapped address
+    read_expect(12'hFFF, 32'h0, 1'b1);
+    write_expect(12'hFFF, 32'h0, 4'hF, 1'b1);
 
     // CTRL.start acts in its PREADY cycle, so S is the cycle after
     start_cycles.delete();

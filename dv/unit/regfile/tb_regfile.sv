@@ -91,10 +91,11 @@ module tb_regfile #(
   endtask
 
   task automatic idle_bus();
-    bus.req   = 1'b0;
-    bus.write = 1'b0;
-    bus.addr  = '0;
-    bus.wdata = '0;
+    bus.req    = 1'b0;
+    bus.write  = 1'b0;
+    bus.addr   = '0;
+    bus.wdata  = '0;
+    bus.refuse = 1'b0;
   endtask
 
   // Interrupt model state
@@ -118,6 +119,9 @@ module tb_regfile #(
   logic [ 4:0] irq_status_at_request;
   logic [ 4:0] irq_enable_at_request;
 
+  // Set to send the next requests with the refuse bit
+  logic        refuse_request = 1'b0;
+
   // One request; ack must come exactly one cycle later
   task automatic access (input logic write, input logic [11:0] addr, input logic [31:0] wdata,
                          output logic error, output logic [31:0] rdata);
@@ -127,6 +131,7 @@ module tb_regfile #(
     bus.write = write;
     bus.addr = addr;
     bus.wdata = wdata;
+    bus.refuse = refuse_request;
     start_pulse = pulse_with_request;
     irq_status_at_request = model_status;
     irq_enable_at_request = model_enable;
@@ -160,6 +165,47 @@ module tb_regfile #(
     access (1'b0, addr, '0, error, rdata);
     check($sformatf("read 0x%03h error", addr), error, 1'b0);
     check($sformatf("read 0x%03h data", addr), rdata, want);
+  endtask
+
+  // A request with the refuse bit: an error, zero read data, and no register,
+  // profile write or strobe changes
+  task automatic refused_request(input logic write, input logic [11:0] addr,
+                                 input logic [31:0] data);
+    logic                   error;
+    logic            [31:0] rdata;
+    lnl_cfg_t               cfg_before;
+    lnl_stream_cfg_t        stream_before;
+    int                     counts_before [7];
+    cfg_before = cfg;
+    stream_before = stream_cfg;
+    counts_before = '{starts, aborts, clears, pops, prof_writes, prof_commits, prof_activates};
+    refuse_request = 1'b1;
+    access (write, addr, data, error, rdata);
+    refuse_request = 1'b0;
+    @(negedge clk);
+    check($sformatf("refused %s 0x%03h error", write ? "write" : "read", addr), error, 1'b1);
+    check($sformatf("refused %s 0x%03h data", write ? "write" : "read", addr), rdata, 32'h0);
+    if (cfg !== cfg_before || stream_cfg !== stream_before) begin
+      $display("ERROR refused write 0x%03h changed the configuration", addr);
+      errors++;
+    end
+    check($sformatf("strobes after refused 0x%03h", addr), {
+          8'(starts),
+          8'(aborts),
+          8'(clears),
+          8'(pops),
+          8'(prof_writes),
+          8'(prof_commits),
+          8'(prof_activates)
+          }, {
+          8'(counts_before[0]),
+          8'(counts_before[1]),
+          8'(counts_before[2]),
+          8'(counts_before[3]),
+          8'(counts_before[4]),
+          8'(counts_before[5]),
+          8'(counts_before[6])
+          });
   endtask
 
   task automatic read_refused(input logic [11:0] addr);
@@ -316,12 +362,12 @@ module tb_regfile #(
         $display("ERROR start_allowed %b at %0t", start_allowed, $time);
         errors++;
       end
-      if (bus.req && bus.write && bus.addr == LNL_REG_LBIST && !status.armed && !status.running
-          && !start_pulse && !start_in_ack) begin
+      if (bus.req && bus.write && !bus.refuse && bus.addr == LNL_REG_LBIST && !status.armed
+          && !status.running && !start_pulse && !start_in_ack) begin
         lbist_model = bus.wdata;
       end
-      start_in_ack = bus.req && bus.write && bus.addr == LNL_REG_CTRL && bus.wdata[0]
-          && rule_allows && !start_pulse;
+      start_in_ack = bus.req && bus.write && !bus.refuse && bus.addr == LNL_REG_CTRL
+          && bus.wdata[0] && rule_allows && !start_pulse;
       done_rise = status.done && !done_prev;
       events = {
         status.fail_log_overflow,
@@ -334,9 +380,10 @@ module tb_regfile #(
       model_irq = |(model_status & model_enable);
       model_status = (model_status & ~clear_in_ack) | events;
       if (enable_in_ack) model_enable = enable_data;
-      clear_in_ack = (INFIELD && bus.req && bus.write && bus.addr == LNL_REG_IRQ_STATUS) ?
-          bus.wdata[4:0] : '0;
-      enable_in_ack = INFIELD && bus.req && bus.write && bus.addr == LNL_REG_IRQ_ENABLE;
+      clear_in_ack = (INFIELD && bus.req && bus.write && !bus.refuse
+          && bus.addr == LNL_REG_IRQ_STATUS) ? bus.wdata[4:0] : '0;
+      enable_in_ack = INFIELD && bus.req && bus.write && !bus.refuse
+          && bus.addr == LNL_REG_IRQ_ENABLE;
       enable_data = bus.wdata[4:0];
       done_prev = status.done;
       fail_prev = status.fail;
@@ -498,6 +545,28 @@ module tb_regfile #(
     end
     read_expect(LNL_REG_ID, 32'h4C4E_4C31);
     read_expect(LNL_REG_VERSION, 32'h0001_0000);
+
+    // Refused requests, which would be taken without the refuse bit
+    foreach (rw_regs[i]) begin
+      refused_request(1'b1, rw_regs[i].addr, rw_regs[i].reset ^ 32'h0000_0001);
+      refused_request(1'b0, rw_regs[i].addr, '0);
+      read_expect(rw_regs[i].addr, values[rw_regs[i].addr]);
+    end
+    prof_cfg.active_valid = 1'b1;
+    for (int bits = 1; bits < 16; bits++) refused_request(1'b1, LNL_REG_CTRL, 32'(bits));
+    refused_request(1'b1, LNL_REG_PROFILE_CTRL, 32'h1);
+    refused_request(1'b1, LNL_REG_PROF_CELL + 12'h2, 32'h1234_5678);
+    refused_request(1'b0, LNL_REG_ID, '0);
+    refused_request(1'b0, LNL_REG_VERSION, '0);
+    refused_request(1'b1, 12'hFFF, 32'h0);
+    if (INFIELD) begin
+      refused_request(1'b1, LNL_REG_IRQ_ENABLE, 32'h1F);
+      refused_request(1'b1, LNL_REG_IRQ_STATUS, 32'h1F);
+      repeat (2) @(negedge clk);
+      read_expect(LNL_REG_IRQ_ENABLE, 32'h0);
+      check("irq after refused enable", irq, 1'b0);
+    end
+    prof_cfg.active_valid = 1'b0;
 
     // Invalid descriptors and scan-enable timing
     write_refused(LNL_REG_DESC + 3, 32'h001C_8000);
@@ -773,6 +842,7 @@ module tb_regfile #(
       logic [31:0] data;
       logic        want_error;
       logic [31:0] want_data;
+      logic [31:0] value_before;
       logic        busy;
       logic        shadow_empty;
       logic        pulse;
@@ -840,6 +910,7 @@ module tb_regfile #(
       want_data = '0;
       counts_before = '{starts, aborts, clears, pops, prof_commits, prof_activates};
       counts_want = counts_before;
+      value_before = (pick == 0) ? values[addr] : '0;
       if (pick == 0) begin
         logic valid;
         int   i;
@@ -896,7 +967,17 @@ module tb_regfile #(
         end
       end
 
+      // Now and then the same request with the refuse bit
+      refuse_request = ($urandom_range(7, 0) == 0);
+      if (refuse_request) begin
+        want_error  = 1'b1;
+        want_data   = '0;
+        counts_want = counts_before;
+        if (pick == 0) values[addr] = value_before;
+      end
+
       access (write, addr, data, error, rdata);
+      refuse_request = 1'b0;
       check($sformatf("random %s 0x%03h error", write ? "write" : "read", addr), error, want_error);
       if (!write) check($sformatf("random read 0x%03h data", addr), rdata, want_data);
       if (write && !want_error && pick == 5) begin

@@ -45,7 +45,7 @@ def add_reads(case_dir):
         path.write_text("\n".join(lines) + "\n")
 
 
-def tester_case(out):
+def write_tester_case(out):
     spec = json.loads((CASES / "top_sessions.json").read_text())[TESTER_CASE]
     args = [sys.executable, "-m", "lnl_model.cases", "top", "--seed", str(spec["seed"]),
             "--chains", str(spec["chains"]), "--length", str(spec["length"]),
@@ -57,7 +57,7 @@ def tester_case(out):
 
 
 def test_version_tester():
-    case_dir = tester_case(sim.BUILD_ROOT / "top" / "cases" / "version_tester")
+    case_dir = write_tester_case(sim.BUILD_ROOT / "top" / "cases" / "version_tester")
     add_reads(case_dir)
     out = lnl_tb_run.run_case(lnl_tb_run.build_design(), case_dir)
     assert "session done" in out

@@ -752,6 +752,10 @@ profile shadow, CTRL and the failure log stay writable during a session.
      - FAIL_LOG_STATUS
      - RO
      - 4:0 entries (0 to 16), 8 overflow, 31:16 dropped entries
+   * - 0x03F
+     - VERSION
+     - RO
+     - 31:16 major, 15:0 minor release number, 0x00010000 for release 1.0
    * - 0x040
      - PROFILE_CTRL
      - WO
@@ -827,6 +831,10 @@ The instruction register has 4 bits and captures 0b0001.
    * - BYPASS
      - 0b1111, and every other code
      - 1 bit
+
+The version field of IDCODE (bits 31:28) holds the major release number from
+VERSION, so release 1.0 gives 0x1 there and a minor release leaves IDCODE
+unchanged.
 
 REG_ACCESS shifts in (bit 0 first): bit 0 request, bit 1 write, bits 13:2
 address, bits 45:14 write data. At Update-DR with the request bit set the
@@ -1068,9 +1076,7 @@ with pready in cycle a is an abort error in cycle a (see Errors). Writes to
 IRQ_ENABLE and IRQ_STATUS take effect at the end of cycle a instead. pslverr is high in that cycle for an unmapped address, a write to a
 read-only register, a refused write, or a write whose pstrb is not 0xF, and
 the transfer then has no effect. prdata holds the read data in that cycle and
-zero on an error. pprot is not checked. Word address 0xFFF (byte offset
-0x3FFC) is reserved and never mapped, because a write with partial strobes
-reaches the register file as a write to that word and is refused there.
+zero on an error. pprot is not checked.
 
 A transfer whose access phase meets a core reset before its pready edge is
 lost, and pready does not rise for it. A transfer whose pready edge comes

@@ -216,8 +216,8 @@ module lnl_regfile
 
   assign addr = bus.addr;
   assign wdata = bus.wdata;
-  assign write_req = bus.req && bus.write;
-  assign read_req = bus.req && !bus.write;
+  assign write_req = bus.req && bus.write && !bus.refuse;
+  assign read_req = bus.req && !bus.write && !bus.refuse;
   assign session_busy = status.armed || status.running;
   assign shadow_empty = (prof_cfg.shadow_state == LNL_SHADOW_EMPTY);
   assign mask_word = addr[MASK_WORD_W-1:0];
@@ -237,7 +237,7 @@ module lnl_regfile
       LNL_REG_ID, LNL_REG_STATUS, LNL_REG_CYCLES_LO, LNL_REG_CYCLES_HI, LNL_REG_PATTERNS,
       LNL_REG_STALLS, LNL_REG_SHIFTS, LNL_REG_MISR_LO, LNL_REG_MISR_HI,
       LNL_REG_LBIST_MISR_LO, LNL_REG_LBIST_MISR_HI, LNL_REG_FAIL_LOG0, LNL_REG_FAIL_LOG1,
-      LNL_REG_FAIL_LOG_STATUS, LNL_REG_PROFILE_STATUS:
+      LNL_REG_FAIL_LOG_STATUS, LNL_REG_PROFILE_STATUS, LNL_REG_VERSION:
       area = AREA_RO;
       LNL_REG_CTRL: area = AREA_CTRL;
       LNL_REG_LBIST, LNL_REG_SE_TIMING, LNL_REG_WATCHDOG, LNL_REG_LBIST_SEED_LO,
@@ -405,6 +405,7 @@ module lnl_regfile
       AREA_RO: begin
         unique case (addr)
           LNL_REG_ID: read_value = LNL_BLOCK_ID;
+          LNL_REG_VERSION: read_value = LNL_VERSION;
           LNL_REG_STATUS: read_value = status_reg;
           LNL_REG_CYCLES_LO: read_value = status.cycles[31:0];
           LNL_REG_CYCLES_HI: read_value = status.cycles[63:32];
@@ -605,7 +606,7 @@ module lnl_regfile
       fail_log_pop <= 1'b0;
     end else begin
       bus.ack <= bus.req;
-      bus.error <= bus.req && (bus.write ? write_error : read_error);
+      bus.error <= bus.req && (bus.refuse || (bus.write ? write_error : read_error));
       bus.rdata <= read_req ? read_value : '0;
       start_req <= ctrl_write && new_ctrl.start_session;
       abort_req <= ctrl_write && new_ctrl.abort_session;

@@ -396,7 +396,12 @@ Tester build
    * - test_regfile.py, test_tap.py
      - Register maps of both builds, refusals and locks, the interrupt
        rules, the APB4 slave (wait state, PSLVERR, PSTRB), TAP states and
-       instructions, TAP reset alone and core reset alone in mid-request
+       instructions, TAP reset alone and core reset alone in mid-request,
+       refused requests on the register bus answered with an error and no
+       change to any register, profile bank or strobe
+   * - test_top_version.py
+     - ID, VERSION and a refused VERSION write at the pins of both builds,
+       before and after a session, and VERSION through the tester build's TAP
    * - test_model_*.py
      - Reference model: code, round trip, the encoder's cell choice by hit
        count, failed clusters and power-of-two groups, compactor, galois

@@ -143,7 +143,6 @@ module lnl_core
         .word_data        (word_data),
         .word_avail       (words.avail),
         .word_room        (words.room),
-        .starved          (decoder_starved),
         .profile_source   (prof.loop_source),
         .profile_activated(prof.activated),
         .swap_ok          (prof.swap_ok),
@@ -163,6 +162,9 @@ module lnl_core
         .error_valid      (decode_error),
         .error_code       (loop_error_code)
     );
+
+    // The tester build has no underrun, so nothing reads the window's starved flag
+    assign decoder_starved = 1'b0;
   end
 
   assign decode_error_code = lnl_error_e'(loop_error_code);

@@ -13,7 +13,6 @@ module lnl_decode_loop_tester
     input  logic [LNL_WINDOW_VIEW-1:0] word_data,
     input  logic [ LNL_LANE_CNT_W-1:0] word_avail,
     output logic [ LNL_LANE_CNT_W-1:0] word_room,
-    output logic                       starved,
 
     input  logic [LNL_LOOP_PROFILE_W-1:0] profile_source,
     input  logic                          profile_activated,
@@ -50,7 +49,10 @@ module lnl_decode_loop_tester
       .word_data        (word_data),
       .word_avail       (word_avail),
       .word_room        (word_room),
-      .starved          (starved),
+      // Only the in-field reader's underrun check reads it
+      /* verilator lint_off PINCONNECTEMPTY */
+      .starved          (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .profile_source   (profile_source),
       .profile_activated(profile_activated),
       .swap_ok          (swap_ok),

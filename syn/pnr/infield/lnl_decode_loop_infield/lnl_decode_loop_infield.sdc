@@ -45,17 +45,18 @@ budget input 1500 50 {cmd_pop rec_pop expect_pop}
 budget output 1200 -50 {stage[*] rec_push rec_data[*] header_accept expect_push expect_data[*]}
 budget output 1200 -50 {cmd_count[*] rec_count[*] expect_count[*]}
 
-# The window's room and starved flag steer the prefetch FIFO's pop and head
-# muxes (1200 ps), and the swap request steers the profile bank select and
-# its lock (1000 ps).
-budget output 1200 -50 {word_room[*] starved}
+# The window's room steers the prefetch FIFO's pop and head muxes (1200 ps),
+# and the swap request steers the profile bank select and its lock (1000 ps).
+budget output 1200 -50 {word_room[*]}
 budget output 1000 -50 {swap_req}
 
-# The decode error leaves the decoder unregistered and stops the session
-# controller and its cycle count in the same cycle, so both sides share the
-# period. The session controller's stop and count-enable logic and the wire
-# across the top take 1100 ps.
-budget output 1100 -50 {error_valid error_code[*]}
+# The decode error and the starved flag leave the decoder unregistered. The
+# error stops the session controller and its cycle count in the same cycle,
+# and the starved flag does the same through the reader's underrun check, so
+# both sides share the period. In the tester build the session controller's
+# side takes about 350 ps after synthesis (make synth), and with the reader's
+# check and the wire across the top we give it 700 ps.
+budget output 700 -50 {error_valid error_code[*] starved}
 
 # Every port but the clock has a budget
 foreach port [get_ports *] {

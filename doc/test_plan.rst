@@ -211,9 +211,9 @@ which runs in the Verilator tests of its unit and of both tops.
        words), formal/lnl_decode_chain.sby (codewords and commands through
        decoder, controller, queues and assembler, codes of 1 to 4 bits,
        patterns of at most two slices, bounded at depth 10),
-       formal/lnl_decode_chain_account.sby (every command, literal, record
-       and expect entry against the codewords and raw fields taken, bounded
-       at depth 6), formal/lnl_decode_queues.sby (unbounded at a command depth
+       formal/lnl_decode_account.sby (every command, literal, record and
+       expect entry against the codewords and raw fields taken, unbounded by
+       k-induction), formal/lnl_decode_queues.sby (unbounded at a command depth
        of 4, bounded at 12 steps at full depth), formal/lnl_rf_fifo.sby (the
        register-file FIFO equal to lnl_fifo, unbounded at depths 4, 5 and 8),
        formal/lnl_slice_assembler.sby, formal/lnl_fifo.sby (depths 3 and 4)

@@ -227,38 +227,6 @@ module lnl_decode_chain_formal
       .expect_q       (expect_q.producer)
   );
 
-`ifdef LNL_DECODE_ACCOUNT
-  // Entry account, proved by lnl_decode_chain_account.sby
-  lnl_decode_account_formal_chk u_account_formal_chk (
-      .clk         (clk),
-      .rst         (rst),
-      .clear       (session.start),
-      .op          (dec.op),
-      .go          (dec.go),
-      .mode        (dec.mode),
-      .blocks_left (dec.blocks_left),
-      .take        (dec.take),
-      .taken       (dec.taken),
-      .complete    (dec.complete),
-      .fail_cluster(dec.fail_cluster),
-      .length_log2 (dec.length_log2),
-      .index       (dec.index),
-      .fail_block  (dec.fail_block),
-      .raw_block   (dec.raw_block),
-      .raw         (dec.raw),
-      .cells       (prof.active.cells),
-      .dict        (prof.active.dict),
-      .cmd_push    (cmd_push),
-      .cmd_data    (cmd_data),
-      .literal_push(literal_push),
-      .literal_data(literal_data),
-      .rec_push    (rec_push),
-      .rec_data    (rec_data),
-      .expect_push (expect_push),
-      .expect_data (expect_data)
-  );
-`endif
-
   lnl_slice_assembler u_assembler (
       .clk    (clk),
       .rst    (rst),

@@ -7,7 +7,9 @@ module lnl_huffman_decoder_formal
     parameter int unsigned MAX_LENGTH = LNL_MAX_CODE_LEN,
     parameter int unsigned SHAPE      = 0,
     parameter int unsigned LEFT_MIN   = 1,
-    parameter int unsigned LEFT_MAX   = LNL_BLOCKS_PER_CLUSTER
+    parameter int unsigned LEFT_MAX   = LNL_BLOCKS_PER_CLUSTER,
+    parameter int          SPLIT_SLOT = -1,
+    parameter int          SPLIT_RAW  = -1
 ) (
     input logic                                                      clk,
     input logic          [ LNL_WINDOW_VIEW-1:0]                      window_bits,
@@ -143,6 +145,38 @@ module lnl_huffman_decoder_formal
     endcase
     assume ((blocks_left >= LNL_BLOCK_CNT_W'(LEFT_MIN))
         && (blocks_left <= LNL_BLOCK_CNT_W'(LEFT_MAX)));
+  end
+
+  // Slot by slot. A task with SPLIT_SLOT k below LNL_ROW_CODES takes the slots
+  // before k as proved and checks slot k alone, and the task with k equal to
+  // LNL_ROW_CODES takes every slot as proved and keeps the checker's row
+  // assertions. Any mismatch has a first slot, and the task of that slot
+  // sees it, so the tasks of one shape together equal the unsplit check.
+  logic [LNL_ROW_CODES-1:0] slot_ok;
+  logic                     row_checked;
+
+  assign row_checked = u_dut.u_formal_chk.profile_ok && u_dut.u_formal_chk.request_ok && step_go;
+
+  for (genvar k = 0; k < LNL_ROW_CODES; k++) begin : g_slot_split
+    assign slot_ok[k] = (dec.taken[k] == u_dut.u_formal_chk.exp_taken[k])
+        && (dec.fail_block[k] == u_dut.u_formal_chk.exp_fail_block[k])
+        && (!u_dut.u_formal_chk.exp_taken[k] || (dec.index[k] == u_dut.u_formal_chk.exp_index[k]))
+        && (!u_dut.u_formal_chk.exp_fail_block[k]
+        || (dec.raw_block[k] == u_dut.u_formal_chk.exp_raw_block[k]));
+
+    if (SPLIT_SLOT >= 0) begin : g_split
+      always_comb begin
+        if (row_checked && (k < SPLIT_SLOT)) begin
+          assume (slot_ok[k]);
+          if (SPLIT_RAW >= 0) begin
+            assume (u_dut.u_formal_chk.exp_fail_block[k] == SPLIT_RAW[k]);
+          end
+        end
+        if (row_checked && (k == SPLIT_SLOT)) begin
+          a_slot : assert (slot_ok[k]);
+        end
+      end
+    end
   end
 
   // Every slot taken, and a fail-block codeword at every slot that can hold one

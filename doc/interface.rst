@@ -658,6 +658,8 @@ Registers are 32 bits wide at word addresses. A write to a read-only or
 unmapped address, or to a locked register, is refused with an error and has
 no effect. Configuration registers are locked from CTRL.start until done. The
 profile shadow, CTRL and the failure log stay writable during a session.
+Bits that no field holds read as zero and ignore writes, and a register whose
+reset value is not given resets to zero.
 
 .. list-table::
    :header-rows: 1
@@ -792,8 +794,8 @@ profile shadow, CTRL and the failure log stay writable during a session.
      - RW
      - dict[4i + b] in bits 8b + 7:8b at 0x0A0 + i
 
-Profile registers read and write the shadow bank. They are refused while the
-shadow is committing or ready. An address in the profile range that holds no
+Profile registers read and write the shadow bank. Writes to them are refused
+while the shadow is committing or ready, and reads are always answered. An address in the profile range that holds no
 register is refused, and so is a PROFILE_CTRL write with both commit and
 activate set. Commit is refused unless the shadow is empty.
 Activate swaps the banks when no session runs and the shadow is ready. After a
@@ -803,7 +805,8 @@ A read of an unmapped address returns an error. CTRL and PROFILE_CTRL read as
 zero. A SE_TIMING write with setup or hold outside 4 to 64 is refused. A CTRL
 write whose start bit is refused is refused as a whole, and CTRL.clear status
 while a session runs is accepted with no effect. Activate is refused while a
-session is armed or running.
+session is armed or running. A CTRL or PROFILE_CTRL write with no bit set is
+accepted and has no effect.
 
 CTRL.start is refused while a session is armed or running, and while the
 active bank holds no committed profile. A session start clears the failure
@@ -1105,7 +1108,7 @@ with draining set is refused, and one performed in the cycle after is taken.
      - STREAM_BASE
      - RW
      - Byte address of word 0, bits 31:0 and 39:32. Bits 2:0 read as zero and
-       are ignored
+       are ignored, and so are bits 31:8 of the high word
    * - 0x052
      - STREAM_WORDS
      - RW

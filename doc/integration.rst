@@ -395,7 +395,8 @@ a load of 4.0 on every output, which should be replaced with the chip's own
 drive and load.
 
 clk has a period of 3,000 ps and tck (tester build) one of 10,000 ps, each
-with 50 ps of uncertainty. The I/O budgets are these:
+with 50 ps of uncertainty for setup and 20 ps for hold. The I/O budgets are
+these:
 
 .. list-table::
    :header-rows: 1

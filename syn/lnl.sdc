@@ -4,7 +4,10 @@ set tck_period 10000
 
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name tck -period $tck_period [get_ports tck]
-set_clock_uncertainty 50 [get_clocks {clk tck}]
+# Period jitter does not enter a same-edge hold check, so hold keeps only
+# 20 ps for skew.
+set_clock_uncertainty -setup 50 [get_clocks {clk tck}]
+set_clock_uncertainty -hold 20 [get_clocks {clk tck}]
 
 # clk and tck meet only in the TAP handshake. Request and acknowledge cross
 # through two-stage synchronizers, and the data beside each stays stable while

@@ -2,7 +2,10 @@
 set clk_period 3000
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+# Period jitter does not enter a same-edge hold check, so hold keeps only
+# 20 ps for skew.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Domain clocks
 # Each domain clock is a generated clock of clk at the output of its clock

@@ -4,9 +4,23 @@
 set clk_period 3000
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
 
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
+# Flops of the top. The top's clock-tree synthesis balances this block's own
+# tree, so they see the clock about when the block's flops do. The first
+# layout put the block's insertion delay at about 150 ps at the fast corner
+# and 300 ps at the slow one. We take 130 ps, so that hold across the edge is
+# never optimistic. Input setup is then optimistic by up to 170 ps at the slow
+# corner, and the top's timing against the block's abstract checks it.
+create_clock -name clk_top -period $clk_period
+set_clock_latency 130 [get_clocks clk_top]
+
+# Period jitter does not enter a same-edge hold check, so hold keeps only
+# 20 ps for skew between the two trees.
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_top}]
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_top}]
+
+# The top's clock tree drives the clock pin
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 2.0 [all_outputs]
 
 proc budget { direction max min patterns } {
@@ -14,8 +28,8 @@ proc budget { direction max min patterns } {
   if { [llength $ports] == 0 } {
     error "no block port matches $patterns"
   }
-  set_${direction}_delay -clock clk -max $max $ports
-  set_${direction}_delay -clock clk -min $min $ports
+  set_${direction}_delay -clock clk_top -max $max $ports
+  set_${direction}_delay -clock clk_top -min $min $ports
   foreach port $ports {
     dict set ::lnl_budgeted [get_full_name $port] 1
   }
@@ -39,23 +53,25 @@ budget input 900 50 {rst}
 budget input 1500 50 {cmd_pop rec_pop expect_pop}
 
 # Into logic of the top
+# Each output must hold for 20 ps, the hold time of the top's capturing flops
+# at the fast corner with some room.
 # The formation stage and the queue counts leave flops of the block. The
 # queues behind them write the register-file macro or the head flops, and
 # the consumers compare the counts (1200 ps).
-budget output 1200 -50 {stage[*] rec_push rec_data[*] header_accept expect_push expect_data[*]}
-budget output 1200 -50 {cmd_count[*] rec_count[*] expect_count[*]}
+budget output 1200 -20 {stage[*] rec_push rec_data[*] header_accept expect_push expect_data[*]}
+budget output 1200 -20 {cmd_count[*] rec_count[*] expect_count[*]}
 
 # The window's room steers the stream FIFO's pop and head muxes (1200 ps),
 # and the swap request steers the profile bank select and its lock (1000 ps).
-budget output 1200 -50 {word_room[*]}
-budget output 1000 -50 {swap_req}
+budget output 1200 -20 {word_room[*]}
+budget output 1000 -20 {swap_req}
 
 # The decode error leaves the decoder unregistered and stops the session
 # controller and its cycle count in the same cycle, so both sides share the
 # period. The session controller's stop and count-enable logic takes about
 # 350 ps after synthesis (make synth), and with the wire across the top we
 # give it 700 ps.
-budget output 700 -50 {error_valid error_code[*]}
+budget output 700 -20 {error_valid error_code[*]}
 
 # Every port but the clock has a budget
 foreach port [get_ports *] {

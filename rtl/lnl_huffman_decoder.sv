@@ -2,8 +2,9 @@
 // We decode the code length and both fail flags at every offset of the view in
 // parallel, turn each into a one-hot next offset, and walk the slots by
 // AND-OR over the at most 24 offsets that can precede a position, so no slot
-// waits for an adder. Index, log2 length and raw block are likewise formed at
-// every offset and picked with the slot's one-hot offset.
+// waits for an adder. Off the loop, each slot picks its codeword bits and
+// length with its one-hot offset and forms its index once, and the log2
+// length is one table read at the Length codeword's index.
 module lnl_huffman_decoder
   import lnl_pkg::*;
 #(
@@ -49,9 +50,7 @@ module lnl_huffman_decoder
   logic           [     POSITIONS-1:0][  STEP_MAX-1:0] step_block;
   logic           [     POSITIONS-1:0]                 fits_code;
   logic           [     POSITIONS-1:0]                 fits_block;
-  logic           [     POSITIONS-1:0][   INDEX_W-1:0] index_at;
   logic           [     POSITIONS-1:0][BLOCK_BITS-1:0] raw_at;
-  logic           [LENGTH_OFFSETS-1:0][LNL_LOG2_W-1:0] log2_at;
 
   // Row structure
   logic                                                step_op;
@@ -76,7 +75,11 @@ module lnl_huffman_decoder
   logic           [         SLOTS-1:0]                 slot_taken;
   logic           [         SLOTS-1:0]                 slot_invalid;
   logic           [         SLOTS-1:0]                 slot_last;
-  logic           [     POSITIONS-1:0]                 length_at;
+  logic           [         SLOTS-1:0][ CODE_BITS-1:0] slot_code;
+  logic           [         SLOTS-1:0][ CODE_BITS-1:0] slot_length;
+  logic           [LENGTH_OFFSETS-1:0]                 length_at;
+  logic           [       INDEX_W-1:0]                 length_index;
+  logic                                                length_near;
 
   logic                                                raw_fits;
   logic           [     POSITIONS-1:0]                 raw_sel;
@@ -138,27 +141,7 @@ module lnl_huffman_decoder
       end
     end
 
-    // Index of the codeword at this offset
-    always_comb begin
-      logic [INDEX_W-1:0] value_low;
-      logic [INDEX_W-1:0] delta;
-      value_low = '0;
-      delta = '0;
-      for (int l = 0; l < CODE_BITS; l++) begin
-        if (length_hit[p][l]) begin
-          value_low |= INDEX_W'(code_bits[p] >> (CODE_BITS - 1 - l));
-          delta |= tables.delta[l];
-        end
-      end
-      index_at[p] = value_low + delta;
-    end
-
     assign raw_at[p] = after_fail_block[p+:BLOCK_BITS];
-  end
-
-  // A Length codeword sits at offset 0 or right behind the Cell codeword
-  for (genvar p = 0; p < LENGTH_OFFSETS; p++) begin : g_log2
-    assign log2_at[p] = profile.active.log2_len[index_at[p]];
   end
 
   // Row structure, known before the chain
@@ -218,7 +201,8 @@ module lnl_huffman_decoder
       slot_valid[k] = 1'b0;
       slot_fits[k] = 1'b0;
       slot_fail_block[k] = 1'b0;
-      dec.index[k] = '0;
+      slot_code[k] = '0;
+      slot_length[k] = '0;
       dec.raw_block[k] = '0;
       for (int p = k; p < POSITIONS; p++) begin
         if (p <= STEP_MAX * k) begin
@@ -226,10 +210,28 @@ module lnl_huffman_decoder
           slot_fits[k] = slot_fits[k] ||
               (slot_at[k][p] && (slot_block[k] ? fits_block[p] : fits_code[p]));
           slot_fail_block[k] = slot_fail_block[k] || (slot_at[k][p] && block_raw[p]);
-          dec.index[k] |= slot_at[k][p] ? index_at[p] : '0;
+          slot_code[k] |= slot_at[k][p] ? code_bits[p] : '0;
+          slot_length[k] |= slot_at[k][p] ? length_hit[p] : '0;
           dec.raw_block[k] |= slot_at[k][p] ? raw_at[p] : '0;
         end
       end
+    end
+  end
+
+  // Index of each slot's codeword
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      logic [INDEX_W-1:0] value_low;
+      logic [INDEX_W-1:0] delta;
+      value_low = '0;
+      delta = '0;
+      for (int l = 0; l < CODE_BITS; l++) begin
+        if (slot_length[k][l]) begin
+          value_low |= INDEX_W'(slot_code[k] >> (CODE_BITS - 1 - l));
+          delta |= tables.delta[l];
+        end
+      end
+      dec.index[k] = value_low + delta;
     end
   end
 
@@ -252,15 +254,14 @@ module lnl_huffman_decoder
     end
   end
 
-  // The Length codeword's offset for the log2 lookup
-  assign length_at = length_row ? slot_at[0] : slot_at[1];
+  // A Length codeword sits at offset 0 or right behind the Cell codeword
+  assign length_at = length_row ? slot_at[0][LENGTH_OFFSETS-1:0] : slot_at[1][LENGTH_OFFSETS-1:0];
+  assign length_index = length_row ? dec.index[0] : dec.index[1];
 
-  always_comb begin
-    dec.length_log2 = '0;
-    for (int p = 0; p < LENGTH_OFFSETS; p++) begin
-      dec.length_log2 |= length_at[p] ? log2_at[p] : '0;
-    end
-  end
+  // Reads zero when slot 1 has no offset or starts past the longest Cell
+  // codeword
+  assign length_near = |length_at;
+  assign dec.length_log2 = length_near ? profile.active.log2_len[length_index] : '0;
 
   // Row outcome
   always_comb begin

@@ -394,6 +394,31 @@ module tb_session #(
     expect_bit("ended held", session.ended, 1'b1);
   endtask
 
+  // No LBIST patterns and no LBIST compare, so the match bits of the session
+  // before must not show through
+  task automatic final_only_session();
+    int unsigned s;
+    int unsigned f;
+    cfg.lbist_patterns = '0;
+    cfg.lbist_only     = 1'b0;
+    cfg.watchdog       = '0;
+    cfg.golden_final   = random64();
+    tally_shifts       = 0;
+    tally_stalls       = 0;
+    tally_patterns     = 0;
+    start_session(cycle + $urandom_range(0, 9), s);
+    f = next_phase(cycle + $urandom_range(10, 40), 2);
+    traffic(f + 1);
+    unload_response(f, 1'b0, 1'b1);
+    step();
+    f = cycle;
+    misr = cfg.golden_final;
+    in_session_model = 1'b0;
+    step();
+    check_final(s, f, 1'b1, 1'b1);
+    expect_bit("lbist_match without LBIST patterns", lbist_match, 1'b0);
+  endtask
+
   // LBIST only: the LBIST and final compares read the MISR in the same cycle
   task automatic lbist_only_session(bit lbist_good, bit final_good);
     int unsigned s;
@@ -603,6 +628,8 @@ module tb_session #(
     normal_session(2, 0, 1, 0);
     normal_session(5, 1, 0, 0);
     normal_session(1, 1, 1, 1);
+    normal_session(2, 1, 1, 0);
+    final_only_session();
     for (int n = 0; n < 20; n++) begin
       normal_session($urandom_range(0, 3), 1'($urandom), 1'($urandom), 1'($urandom_range(0, 3
                      ) == 0));

@@ -819,12 +819,14 @@ module tb_session #(
     // Reset in mid-session, then a start request in the first cycle after it
     start_session(cycle, s);
     traffic(cycle + 17);
+    pattern_end = 1'b1;
+    step();
     apply_reset(3);
     expect_bit("armed after mid-session reset", armed, 1'b0);
     expect_bit("running after mid-session reset", running, 1'b0);
     expect_bit("done after mid-session reset", done, 1'b0);
     expect_bit("ended after mid-session reset", session.ended, 1'b0);
-    if (cycles !== 0 || shifts !== 0 || error !== LNL_ERR_NONE)
+    if (cycles !== 0 || shifts !== 0 || stalls !== 0 || patterns !== 0 || error !== LNL_ERR_NONE)
       report_error("status survived reset");
     if (session.phase !== 2'd0) report_error("phase not 0 in cycle 1");
     normal_session(1, 1, 1, 0);

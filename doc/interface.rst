@@ -330,7 +330,9 @@ the phase-2 cycle of every tick. The first tick T_s whose word equals it
 starts the session. The start pulse is high in the phase-3 cycle of T_s, here
 called cycle S. Every queue, the window, the ping-pong, the MISR (cleared to
 zero) and the counters are cleared at the end of cycle S, and the LFSR is
-loaded with the LBIST seed (or with the stream seed if N = 0).
+loaded with the LBIST seed (or with the stream seed if N = 0). STATUS's done,
+pass, fail, error code and both signature-match bits, and LBIST_MISR, are
+cleared at the end of cycle S as well.
 
 A session has N LBIST patterns (LBIST.patterns, may be 0), then the stream
 patterns until a header with the last bit. The stream has at least one

@@ -100,12 +100,17 @@ clock-gate cell mapping, which `make synth` checks.
   when it starts.
 - IEEE 1149.1 TAP with IDCODE, BYPASS and a register-access data register
   (tester build). APB4 slave with one wait state, an interrupt with five
-  sources and a safety-manager port (in-field build).
+  sources and a safety-manager port (in-field build). A write with partial
+  strobes reaches the register file with a refuse bit and is answered with
+  PSLVERR.
+- Release 1.0, from one constant in lnl_pkg, in a read-only VERSION register
+  (0x03F) of both builds and in the IDCODE version field, which holds the
+  major number.
 - A C register header for both builds, checked against the RTL package by a
   test.
 
-The doc folder holds the interface specification, the architecture
-description, the test plan and the design review.
+The doc folder holds the interface specification, the integration guide, the
+architecture description, the test plan and the design review.
 
 ## Build and test
 

@@ -45,10 +45,20 @@ lappend lines "corner: ASAP7 RVT SS, 0.63 V, 100 C, wire load none"
 lappend lines "cells: [llength [get_cells *]]"
 lappend lines "flops and latches: [llength [all_registers]]"
 set area 0.0
+set macros 0
+set clock_gates 0
 foreach cell [get_cells *] {
   set area [expr { $area + [get_property [get_property $cell liberty_cell] area] }]
+  set ref [get_property $cell ref_name]
+  if { [string match fakeregfile* $ref] } {
+    incr macros
+  } elseif { [string match ICG* $ref] } {
+    incr clock_gates
+  }
 }
 lappend lines [format "cell area: %.0f um2" $area]
+lappend lines "register-file macros: $macros"
+lappend lines "clock-gate cells: $clock_gates"
 
 foreach clock [get_clocks *] {
   set name [get_name $clock]
@@ -63,7 +73,7 @@ foreach cell [all_registers -cells] {
   dict set register_names [get_full_name $cell] 1
 }
 set window_regs {}
-foreach cell [get_cells -quiet u_core.u_bit_window.*] {
+foreach cell [get_cells -quiet u_core.g_loop_*.u_bit_window.*] {
   if { [dict exists $register_names [get_full_name $cell]] } {
     lappend window_regs $cell
   }
@@ -71,7 +81,10 @@ foreach cell [get_cells -quiet u_core.u_bit_window.*] {
 if { [llength $window_regs] == 0 } {
   error "bit window flops not found"
 }
-set controller_regs [get_cells -quiet u_core.u_decode_controller.*]
+set controller_regs [get_cells -quiet u_core.g_loop_*.u_decode_controller.*]
+if { [llength $controller_regs] == 0 } {
+  error "decode controller cells not found"
+}
 lappend lines "decoder loop, window flops through the decoder to themselves:\
   [worst_setup -from $window_regs -to $window_regs] ps"
 lappend lines "decoder loop, window to decode controller:\
@@ -82,12 +95,15 @@ report_checks -path_delay max -from $window_regs -to $controller_regs \
   -fields {slew cap fanout} -digits 1 >> $out/decoder_loop.txt
 lappend lines "scan_enable port: [worst_setup -to [get_ports scan_enable]] ps"
 
-# Units named from their flops: instances of the top and of u_core. Flops
-# named after an interface signal (reg_bus, u_core.unload) are left out here.
+# Units named from their flops: instances of the top, of u_core and of the
+# pointer loop block. Flops named after an interface signal (reg_bus,
+# u_core.unload) are left out here.
 set units {}
 foreach name [dict keys $register_names] {
   set parts [split $name .]
-  if { [llength $parts] > 2 && [lindex $parts 0] eq "u_core" } {
+  if { [llength $parts] > 5 && [string match g_loop_* [lindex $parts 1]] } {
+    set unit [join [lrange $parts 0 4] .]
+  } elseif { [llength $parts] > 2 && [lindex $parts 0] eq "u_core" } {
     set unit [join [lrange $parts 0 1] .]
   } elseif { [llength $parts] > 1 && [lindex $parts 0] ne "u_core" } {
     set unit [lindex $parts 0]

@@ -4,8 +4,13 @@
 yosys -import
 
 source syn/asap7_libs.tcl
-foreach lib $libs {
+foreach lib $cell_libs {
   read_liberty -ignore_miss_func $lib
+}
+
+# The macros' bus pins are read only as black boxes, which is all we need here
+foreach lib $macro_libs {
+  read_liberty -lib $lib
 }
 
 read_verilog $::env(LNL_GATE_NETLIST)

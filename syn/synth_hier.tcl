@@ -35,7 +35,8 @@ foreach module $modules {
 
 # Wrappers are flattened into the unit that holds them, every other module stays
 setattr -mod -set keep_hierarchy 1 =*
-foreach wrapper {lnl_storage lnl_fifo lnl_sync_bit lnl_reset_sync lnl_clock_gate} {
+foreach wrapper {lnl_storage lnl_fifo lnl_rf_storage lnl_rf_fifo lnl_sync_bit lnl_reset_sync
+  lnl_clock_gate} {
   if { [lsearch -exact $names $wrapper] >= 0 } {
     setattr -mod -unset keep_hierarchy =$wrapper
   }

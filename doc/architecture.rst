@@ -164,16 +164,19 @@ after a fail-block codeword, becomes a one-hot next offset. The slots of the
 row are then walked as one-hot vectors: the start of slot k + 1 at position p
 is an AND-OR over the at most 24 offsets that can reach p. The consumed count
 leaves the decoder one-hot and drives only the window's final shift and its
-count subtract. Index, log2 length and raw block are formed at every offset
-beside the walk and picked by each slot's one-hot offset.
+count subtract. Beside the walk, each slot picks its codeword bits, its
+length and its raw block with its one-hot offset and forms its index once,
+and the log2 length is one table read at the Length codeword's index. The
+index is then exact for every table a commit can produce, whose limits rise
+with the length, because one length matches at each offset.
 
 The Length codeword's log2 value goes into the controller's mode, position
 and placed-cluster registers in the same cycle, choosing among outcomes
 precomputed from registered state, because the next row's block count and the
 pattern end depend on it. Everything else of the row waits one stage. The
-decoder is large (about 42,000 cells alone after synthesis, against 1,460 for
-the one-codeword decoder), almost all of it the per-offset compares and index
-adders.
+decoder is large (45,219 cells for window and decoder after synthesis with
+``make synth-decoder``, against 1,460 for the one-codeword decoder), almost
+all of it the per-offset compares and one-hot steps.
 
 The compactor registers scan_out with the mask applied and XORs 48 chains per
 output in the next cycle, about six levels of XOR.

@@ -372,8 +372,8 @@ layout on these machines can route. The plan added a physical build (queue
 storage in the register-file macro, the pointer loop as a hardened block,
 library clock gates and generated domain clocks), and it was read once more
 against the flow and the synthesized netlist. The layout runs that cover
-these rows have not been made yet, so each row says which runs stand and
-which do not.
+these rows were first made on the tester build's block, so each row says
+which runs stand and which do not. Rows 6 and 7 were found by that layout.
 
 .. list-table::
    :header-rows: 1
@@ -397,10 +397,11 @@ which do not.
        storage is in register-file macros. If the block is over the limit
        after clock-tree repair, the decoder forms index and raw block only at
        the taken slots' offsets.
-     - make synth-block (59,240 cells and 1,069 flops after synthesis, 1.3%
-       under the limit before repair). The cell count after repair and the
-       peak memory of each layout run are in the sign-off table of make pnr,
-       which has not been run on the design.
+     - make synth-block (50,675 cells and 1,069 flops with the per-slot
+       index, against 59,240 before). make pnr on the tester block: 57,378
+       cells after the flow's synthesis before the per-slot index, 67,432
+       after clock-tree repair, of which 9,426 were hold buffers (row 6).
+       With the per-slot index the flow's synthesis gives 50,422 cells.
    * - 2
      - The macro reads one cycle after the address. A push into an empty
        FIFO, a push at count 1 followed by a pop, or a pop and a push
@@ -426,13 +427,12 @@ which do not.
      - The block keeps its own copy of the active decode tables, loaded at
        the swap from registered inputs, so the tables reach the decoder from
        block flops. The decode error stays combinational, because a register
-       would move the stop and the cycle count. It leaves the block about
-       1,810 ps after the clock, and the block SDC leaves the session
-       controller 1,100 ps. Every block port has a budget, and a port without
-       one stops the SDC.
-     - make synth-block (loop +921 ps, error out at 1,813 ps). The sign-off
-       table of make pnr names both paths after clock-tree synthesis against
-       the block's abstract and after routing (not run on the design).
+       would move the stop and the cycle count. The session controller's
+       side of it is about 350 ps after synthesis (make synth), so the block
+       SDC leaves it 700 ps and the block the rest. Every block port has a
+       budget, and a port without one stops the SDC.
+     - make synth-block and make pnr. With the first budget of 1,100 ps the
+       error output failed by 505 ps after clock-tree synthesis (row 7).
    * - 4
      - With two corners the abstract is written as slow and fast libraries,
        but the top read one typical library at both corners, so it found no
@@ -457,4 +457,29 @@ which do not.
        after the grid is built and on the routed layout.
      - Grid check in make pnr. On a small top with one register file the
        project grid passes and the stock grid fails with the macro's VDD
-       unconnected.
+       unconnected. On the tester block the grid check passes.
+   * - 6
+     - The block's ports were timed against the clock at its clock pin, while
+       its own tree reaches its flops 150 to 300 ps later. Every input then
+       needed up to 340 ps of hold delay at the fast corner: 9,426 hold
+       buffers, 10% more area and 67,432 cells after clock-tree repair, and
+       global routing failed with 1,572 overflows around the table copy's
+       inputs.
+     - Serious
+     - The ports are timed against a virtual clock for the top's flops with
+       130 ps of latency, under the block's insertion delay at the fast
+       corner, because the top's clock-tree synthesis balances the block's
+       tree. The clock pin has no driving cell, and hold keeps 20 ps of
+       uncertainty for skew instead of the 50 ps that include jitter.
+     - make pnr, second tester run and the first in-field run (see the
+       README's sign-off table)
+   * - 7
+     - The window's starved flag left the tester block with a 1,200 ps
+       budget although nothing in the tester top reads it, and it failed
+       setup by 575 ps after clock-tree synthesis. The decode error failed
+       by 505 ps against its 1,100 ps budget.
+     - Serious
+     - The tester block has no starved port. In the in-field block starved
+       feeds the reader's underrun check, which stops the session like the
+       decode error, so both have the 700 ps budget of the stop path.
+     - make synth-block and make pnr (second tester run)

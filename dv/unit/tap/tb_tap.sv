@@ -390,6 +390,28 @@ module tb_tap;
     reg_expect(LNL_REG_STATUS, 32'h0);
 `endif
 
+    // Update-DR of BYPASS and IDCODE issues no access
+    // We leave the request bit set in the access register and stop the core
+    // clock before the other scans, so that a re-issued access would still
+    // be pending at the next capture and show as busy.
+    access_scan(access_word(1'b1, 1'b1, LNL_REG_WATCHDOG, 32'h0000_5A5A), captured);
+    check("idle before the held request", captured[0], 1'b0);
+    repeat (16) move(1'b0);
+    clk_run = 1'b0;
+    set_ir(LNL_IR_BYPASS);
+    pattern = {$urandom, $urandom};
+    shift_dr(33, pattern, out);
+    check("BYPASS delay after an access", out[32:1], pattern[31:0]);
+    set_ir(LNL_IR_IDCODE);
+    shift_dr(32, '0, out);
+    check("IDCODE after an access", out[31:0], 32'h1A4E_1C01);
+    set_ir(LNL_IR_REG_ACCESS);
+    access_scan('0, captured);
+    check("no access from other Update-DR", captured[0], 1'b0);
+    check("no refusal from other Update-DR", captured[2], 1'b0);
+    clk_run = 1'b1;
+    reg_expect(LNL_REG_WATCHDOG, 32'h0000_5A5A);
+
     // A request while one is busy is refused
     clk_run = 1'b0;
     access_scan(access_word(1'b1, 1'b1, LNL_REG_WATCHDOG, 32'h0000_00A1), captured);

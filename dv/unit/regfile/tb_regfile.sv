@@ -480,8 +480,12 @@ module tb_regfile #(
       unmapped.push_back(LNL_REG_IRQ_STATUS);
     end
 
-    // Reset, then a request in the first cycle out of reset
+    // Answer flops in reset, then a request in the first cycle out of reset
+    // The in-field build drives prdata and pslverr straight from these flops.
     repeat (3) @(negedge clk);
+    check("ack under reset", bus.ack, 1'b0);
+    check("error under reset", bus.error, 1'b0);
+    check("read data under reset", bus.rdata, 32'h0);
     rst = 1'b0;
     bus.req = 1'b1;
     bus.write = 1'b0;

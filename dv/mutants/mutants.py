@@ -495,7 +495,10 @@ def run(ids, jobs, record, catching_only=False):
             if row["id"] in results:
                 outcome, _, seconds = results[row["id"]]
                 row["seconds"] = f"{seconds:.0f}"
-                if outcome == "killed" or (outcome == "survived"
+                # A row that only passed its catching test has not survived
+                # its whole test list, so that mode records kills only
+                survived = outcome == "survived" and not catching_only
+                if outcome == "killed" or (survived
                                            and not row["status"].startswith("survived")):
                     row["status"] = outcome
         write_table(table)

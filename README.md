@@ -205,11 +205,17 @@ at least one and at most the lines that take a fault. At most one row in
 twenty, and never more than two, may be waived as equivalent, each with its
 reasoning. Rows are drawn with shuf by dv/mutants/draw.sh from the seeds in
 dv/tests/cases, the table is committed before any of its new rows runs, and a
-row leaves the table only when its line is gone.
+row leaves the table only when its line is gone. A row whose fault does not
+build stays in the table with that reason, and counts as neither killed nor
+survived.
 
 The whole table runs far longer than CI can spend, so CI runs
-`make mutants-ci`: every row whose kill or waiver is recorded in the table,
-each against its catching test only.
+`make mutants-ci` on the rows listed in dv/mutants/ci_rows.txt, each against
+its catching test only: the rows with a recorded kill or waiver from the
+table's first runs, and one killed row of every other unit that has one,
+picked with shuf from dv/mutants/shuf.seed. Run this way, the runner records
+kills only, because a row that passes its catching test has not yet survived
+its other tests.
 
 ## Known issues
 

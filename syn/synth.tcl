@@ -29,7 +29,8 @@ opt -purge
 # The clock gates are library cells here, so no latch may be left
 select -assert-none {t:$dlatch} {t:$adlatch} {t:$dlatchsr} {t:$_DLATCH_*} {t:$_DLATCH?_*} \
   {t:$_DLATCHSR_*} %u %u %u %u %u
-select -assert-min 1 t:ICGx1_ASAP7_75t_R
+# One integrated clock-gate cell for each capture domain
+select -assert-count 4 t:ICGx1_ASAP7_75t_R
 
 # Flops, then timing-driven mapping of the logic at 3000 ps
 dfflibmap {*}$lib_args {*}$dont_use

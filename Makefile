@@ -35,7 +35,7 @@ test: cloud
 # Each of these keeps its own build folder, so they can run side by side
 ci:
 	$(MAKE) lint elab
-	$(MAKE) -j4 --output-sync=target test coverage formal mutants-ci
+	$(MAKE) -j4 --output-sync=target test coverage formal mutants-ci MUTANT_JOBS=2
 
 .PHONY: mutants mutants-ci mutants-check
 

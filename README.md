@@ -125,7 +125,9 @@ make ci
 
 This is the test command that CI runs (.ci/run installs what it needs first).
 It runs `make lint elab`, then `make test coverage formal mutants-ci` side by
-side, each in its own build folder. A run of .ci/run in a fresh clone took 76 minutes on 8 cores, with `make test` at 56 minutes and `make coverage` at 74 of them.
+side, each in its own build folder, with the planted faults two rows at a
+time. The last complete run of .ci/run in a fresh clone took 76 minutes on 8
+cores. The run on this tree is described under "What was run" below.
 
 | Target | What it does |
 |---|---|
@@ -147,44 +149,109 @@ side, each in its own build folder. A run of .ci/run in a fresh clone took 76 mi
 | `make gate-infield` | Reset from unknown state in Icarus with APB register reads, then one session on the synthesized in-field netlist |
 | `make pnr`, `make pnr-infield` | Layout of each build with the stock OpenROAD flow: the pointer loop block first, then the top around its abstract, and the sign-off table (syn/signoff.py) |
 
-## Measured results
+## Release 1.0
 
-The figures below name the make target that measured them. Those marked
-"this tree" were measured on this tree. The others were measured before the
-queue storage moved into the register-file macro, the pointer loop became a
-block and the clock gate was mapped to the library cell, and were not rerun
-since. The behaviour at the ports did not change (every top-level test passes
-at zero deviation), but their cell counts and slacks are not this tree's.
-Synthesis figures are after synthesis only, with no placement, clock tree or
-routing.
+Release 1.0 has every feature listed above. Its layout sign-off is not met:
+no layout of either build was routed (see the sign-off table and the known
+issues). Each figure below names the make target that measured it, on this
+tree unless the row says otherwise. Synthesis figures are after synthesis
+only, with no placement, clock tree or routing.
 
-| Result | Figure | Target | Measured by |
+### Targets of the requirements
+
+| Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Lint, Verilator -Wall and slang, both builds (this tree) | no warning, waivers with reasons | no warning | `make lint` |
-| Elaboration checks, both builds (this tree) | no latch outside the clock gate's simulation model, no loop, no undriven or multiply driven net | none | `make elab` |
-| Tests (this tree) | 571 passed, 0 failed, 3 opt-in tests skipped | all pass | `make test` |
-| Schedule deviation, top-level cases of both builds (this tree) | 0 cycles on every stream word, shift pulse, capture pulse, scan-enable edge, scan-out value and error stop | 0 | `make test` |
-| Coverage of the RTL, whole test suite (this tree) | 99.4% of lines, 98.8% of branches, 200 of 200 cover points, 9 exclusions with reasons | 90% lines, 90% branches, every cover point | `make coverage` |
-| Formal proofs (this tree) | 35 tasks passed, 0 failed | all pass | `make formal` |
-| Planted faults, CI subset (this tree) | 44 rows: 42 killed, 2 waived as equivalent | every listed row killed or waived | `make mutants-ci` |
-| Planted faults, whole table | 110 rows: 44 with a recorded kill or waiver (42 killed, 2 waived), 1 survived (m51), 65 drawn and not yet run | every row killed, at most 2 waived | `make mutants` (not run in full) |
-| Pointer loop block of the tester build (this tree) | 59,240 cells, 1,069 flops, worst setup +40 ps with the layout SDC's budgets (window to error_valid +51 ps), decoder loop +921 ps | at least 0 | `make synth-block` |
-| Stall overhead, uniform 2% set, 256 x 1,024, 16 patterns | 8.4% (1,454 stall ticks / 17,408 shift ticks, all stream-bound) | at most 20% | `make stall` |
-| Stall overhead, cone 2% set, 256 x 1,024, 16 patterns | 1.5% (267 / 17,408: 263 stream-bound, 4 decoder-bound) | at most 20% | `make stall` |
-| In-field session, 4,096 LBIST patterns plus 8 top-up patterns at 256 x 1,024 | 16,882,165 cycles (50.7 ms at 333 MHz), equal to the model | model's count to the cycle | `make session-time` |
-| Tester build, flat, with the macro-backed queues but before the loop block and the library clock gate | 108,895 cells (3 register-file macros), 9,153 flops and latches, 14,156 um2, worst setup +819 ps, decoder loop +825 ps | at least 0 | `make synth` |
-| In-field build, flat | +844 ps (decoder loop +847 ps), 151,420 cells, 17,033 flops and latches | at least 0 | `make synth-infield` |
-| Gate level, tester netlist from unknown state in Icarus | leaves reset with every control output known, IDCODE reads back | pass | `make gate` |
-| Gate level, sessions on the tester netlist | top_c1_l8_single_chain and top_c255_l16_dense_failed_clusters (compare unloads, 23 X chains masked) pass with zero deviation | pass | `make gate` |
-| Gate level, in-field netlist from unknown state in Icarus | every output known in and after reset, ID and reset values read over APB with one wait state | pass | `make gate-infield` |
-| Gate level, one in-field session on the netlist | infield_c130_l24_stream passes with zero deviation | pass | `make gate-infield` |
-| Layout of either build | not run | routed, no DRC, setup at WC and hold at BC met | `make pnr`, `make pnr-infield` |
+| Schedule | every stream bit, scan-out bit and capture pulse on the model's cycle | 0 cycles of deviation on every stream word, shift pulse, capture pulse, scan-enable edge, scan-out value and error stop in the top-level cases of both builds | `make test` |
+| Stall overhead, uniform 2% set, 256 x 1,024, 16 patterns | at most 20% | 8.4% (1,454 stall ticks / 17,408 shift ticks, all stream-bound), measured before the per-slot index, which leaves every output equal | `make stall` |
+| Stall overhead, cone 2% set, 256 x 1,024, 16 patterns | at most 20% | 1.5% (267 / 17,408: 263 stream-bound, 4 decoder-bound), measured as above | `make stall` |
+| Capture | launch to capture one 333 MHz period in every domain, no pulse outside the count | every pulse checked by the capture-clock monitor and the partition model in every top-level case | `make test` |
+| Session time, 4,096 LBIST patterns plus 8 top-up patterns at 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles (50.7 ms at 333 MHz), equal to the model, measured before the register-file queues and the loop block | `make session-time` |
+| Clock, tester build, flat | 333 MHz at the slow corner | +774 ps worst setup after synthesis, decoder loop +774 ps | `make synth` |
+| Clock, in-field build, flat | 333 MHz at the slow corner | +851 ps worst setup after synthesis, decoder loop +853 ps | `make synth-infield` |
+| Layout | every net routed, no DRC, setup at WC and hold at BC met | not met: see the sign-off table | `make pnr`, `make pnr-infield` |
+| Lint | no warning | no warning on both builds, waivers with reasons in syn/lint_waivers.vlt | `make lint` |
+| Elaboration | no unintended latch, loop, undriven or multiply driven net | none on both builds | `make elab` |
+| Tests | all pass | 580 passed, 0 failed, 3 opt-in tests skipped | `make test` |
+| Coverage | 90% lines, 90% branches, every cover point | not finished in the CI run on this tree (see below). The last finished run, before the per-slot index and the version register, gave 99.4% of lines, 98.8% of branches and 200 of 200 cover points | `make coverage` |
+| Formal | every proof passes, bounded proofs state their depth | 52 tasks passed, 0 failed. The bounded proofs and their depths are in the known issues | `make formal` |
+| Planted faults, CI subset | every row killed or waived | 55 rows listed, 53 with a recorded kill and 2 waived. Not finished in the CI run on this tree | `make mutants-ci` |
+| Planted faults, whole table | every survivor gets a test or an eqy or mcy proof, at most two waived | 111 rows: 99 killed, 2 waived (m02, m16), 2 survived (m51, proved equivalent by an induction miter but not by eqy or mcy; m120), 2 do not build (m73, m124), 6 not run against all their tests (m56, m68, m101, m102, m123, m127) | `make mutants` (never run whole; rows run in groups) |
+| Gate level, tester netlist | reset from X with every control output known, one top-level test | leaves reset from X in Icarus with every control output known and IDCODE read back. top_c1_l8_single_chain (41,250 checks) and top_c255_l16_dense_failed_clusters (23 X chains masked, compare unloads, 76,948 checks) pass with 0 errors | `make gate` |
+| Gate level, in-field netlist | the same | leaves reset from X in Icarus with every output known, with APB reads. infield_c130_l24_stream (28,844 checks) passes with 0 errors | `make gate-infield` |
+| CI run time | half an hour aimed | the run on this tree had passed lint, elab, test and formal and was still in coverage and the planted faults after 85 minutes on a loaded machine. The last complete run took 76 minutes | `.ci/run` |
 
 The stall figures come from the design's STALLS and SHIFTS registers, which
 the testbench requires to equal the reference model's prediction. The model
 splits each stall tick into stream-bound (the decoder was starved for window
 bits since it last waited on a queue) and decoder-bound. Over 256 patterns the
 model gives 8.9% on the uniform set and 0.9% on the cone set.
+
+### Synthesis
+
+| Result | Figure | Measured by |
+|---|---|---|
+| Tester build, flat | 104,024 cells, 9,608 flops, 3 register-file macros, 4 ICG cells, 13,636 um2, worst setup +774 ps, decoder loop +774 ps | `make synth` |
+| In-field build, flat | 116,769 cells, 11,740 flops, 2 register-file macros, 4 ICG cells, 15,100 um2, worst setup +851 ps, decoder loop +853 ps | `make synth-infield` |
+| Tester loop block | 49,642 cells, 1,069 flops, 5,656 um2, worst setup +494 ps (flops to outputs), decoder loop +763 ps, window to error_valid +499 ps, with the layout SDC and ideal clocks | `make synth-block` |
+| In-field loop block | 49,604 cells, 1,069 flops, 5,657 um2, worst setup +461 ps (flops to outputs), decoder loop +873 ps, window to error_valid +488 ps, as above | `make synth-block-infield` |
+| Window and row decoder alone | 45,219 cells, 797 flops, worst setup +769 ps, loop +774 ps | `make synth-decoder` |
+
+Flat synthesis took 37 to 40 minutes each here, almost all of it in ABC.
+The block figures time the ports against the virtual clock of the top's
+flops with ideal clocks in the block, so they leave out the block's own
+insertion delay, which the layout adds (see the decode error in the
+sign-off table).
+
+### Layout sign-off
+
+The layout flow builds the pointer loop block of each build first and then
+the top around its abstract. No block was routed, so no top was laid out and
+syn/signoff.py, which needs the final reports, fails on every run below. The
+figures are read from the flow's reports of each run at the last stage it
+reached.
+
+| Figure | Tester block, first run | Tester block, second run | In-field block, first run |
+|---|---|---|---|
+| Tree | before the per-slot index and the new port timing | with both | with both |
+| Last stage reached | global routing, failed with congestion | clock-tree synthesis, with setup repair still running at the stop | clock-tree synthesis, with setup repair still running at the stop (-229.7 ps at error_code) |
+| Cells after the flow's synthesis | 57,378 | 50,422 | 49,741 |
+| Cells after clock-tree repair | 67,432, of them 9,426 hold buffers | not reached | not reached |
+| Flops, macros, clock gates | 1,069, 0, 0 | 1,069, 0, 0 | not read |
+| Area and utilization | 7,485 um2, 52% after clock-tree repair | 5,796 um2, 45% after placement | 5,603 um2, 45% after placement |
+| Setup WNS and TNS at WC | -505.5 ps, -1,979.9 ps after clock-tree repair | -291.7 ps at error_code during clock-tree repair, 290 failing endpoints | 0.0 ps after placement repair, ideal clocks |
+| Hold WNS and TNS at BC, margin 0 | 0.0 ps, 0.0 ps after repair | not reached | not reached |
+| Decoder loop setup at WC | +119.9 ps after clock-tree synthesis | +97.9 ps after placement, ideal clocks | not reached |
+| Decode error out of the block, setup at WC | -505 ps (with starved) after clock-tree repair | -12.3 ps after placement, ideal clocks, -291.7 ps during clock-tree repair | not reached |
+| Clock skew WC, BC | 71.1 ps, 62.9 ps | not reached | not reached |
+| Global routing | 1,572 overflows at 43.7% usage, failed | not reached | not reached |
+| Routed DRC, antenna | not reached | not reached | not reached |
+| Power-grid check | passed | passed | passed |
+| Run time, peak memory | synthesis 24 min, placement 39 min, clock tree 30 min, global routing 39 min, 1.95 GB | synthesis 28 min, placement 30 min, clock tree over 60 min at the stop | synthesis 27 min, placement 28 min, clock tree over 30 min at the stop |
+
+The tops were not laid out. The first tester run was started on a machine
+shared with CI and other jobs, with 4 cores, the second with 3 and the
+in-field run with 2, so the run times are long.
+
+### What was run
+
+- `.ci/run` once, in a fresh clone of commit dc653ac with an empty HOME:
+  lint and elab clean, `make formal` 52 of 52 tasks passed, and `make test` 580 passed with 3 opt-in tests skipped (77 minutes). `make coverage` and `make mutants-ci` were still running after 85 minutes, when this README was written, so their results on this tree are not known here. The commits after it change the README and the documents, the
+  planted-fault table and its CI subset (m69 and m72 added), the runner's
+  record rule, two unit benches (the TAP bench's check that Update-DR of
+  BYPASS and IDCODE issues no access, and the register-file bench's reset
+  check, each run alone and passing on this RTL) and the synthesis script's
+  clock-gate count (checked by hand on the tester build, where it passes, and
+  fails when set to five).
+- `make synth`, `make gate`, `make synth-block`, `make synth-infield`,
+  `make gate-infield` and `make synth-block-infield` on commit 77e8635, whose
+  RTL is this tree's.
+- `make pnr` twice and `make pnr-infield` once, none of them past global
+  routing (see the sign-off table).
+- Not run on this tree: `make synth-hier`, `make synth-hier-infield`,
+  `make mutants` as a whole, `make stall`, `make session-time` and the
+  full-size top-level case. The stall and session-time figures come from
+  earlier trees, and the per-slot index leaves the decoder's outputs equal
+  for every committed profile.
 
 ## Planted faults
 
@@ -219,37 +286,49 @@ its other tests.
 
 ## Known issues
 
-- No layout of either build has been run, so the release sign-off (routed,
-  no DRC, setup at WC, hold at BC) is not met. `make pnr` and
-  `make pnr-infield` and the sign-off table were run only on a small block and
-  top, where hold at BC missed by 12.8 ps at the register-file inputs after
-  routing.
-- The tester loop block is 59,240 cells after synthesis, 1.3% under the limit
-  of one layout run before buffering and clock-tree repair, so it is likely
-  over after repair. The plan's next step, the decoder forming index and raw
-  block only at the taken slots' offsets, is not built.
-- The decode error leaves the loop block unregistered and has +51 ps against
-  the layout SDC's budgets after synthesis. It stays combinational because a
-  register would move the stop and the cycle count, so it is the likeliest
-  path to fail after layout.
-- The planted-fault table is not run in full. 65 rows (the units rewritten
-  for the physical build and the in-field findings, and m56, m61 to m73) are
-  drawn and not run, and m51 survived its tests (likely equivalent,
-  unproved, and the waiver limit is used up).
-- Two planted faults (m02 in the ingress, m16 in the slice assembler) are
-  waived as equivalent on written reasoning only, because their equivalence
-  rests on another unit's behaviour.
+- No layout of either build is routed, so the release sign-off of
+  `make pnr` and `make pnr-infield` (every net routed, no DRC, setup at WC
+  and hold at BC) is not met. This was the outcome of two layout attempts of
+  the tester build's loop block and one of the in-field block (see the
+  sign-off table). The first tester run failed global routing with 1,572
+  overflows after 9,426 hold buffers. The second, with the per-slot index and
+  the block's ports timed against the top's balanced clock, reached clock-tree repair with 50,422 cells after synthesis and a decoder loop of +97.9 ps after placement, and fails setup on the decode error.
+  No top was laid out, because the tops are laid out around a routed block.
+- The decode error leaves the loop block unregistered and is the failing
+  path: after clock-tree synthesis it misses setup by about 290 ps in the tester block and 230 ps in the in-field block, with their repair still running. A register at the block edge would move the stop and the
+  cycle count, so it needs the session controller to stop on the registered
+  error with every count and stop cycle kept exact, which is not built.
+- The decoder loop closes after clock-tree synthesis with +119.9 ps at the
+  slow corner (first tester run), less margin than the architecture asks
+  for. No routed figure exists.
+- The planted-fault table is not run whole. Six rows (m56, m68, m101, m102,
+  m123, m127) passed the tests they ran against, or were not run, and are
+  equivalent on written reasoning only. m51 is proved equivalent by an
+  induction miter of the sequencer and capture clock, but not with eqy or
+  mcy, and m120 survived and is equivalent on reasoning. With m02 and m16,
+  which are waived on reasoning, that is more than the two waivers the
+  requirements allow. m127 ties the core's decoder_starved output, which the
+  tester top does not read.
+- m73 and m124 flip a top's INFIELD tie, which lnl_core's word-shape check
+  rejects at elaboration, so they never build. They stay in the table with
+  that reason. The in-field top has no other line that takes a fault, so it
+  has no killed row and no row in the CI subset.
 - Formal proofs are reduced. The row decoder is proved in one step, which is
   complete because it holds no state: every row shape at codes of up to 4
   bits, and at up to 6 bits for Cell and Length rows, Length rows, raw reads,
-  Block rows with one or two codewords left and fail-cluster rows with one
-  Block codeword left (longer Block and fail-cluster rows take more than five
-  minutes at 6 bits). The decoder's bit account (bits consumed are the taken
-  codewords with their raw blocks, in slot order, or the raw field) is proved
-  for the same tasks, and the window's stream pointer by induction. The
-  decode chain is a bounded proof of depth 10, and its entry account
+  Block rows with one to three codewords left and fail-cluster rows with one
+  or two Block codewords left. Block rows with three left and fail-cluster
+  rows with two take more than five minutes as one check, so they are proved
+  slot by slot, each slot taking the slots before it as proved and slot 2
+  split again by which earlier slots carry a raw block. Longer Block and
+  fail-cluster rows are proved at 4 bits only. The decoder's bit account
+  (bits consumed are the taken codewords with their raw blocks, in slot
+  order, or the raw field) is proved for the unsplit tasks, and the window's
+  stream pointer by induction. The decode chain is a bounded proof of depth
+  10 at codes of up to 4 bits and two-slice patterns. Its entry account
   (commands, literals, records and expect words against the codewords and raw
-  fields) of depth 6, both at codes of up to 4 bits and two-slice patterns.
+  fields) is proved without a bound by k-induction, on the decoder,
+  controller and command former with free queue pops, at the same sizes.
   Queue order is left to the queue proofs: the register-file FIFO is proved
   equal to the flop FIFO without a bound at depths 4, 5 and 8, and the decode
   queues without a bound at a command depth of 4 and to 12 steps at full
@@ -257,20 +336,33 @@ its other tests.
   full width, and `test_model_galois.py` compares their RTL maps with the
   model's GF(2) matrices.
 - The decoder's formal properties, including its bit account, are deferred
-  immediate assertions, because the decoder has no clock, and the decode
-  entry account runs only in its proof, not in simulation.
-- The gate-level runs and the flat synthesis figures above were made before
-  the loop block and the library clock gate (and the in-field ones also
-  before the macro-backed queues), and were not rerun on this tree.
+  immediate assertions, because the decoder has no clock. The decode entry
+  account and its induction invariants run only in their proof, not in
+  simulation, and the invariants read the controller's and the command
+  former's state.
+- The full-depth decode queue proof runs on abc bmc3. When it finds a
+  failure the task ends as an error without a trace, and a trace needs a
+  rerun with smtbmc. Under CI's load several proofs take 340 to 470 s of
+  their 600 s limit.
+- The per-slot index is equal to the former per-offset index for every
+  table whose limits rise with the length, which every committed profile
+  and the reset table have (the checker asserts it in simulation). This was
+  shown at codes of up to 6 bits by a one-off miter. At full width it was not
+  decided.
+- `make synth-hier` and `make synth-hier-infield` were not run on this tree,
+  so there are no per-unit cell counts of it.
 - `make stall` prints whether the target is met but does not fail on a miss.
   The target itself is asserted only on the model (test_model_predictor.py).
-- The row decoder is large, about 42,000 cells alone against 1,460 for the
-  one-codeword decoder (`make synth-decoder`), almost all of it per-offset
-  length compares and index adders.
+- The row decoder is large: window and decoder are 45,219 cells after
+  synthesis against 1,460 for the one-codeword decoder
+  (`make synth-decoder`), almost all of it per-offset length compares and
+  one-hot steps.
 - The write-mask polarity of the register-file macro is not stated in its
-  Liberty view. The model and the FIFOs take a 1 as write-enable.
-- A write with partial strobes reaches the register file as a write to the
-  reserved word 0xFFF, so that word must stay unmapped.
+  Liberty view. The model and the FIFOs take a 1 as write-enable, and the
+  gate-level runs use the same model, so they do not check it either.
+- In launch-on-shift the scan-enable fall must reach every scan flop of the
+  partition within one period. A partition of 262,144 scan flops will likely
+  need a pipelined scan enable, which the block does not provide.
 - A request waiting for ARREADY outlives the drain limit, as AXI requires, so
   the next session's first burst waits behind it, and a slave that never
   accepts it makes that session underrun. The latency bound in the
@@ -282,10 +374,10 @@ its other tests.
 - Delivery points are not visible at the in-field ports. The testbench checks
   them through the shift schedule, the final delivered-word count and the
   memory model's return times.
-- Several checkers (decoder, assembler, sequencer, the loop edge) and the
-  decode-chain proof read internal signal names, so a rename breaks their
-  build (not their result). The loop block keeps its room counts as output
-  ports only for its checker.
+- Several checkers (decoder, assembler, sequencer, the loop edge, the
+  register file) and the decode proofs read internal signal names, so a
+  rename breaks their build (not their result). The loop block keeps its room
+  counts as output ports only for its checker.
 - The full-size top-level case and the stall measurement are skipped in
   `make test` and run with `LNL_TOP_FULL=1` and `make stall`, because of their
   run time. The in-field session-time run is `make session-time` (about
@@ -293,6 +385,7 @@ its other tests.
 - Ten lines of the decode controller's modulo functions are not counted by
   Verilator although they run, and they stay in the coverage figure
   uncovered.
+- CI takes more than 85 minutes, against the half hour the requirements aim at.
 
 ## Repository layout
 

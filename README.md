@@ -374,6 +374,8 @@ its other tests.
 - Delivery points are not visible at the in-field ports. The testbench checks
   them through the shift schedule, the final delivered-word count and the
   memory model's return times.
+- The decode-account harness (formal/lnl_decode_account_formal.sv) repeats
+  about 120 lines of the decode-chain harness's wiring instead of sharing it.
 - Several checkers (decoder, assembler, sequencer, the loop edge, the
   register file) and the decode proofs read internal signal names, so a
   rename breaks their build (not their result). The loop block keeps its room
@@ -400,4 +402,4 @@ its other tests.
 | formal/ | SymbiYosys proofs |
 | syn/ | Lint waivers, elaboration checks, SDCs, synthesis scripts, layout configs (syn/pnr) and the sign-off table script |
 | sw/include/ | Register header for software (lnl_regs.h) |
-| doc/ | Specification, architecture, test plan and design review |
+| doc/ | Specification, integration guide, architecture, test plan and design review |

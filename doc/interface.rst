@@ -475,7 +475,9 @@ A group command covers min(group clusters left, pattern clusters left). After
 the header (and mask) of a pattern, a group left over from the previous
 pattern is continued first. After a pattern's last cluster the decoder reads
 the expect words (if the compare bit is set), then the next header, or stops
-after the last pattern. It stops at the end of the cycle of an error.
+after the last pattern. It stops at the end of a cycle in which it raises a
+decode error, and at the end of the error cycle of any other error (see
+Errors).
 
 Slice assembler
 ~~~~~~~~~~~~~~~
@@ -573,16 +575,26 @@ when N > 0) and no expect word differed. Otherwise fail is set.
 Errors
 ~~~~~~
 
-An error in cycle e stops the session. The sequencer makes no tick decision
-from cycle e + 1 on, so the STALLS and SHIFTS counters hold what was decided
-up to cycle e (a shift decided in cycle e whose pulse would fall after e + 1
-is not counted). No pulse occurs after cycle e + 1,
-scan_enable is low from cycle m = max(e + 2, k + H) for the last pulse cycle
-k, done and the error code are seen from cycle e + 2, and domain_clk follows
-clk from cycle m + 1. After an error neither pass nor fail is set. A CTRL.abort write performed in
-cycle w acts as an error with code 6 in cycle w + 1. The watchdog, when
-not zero, raises a timeout error in the cycle in which the session cycle
-count (cycles since S) equals it.
+An error stops the session in its error cycle e. A decode error (framing or
+profile) is detected by the decoder in cycle d and leaves it through a
+register, so its error cycle is e = d + 1. The same holds for a stream error
+of the in-field build (bus or underrun, see Stream words and the reader). A
+timeout or abort has its error cycle where it is raised, as given below.
+
+While a decode error is registered, in cycle d + 1, the decoder takes no
+codeword or raw field, nothing is pushed into the command FIFO, record queue
+or expect queue, and the window takes no stream word. So no delivery point is
+needed in that cycle, and no stream error can arise in it.
+
+The sequencer makes no tick decision from cycle e + 1 on, so the STALLS and
+SHIFTS counters hold what was decided up to cycle e (a shift decided in cycle
+e whose pulse would fall after e + 1 is not counted). No pulse occurs after
+cycle e + 1, scan_enable is low from cycle m = max(e + 2, k + H) for the last
+pulse cycle k, done and the error code are seen from cycle e + 2, and
+domain_clk follows clk from cycle m + 1. After an error neither pass nor fail
+is set. A CTRL.abort write performed in cycle w acts as an error with code 6
+in cycle w + 1. The watchdog, when not zero, raises a timeout error in the
+cycle in which the session cycle count (cycles since S) equals it.
 
 .. list-table::
    :header-rows: 1
@@ -615,8 +627,11 @@ The following rules settle the remaining corners of a session:
   CTRL.abort with no session armed or running has no effect.
 * An error in the cycle of the final compare wins, so neither pass nor fail
   is set.
-* When several errors arrive in one cycle, a decode error wins over a
-  timeout, and a timeout over an abort. Later errors are ignored.
+* When several errors have the same error cycle, a decode error wins over a
+  timeout, and a timeout over an abort. Errors with a later error cycle are
+  ignored. So a timeout in cycle d wins over a decode error detected in
+  cycle d, and a decode error detected in cycle d wins over a timeout in
+  cycle d + 1.
 * After an error the cycle count stays at e - S.
 * The LBIST pattern count is taken when CTRL.start is accepted.
 * A failure-log entry that arrives while the log is full is dropped and
@@ -1005,9 +1020,10 @@ the start delay (at least 1) and P the period (at least 1). A delivery point
 is needed when the window count W at the start of the cycle is at most 64 and
 fewer than STREAM_WORDS words have been delivered. At a needed delivery point:
 
-* if the prefetch FIFO is empty, the cycle is an underrun error;
-* otherwise, if its oldest word is bad, the cycle is a bus error, and
-  BUS_ERROR holds that word's byte address;
+* if the prefetch FIFO is empty, an underrun error is detected;
+* otherwise, if its oldest word is bad, a bus error is detected, and
+  BUS_ERROR takes that word's byte address if the bus error becomes the
+  session's error;
 * otherwise the word moves into the window at the end of the cycle, which
   grows by 64.
 
@@ -1016,9 +1032,17 @@ word that is never needed raises no error. The decoder is starved in a cycle
 in which it is not idle, its action's queue and room conditions hold, and it
 takes nothing because the window holds too few bits (a raw field longer than
 W, or a row whose first codeword ends past V and is not invalid). A cycle in
-which the decoder is starved after every stream word has been delivered is an
-underrun error. Memory latency therefore decides the schedule only through
-an underrun.
+which the decoder is starved after every stream word has been delivered
+detects an underrun error. A stream error detected in cycle d has the error
+cycle e = d + 1 (see Errors), and no delivery point after cycle d is
+needed. Memory latency therefore decides the schedule
+only through an underrun.
+
+A decode error and a stream error detected in the same cycle d both have the
+error cycle d + 1, and the decode error wins. A decode error detected in
+cycle d leaves no delivery point needed in cycle d + 1, so the status, the
+error code, BUS_ERROR and the interrupt of a decode error never depend on
+memory latency.
 
 Session end and draining
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1038,8 +1062,9 @@ waiting for arready at that point stays raised until arready, and the first
 burst of the next session waits behind it. The session tag has 4 bits, so a
 beat held back through 16 sessions would be taken.
 
-When several errors arrive in one cycle, a decode error wins over a stream
-error (bus or underrun), which wins over a timeout, which wins over an abort.
+When several errors have the same error cycle, a decode error wins over a
+stream error (bus or underrun), which wins over a timeout, which wins over an
+abort.
 
 Safety manager and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1023,7 +1023,7 @@ fewer than STREAM_WORDS words have been delivered. At a needed delivery point:
 * if the prefetch FIFO is empty, an underrun error is detected;
 * otherwise, if its oldest word is bad, a bus error is detected, and
   BUS_ERROR takes that word's byte address if the bus error becomes the
-  session's error;
+  session's error, and shows it from cycle e + 3, one cycle after done;
 * otherwise the word moves into the window at the end of the cycle, which
   grows by 64.
 

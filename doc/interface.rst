@@ -313,7 +313,8 @@ The decoder then reads the expect section (if any), the next header and mask,
 and continues the group with the same cell in the next pattern. A group that
 runs past a pattern with the last bit is a framing error, raised in the cycle
 of the Length codeword or continuation that overruns it. The part that fits is
-still pushed.
+not pushed, because its command would enter the command FIFO in the cycle in
+which the error is held (see Errors).
 
 A header with the swap bit swaps the profile banks at the end of the cycle in
 which the header is read, if the shadow is ready. The pattern then takes its

@@ -12,6 +12,8 @@ module lnl_bit_window
     input logic                clk,
     input logic                rst,
           lnl_session_if.unit  session,
+    // Registered decode error: no word is taken while it is held
+    input logic                hold,
           lnl_word_if.sink     words,
           lnl_window_if.window window
 );
@@ -50,7 +52,7 @@ module lnl_bit_window
     end
   end
 
-  assign words.room = (rst || session.start) ? '0 : room;
+  assign words.room = (rst || session.start || hold) ? '0 : room;
   assign moved = (words.avail < words.room) ? words.avail : words.room;
 
   // Words moved this cycle, placed above the held bits

@@ -5,7 +5,8 @@
 // cycle of the row, with the Length outcome picked from precomputed
 // candidates, so the next row can start at once. The row is held one cycle in
 // the command stage, whose registers face the queues, and we count queue room
-// from our own pushes and the queues' pops.
+// from our own pushes and the queues' pops. A decode error leaves through a
+// register, and while it is held we take nothing and push nothing.
 module lnl_decode_controller
   import lnl_pkg::*;
 (
@@ -33,6 +34,7 @@ module lnl_decode_controller
     output logic [   LNL_REC_CNT_W-1:0] rec_count,
     output logic [LNL_EXPECT_CNT_W-1:0] expect_count,
 
+    // Registered decode error, high for the one cycle after detection
     output logic       error_valid,
     output lnl_error_e error_code
 );
@@ -218,7 +220,7 @@ module lnl_decode_controller
 
   assign cmd_room = ({1'b0, cmd_count} + (LNL_CMD_CNT_W + 1)'(stage_push)) <
       (LNL_CMD_CNT_W + 1)'(CMD_DEPTH);
-  assign can_act = !session.stop && !session.start;
+  assign can_act = !session.stop && !session.start && !error_valid;
 
   // Decoder request
   always_comb begin
@@ -348,21 +350,35 @@ module lnl_decode_controller
   end
 
   // Errors
-  logic framing_error;
-  logic overrun_error;
+  logic       framing_error;
+  logic       overrun_error;
+  logic       error_detect;
+  lnl_error_e error_detect_code;
 
   assign overrun_error = group_overrun && header_current.last;
   assign framing_error = invalid_row || (fire_header && !header_valid) || overrun_error;
 
   always_comb begin
-    error_valid = 1'b0;
-    error_code  = LNL_ERR_NONE;
+    error_detect = 1'b0;
+    error_detect_code = LNL_ERR_NONE;
     if (framing_error) begin
-      error_valid = 1'b1;
-      error_code  = LNL_ERR_FRAMING;
+      error_detect = 1'b1;
+      error_detect_code = LNL_ERR_FRAMING;
     end else if (fire_header && profile_fault) begin
-      error_valid = 1'b1;
-      error_code  = LNL_ERR_PROFILE;
+      error_detect = 1'b1;
+      error_detect_code = LNL_ERR_PROFILE;
+    end
+  end
+
+  // The held error blocks every action through can_act, so no error can be
+  // detected in its cycle and the flag is high for exactly one cycle
+  always_ff @(posedge clk) begin
+    if (rst || session.start) begin
+      error_valid <= 1'b0;
+      error_code  <= LNL_ERR_NONE;
+    end else begin
+      error_valid <= error_detect;
+      error_code  <= error_detect_code;
     end
   end
 
@@ -477,8 +493,8 @@ module lnl_decode_controller
         end
       end
 
-      // An error only parks the state, so the late error decode drives no
-      // other enable
+      // Parked on the registered error, which keeps the late error decode
+      // off the state enables
       if (session.stop || error_valid) begin
         state <= ST_IDLE;
       end
@@ -543,7 +559,9 @@ module lnl_decode_controller
     stage_short <= at_last_pos;
   end
 
-  assign stage.push = stage_push;
+  // The group command of an overrun completes in the error cycle, so it is
+  // dropped here with the rest of the pushes behind the held error
+  assign stage.push = stage_push && !error_valid;
   assign stage.blocks_valid = stage_blocks_valid;
   assign stage.kind = stage_kind;
   assign stage.count = stage_count;
@@ -568,7 +586,7 @@ module lnl_decode_controller
   logic expect_in;
   logic expect_out;
 
-  assign cmd_in = stage_push && (cmd_count != CMD_DEPTH);
+  assign cmd_in = stage.push && (cmd_count != CMD_DEPTH);
   assign cmd_out = cmd_pop && (cmd_count != '0);
   assign rec_in = rec_push && (rec_count != REC_DEPTH);
   assign rec_out = rec_pop && (rec_count != '0);

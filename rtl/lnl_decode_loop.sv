@@ -8,7 +8,9 @@ module lnl_decode_loop
   import lnl_pkg::*;
 #(
     parameter int unsigned WORD_W     = 16,
-    parameter int unsigned WORD_LANES = 4
+    parameter int unsigned WORD_LANES = 4,
+    // Longest codeword taken; the layout runs the block with a shorter code
+    parameter int unsigned CODE_BITS  = LNL_MAX_CODE_LEN
 ) (
     input logic clk,
     input logic rst,
@@ -45,7 +47,7 @@ module lnl_decode_loop
     output logic        [   LNL_REC_CNT_W-1:0] rec_count,
     output logic        [LNL_EXPECT_CNT_W-1:0] expect_count,
 
-    // Decode error, into the session controller's stop
+    // Registered decode error, into the session controller's stop
     output logic       error_valid,
     output lnl_error_e error_code
 );
@@ -115,11 +117,14 @@ module lnl_decode_loop
       .clk    (clk),
       .rst    (rst),
       .session(session),
+      .hold   (error_valid),
       .words  (words),
       .window (window)
   );
 
-  lnl_huffman_decoder u_huffman_decoder (
+  lnl_huffman_decoder #(
+      .CODE_BITS(CODE_BITS)
+  ) u_huffman_decoder (
       .window (window),
       .dec    (dec),
       .profile(prof)

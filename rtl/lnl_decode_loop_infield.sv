@@ -1,7 +1,10 @@
 // Pointer loop block of the infield build, one 64-bit lane, with plain vector ports for layout
 module lnl_decode_loop_infield
   import lnl_pkg::*;
-(
+#(
+    // Longest codeword taken, shorter only in the reduced layout run
+    parameter int unsigned CODE_BITS = LNL_MAX_CODE_LEN
+) (
     input logic clk,
     input logic rst,
 
@@ -39,7 +42,8 @@ module lnl_decode_loop_infield
 
   lnl_decode_loop #(
       .WORD_W    (64),
-      .WORD_LANES(1)
+      .WORD_LANES(1),
+      .CODE_BITS (CODE_BITS)
   ) u_decode_loop (
       .clk              (clk),
       .rst              (rst),

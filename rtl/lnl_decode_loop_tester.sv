@@ -1,7 +1,10 @@
 // Pointer loop block of the tester build, four 16-bit lanes, with plain vector ports for layout
 module lnl_decode_loop_tester
   import lnl_pkg::*;
-(
+#(
+    // Longest codeword taken, shorter only in the reduced layout run
+    parameter int unsigned CODE_BITS = LNL_MAX_CODE_LEN
+) (
     input logic clk,
     input logic rst,
 
@@ -38,7 +41,8 @@ module lnl_decode_loop_tester
 
   lnl_decode_loop #(
       .WORD_W    (16),
-      .WORD_LANES(4)
+      .WORD_LANES(4),
+      .CODE_BITS (CODE_BITS)
   ) u_decode_loop (
       .clk              (clk),
       .rst              (rst),

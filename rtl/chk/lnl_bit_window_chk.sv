@@ -8,6 +8,7 @@ module lnl_bit_window_chk
     input logic                        clk,
     input logic                        rst,
     input logic                        start,
+    input logic                        hold,
     input logic [  LNL_LANE_CNT_W-1:0] avail,
     input logic [  LNL_LANE_CNT_W-1:0] room,
     input logic [  LNL_LANE_CNT_W-1:0] moved,
@@ -58,7 +59,9 @@ module lnl_bit_window_chk
 
   // Word hand-over
   a_room_rule :
-  assert property (room == (start ? '0 : room_rule));
+  assert property (room == ((start || hold) ? '0 : room_rule));
+  a_hold_takes_nothing :
+  assert property (hold |-> moved == '0);
   a_moved_rule :
   assert property (moved == ((avail < room) ? avail : room));
   a_no_intake_in_reset :
@@ -77,6 +80,8 @@ module lnl_bit_window_chk
   cover property (count == COUNT_W'(LNL_WINDOW_BITS));
   c_all_lanes_moved :
   cover property (moved == LNL_LANE_CNT_W'(WORD_LANES));
+  c_held_with_words :
+  cover property (hold && avail != '0 && room_rule != '0);
 
 endmodule
 
@@ -87,6 +92,7 @@ bind lnl_bit_window lnl_bit_window_chk #(
     .clk        (clk),
     .rst        (rst),
     .start      (session.start),
+    .hold       (hold),
     .avail      (words.avail),
     .room       (words.room),
     .moved      (moved),

@@ -29,6 +29,7 @@ module lnl_decode_controller_chk
     input logic                                   header_swap,
     input logic                                   complete,
     input logic                                   cmd_push,
+    input logic                                   cmd_pushed,
     input lnl_stage_kind_e                        stage_kind,
     input logic            [     LNL_GROUP_W-1:0] stage_count,
     input logic            [   LNL_CMD_CNT_W-1:0] cmd_count,
@@ -38,6 +39,9 @@ module lnl_decode_controller_chk
     input logic            [   LNL_REC_CNT_W-1:0] rec_count,
     input logic                                   expect_push,
     input logic            [LNL_EXPECT_CNT_W-1:0] expect_count,
+    input logic                                   swap_req,
+    input logic                                   error_detect,
+    input lnl_error_e                             error_detect_code,
     input logic                                   error_valid,
     input lnl_error_e                             error_code
 );
@@ -113,6 +117,7 @@ module lnl_decode_controller_chk
   logic [TALLY_W-1:0] blocks_owed;
   logic [TALLY_W-1:0] completed;
   logic [TALLY_W-1:0] completed_q;
+  logic [TALLY_W-1:0] dropped;
   logic [TALLY_W-1:0] popped;
 
   assign step_fire = step_go && dec_take;
@@ -130,6 +135,7 @@ module lnl_decode_controller_chk
       blocks_owed   <= '0;
       completed     <= '0;
       completed_q   <= '0;
+      dropped       <= '0;
       popped        <= '0;
     end else begin
       cells_taken   <= cells_taken + TALLY_W'(cell_taken);
@@ -140,6 +146,7 @@ module lnl_decode_controller_chk
       blocks_owed   <= blocks_owed + (fail_taken ? TALLY_W'(dec_blocks_left) : '0);
       completed     <= completed + TALLY_W'(complete);
       completed_q   <= completed;
+      dropped       <= dropped + TALLY_W'(cmd_push && !cmd_pushed);
       popped        <= popped + TALLY_W'(cmd_pop);
     end
   end
@@ -158,7 +165,8 @@ module lnl_decode_controller_chk
                    ((mode == LNL_MODE_BLOCK) ? TALLY_W'(blocks_left) : '0));
 
   a_commands_conserved :
-  assert property (disable iff (rst || start) TALLY_W'(cmd_count) + popped == completed_q);
+  assert property (disable iff (rst || start)
+                   TALLY_W'(cmd_count) + popped + dropped == completed_q);
 
   // State and actions
   a_state_known :
@@ -187,9 +195,13 @@ module lnl_decode_controller_chk
                    rec_count < LNL_REC_CNT_W'(LNL_REC_DEPTH) &&
                    COUNT_W'(cmd_count) + COUNT_W'(complete_q) < COUNT_W'(LNL_CMD_DEPTH));
 
-  // One command a cycle, pushed one cycle after it completes
+  // One command a cycle, staged one cycle after it completes and pushed
+  // unless a decode error is held
   a_push_after_complete :
   assert property (cmd_push == complete_q);
+
+  a_pushed_from_stage :
+  assert property (cmd_pushed == (cmd_push && !error_valid));
 
   a_room_counts_stage :
   assert property (dec_room == (COUNT_W'(cmd_count) + COUNT_W'(cmd_push) < COUNT_W'(LNL_CMD_DEPTH)));
@@ -274,6 +286,40 @@ module lnl_decode_controller_chk
   a_error_stops :
   assert property (error_valid && !start |=> state == ST_IDLE);
 
+  // The error leaves through a register, cleared at the start
+  logic       detect_q;
+  lnl_error_e detect_code_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || start) begin
+      detect_q      <= 1'b0;
+      detect_code_q <= LNL_ERR_NONE;
+    end else begin
+      detect_q      <= error_detect;
+      detect_code_q <= error_detect_code;
+    end
+  end
+
+  a_error_registered :
+  assert property (error_valid == detect_q);
+
+  a_error_code_registered :
+  assert property (error_valid |-> error_code == detect_code_q);
+
+  a_error_one_cycle :
+  assert property (error_valid |=> !error_valid);
+
+  // While the error is held the controller acts on nothing and pushes nothing
+  a_pending_no_request :
+  assert property (error_valid |-> !dec_go && !fire_continue && !complete);
+
+  a_pending_no_push :
+  assert property (error_valid |-> !cmd_pushed && !rec_push && !expect_push &&
+                   !header_accept && !swap_req);
+
+  a_pending_no_error :
+  assert property (error_valid |-> !error_detect);
+
   // Coverage
   c_continuation :
   cover property (fire_continue);
@@ -292,6 +338,9 @@ module lnl_decode_controller_chk
 
   c_profile_error :
   cover property (error_valid && error_code == LNL_ERR_PROFILE);
+
+  c_command_dropped :
+  cover property (cmd_push && !cmd_pushed);
 
   c_row_cell_length :
   cover property (row_group && mode == LNL_MODE_CELL);
@@ -332,42 +381,46 @@ module lnl_decode_controller_chk
 endmodule
 
 bind lnl_decode_controller lnl_decode_controller_chk u_decode_controller_chk (
-    .clk             (clk),
-    .rst             (rst),
-    .start           (session.start),
-    .state           (state),
-    .mode            (mode),
-    .dec_go          (dec.go),
-    .dec_op          (dec.op),
-    .dec_room        (dec.room),
-    .dec_blocks_left (dec.blocks_left),
-    .dec_take        (dec.take),
-    .dec_complete    (dec.complete),
-    .dec_fail_cluster(dec.fail_cluster),
-    .dec_taken       (dec.taken),
-    .dec_blocks_taken(dec.blocks_taken),
-    .fire_header     (fire_header),
-    .fire_mask       (fire_mask),
-    .fire_continue   (fire_continue),
-    .fire_row        (fire_row),
-    .fire_expect     (fire_expect),
-    .row_group       (row_group),
-    .row_literal     (row_literal),
-    .short_cluster   (at_last_pos && (last_width != 7'd64)),
-    .header_accept   (header_accept),
-    .header_new_mask (header.mask_mode == lnl_pkg::LNL_MASK_NEW),
-    .header_swap     (header.swap),
-    .complete        (complete),
-    .cmd_push        (stage_push),
-    .stage_kind      (stage_kind),
-    .stage_count     (stage_count),
-    .cmd_count       (cmd_count),
-    .cmd_pop         (cmd_pop),
-    .blocks_left     (blocks_left),
-    .rec_push        (rec_push),
-    .rec_count       (rec_count),
-    .expect_push     (fire_expect),
-    .expect_count    (expect_count),
-    .error_valid     (error_valid),
-    .error_code      (error_code)
+    .clk              (clk),
+    .rst              (rst),
+    .start            (session.start),
+    .state            (state),
+    .mode             (mode),
+    .dec_go           (dec.go),
+    .dec_op           (dec.op),
+    .dec_room         (dec.room),
+    .dec_blocks_left  (dec.blocks_left),
+    .dec_take         (dec.take),
+    .dec_complete     (dec.complete),
+    .dec_fail_cluster (dec.fail_cluster),
+    .dec_taken        (dec.taken),
+    .dec_blocks_taken (dec.blocks_taken),
+    .fire_header      (fire_header),
+    .fire_mask        (fire_mask),
+    .fire_continue    (fire_continue),
+    .fire_row         (fire_row),
+    .fire_expect      (fire_expect),
+    .row_group        (row_group),
+    .row_literal      (row_literal),
+    .short_cluster    (at_last_pos && (last_width != 7'd64)),
+    .header_accept    (header_accept),
+    .header_new_mask  (header.mask_mode == lnl_pkg::LNL_MASK_NEW),
+    .header_swap      (header.swap),
+    .complete         (complete),
+    .cmd_push         (stage_push),
+    .cmd_pushed       (stage.push),
+    .stage_kind       (stage_kind),
+    .stage_count      (stage_count),
+    .cmd_count        (cmd_count),
+    .cmd_pop          (cmd_pop),
+    .blocks_left      (blocks_left),
+    .rec_push         (rec_push),
+    .rec_count        (rec_count),
+    .expect_push      (fire_expect),
+    .expect_count     (expect_count),
+    .swap_req         (prof.swap_req),
+    .error_detect     (error_detect),
+    .error_detect_code(error_detect_code),
+    .error_valid      (error_valid),
+    .error_code       (error_code)
 );

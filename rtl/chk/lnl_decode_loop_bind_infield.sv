@@ -12,5 +12,13 @@ bind lnl_core lnl_decode_loop_chk u_decode_loop_chk (
     .activated         (prof.activated),
     .active            (prof.active),
     .table_active      (prof.table_active),
-    .loop_copy         (g_loop_infield.u_decode_loop.u_decode_loop.active)
+    .loop_copy         (g_loop_infield.u_decode_loop.u_decode_loop.active),
+    .error_valid       (decode_error),
+    .word_room         (words.room),
+    .consume           (g_loop_infield.u_decode_loop.u_decode_loop.window.consume),
+    .starved           (g_loop_infield.u_decode_loop.u_decode_loop.window.starved),
+    .stage_push        (stage.push),
+    .rec_push          (rec_push),
+    .expect_push       (expect_push),
+    .header_accept     (header_accept)
 );

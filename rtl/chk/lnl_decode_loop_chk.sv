@@ -1,5 +1,6 @@
 // Edge checks of the pointer loop block, bound into the core: its own room
-// counts against the queues, and its table copy against the active bank
+// counts against the queues, its table copy against the active bank, and the
+// quiet cycle of a registered decode error
 module lnl_decode_loop_chk
   import lnl_pkg::*;
 (
@@ -15,7 +16,15 @@ module lnl_decode_loop_chk
     input logic                                     activated,
     input lnl_profile_t                             active,
     input lnl_dec_table_t                           table_active,
-    input lnl_loop_profile_t                        loop_copy
+    input lnl_loop_profile_t                        loop_copy,
+    input logic                                     error_valid,
+    input logic              [  LNL_LANE_CNT_W-1:0] word_room,
+    input logic              [   LNL_CONSUME_W-1:0] consume,
+    input logic                                     starved,
+    input logic                                     stage_push,
+    input logic                                     rec_push,
+    input logic                                     expect_push,
+    input logic                                     header_accept
 );
 
   default clocking cb @(posedge clk);
@@ -45,6 +54,20 @@ module lnl_decode_loop_chk
 
   a_no_swap_after_activate :
   assert property (activated |-> !swap_req);
+
+  // Held decode error: no bits, no words, no pushes
+  a_pending_no_consume :
+  assert property (error_valid |-> consume == '0 && !starved);
+
+  a_pending_no_room :
+  assert property (error_valid |-> word_room == '0);
+
+  a_pending_no_push :
+  assert property (error_valid |-> !stage_push && !rec_push && !expect_push &&
+                   !header_accept && !swap_req);
+
+  c_pending_error :
+  cover property (error_valid);
 
   c_activated :
   cover property (activated);

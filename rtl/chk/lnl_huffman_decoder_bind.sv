@@ -1,5 +1,7 @@
 // Row decoder checker, bound into the pointer loop for its clock and reset
-bind lnl_decode_loop lnl_huffman_decoder_chk u_huffman_decoder_chk (
+bind lnl_decode_loop lnl_huffman_decoder_chk #(
+    .CODE_BITS(CODE_BITS)
+) u_huffman_decoder_chk (
     .clk           (clk),
     .rst           (rst),
     .op            (dec.op),

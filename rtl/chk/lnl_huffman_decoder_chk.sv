@@ -3,34 +3,36 @@
 // the clock and reset are, and it reads the slot signals by hierarchical name.
 module lnl_huffman_decoder_chk
   import lnl_pkg::*;
-(
-    input logic                                                       clk,
-    input logic                                                       rst,
-    input lnl_dec_op_e                                                op,
-    input logic                                                       go,
-    input lnl_dec_mode_e                                              mode,
-    input logic                                                       room,
-    input logic                                                       take,
-    input logic          [   LNL_ROW_CODES-1:0]                       taken,
-    input logic                                                       invalid,
-    input logic                                                       complete,
-    input logic                                                       fail_cluster,
-    input logic          [   LNL_ROW_CNT_W-1:0]                       blocks_taken,
-    input logic          [   LNL_ROW_CODES-1:0]                       fail_block,
-    input logic          [LNL_WINDOW_CNT_W-1:0]                       count,
-    input logic          [   LNL_CONSUME_W-1:0]                       consume,
-    input logic          [   LNL_WINDOW_VIEW:0]                       consume_sel,
-    input logic                                                       starved,
-    input logic          [   LNL_ROW_CODES-1:0]                       slot_block,
-    input logic          [   LNL_ROW_CODES-1:0]                       slot_completes,
-    input logic          [   LNL_ROW_CODES-1:0]                       slot_reached,
-    input logic          [   LNL_ROW_CODES-1:0]                       slot_allowed,
-    input logic          [   LNL_ROW_CODES-1:0]                       slot_exists,
-    input logic          [   LNL_ROW_CODES-1:0]                       slot_valid,
-    input logic          [   LNL_ROW_CODES-1:0]                       slot_invalid,
-    input logic          [   LNL_ROW_CODES-1:0][   LNL_WINDOW_VIEW:0] slot_at,
-    input logic          [   LNL_WINDOW_VIEW:0][LNL_MAX_CODE_LEN-1:0] length_match,
-    input logic          [   LNL_WINDOW_VIEW:0]                       block_raw
+#(
+    parameter int unsigned CODE_BITS = LNL_MAX_CODE_LEN
+) (
+    input logic                                                    clk,
+    input logic                                                    rst,
+    input lnl_dec_op_e                                             op,
+    input logic                                                    go,
+    input lnl_dec_mode_e                                           mode,
+    input logic                                                    room,
+    input logic                                                    take,
+    input logic          [   LNL_ROW_CODES-1:0]                    taken,
+    input logic                                                    invalid,
+    input logic                                                    complete,
+    input logic                                                    fail_cluster,
+    input logic          [   LNL_ROW_CNT_W-1:0]                    blocks_taken,
+    input logic          [   LNL_ROW_CODES-1:0]                    fail_block,
+    input logic          [LNL_WINDOW_CNT_W-1:0]                    count,
+    input logic          [   LNL_CONSUME_W-1:0]                    consume,
+    input logic          [   LNL_WINDOW_VIEW:0]                    consume_sel,
+    input logic                                                    starved,
+    input logic          [   LNL_ROW_CODES-1:0]                    slot_block,
+    input logic          [   LNL_ROW_CODES-1:0]                    slot_completes,
+    input logic          [   LNL_ROW_CODES-1:0]                    slot_reached,
+    input logic          [   LNL_ROW_CODES-1:0]                    slot_allowed,
+    input logic          [   LNL_ROW_CODES-1:0]                    slot_exists,
+    input logic          [   LNL_ROW_CODES-1:0]                    slot_valid,
+    input logic          [   LNL_ROW_CODES-1:0]                    slot_invalid,
+    input logic          [   LNL_ROW_CODES-1:0][LNL_WINDOW_VIEW:0] slot_at,
+    input logic          [   LNL_WINDOW_VIEW:0][    CODE_BITS-1:0] length_match,
+    input logic          [   LNL_WINDOW_VIEW:0]                    block_raw
 );
 
   localparam int unsigned SLOTS = LNL_ROW_CODES;
@@ -54,7 +56,7 @@ module lnl_huffman_decoder_chk
       slot_length[k] = '0;
       for (int p = 0; p < POSITIONS; p++) begin
         if (slot_at[k][p]) begin
-          slot_length[k] = SUM_W'(LNL_MAX_CODE_LEN - $countones(length_match[p]) + 1) +
+          slot_length[k] = SUM_W'(CODE_BITS - $countones(length_match[p]) + 1) +
               ((slot_block[k] && block_raw[p]) ? SUM_W'(LNL_BLOCK_BITS) : '0);
         end
       end

@@ -71,7 +71,6 @@ module lnl_core
   lnl_error_e                       decode_error_code;
   logic                             shift_tick;
   logic                             stall_tick;
-  logic                             pattern_end;
   logic                             response_fail;
   logic                             log_push;
   lnl_fail_entry_t                  log_entry;
@@ -295,9 +294,6 @@ module lnl_core
   );
 
   // Session and registers
-  assign pattern_end = resp.valid && resp.last_shift;
-  assign start_accepted = INFIELD && start_pulse && start_allowed;
-
   lnl_session_controller #(
       .INFIELD(INFIELD)
   ) u_session_controller (
@@ -305,7 +301,9 @@ module lnl_core
       .rst               (rst),
       .session           (broadcast),
       .start_req         (start_req),
-      .start_pulse       (start_accepted),
+      .start_pulse       (start_pulse),
+      .start_allowed     (start_allowed),
+      .start_accepted    (start_accepted),
       .abort_req         (abort_req),
       .clear_req         (clear_req),
       .cfg               (cfg),
@@ -318,7 +316,6 @@ module lnl_core
       .reader_draining   (reader_status.draining),
       .shift_tick        (shift_tick),
       .stall_tick        (stall_tick),
-      .pattern_end       (pattern_end),
       .resp              (resp),
       .misr              (signature),
       .response_fail     (response_fail),

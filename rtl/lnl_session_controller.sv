@@ -17,6 +17,8 @@ module lnl_session_controller
     // Register file strobes, start pulse and configuration
     input  logic                                   start_req,
     input  logic                                   start_pulse,
+    input  logic                                   start_allowed,
+    output logic                                   start_accepted,
     input  logic                                   abort_req,
     input  logic                                   clear_req,
     // Only the watchdog, LBIST settings and golden values are read here
@@ -33,7 +35,6 @@ module lnl_session_controller
     input  logic                                   reader_draining,
     input  logic                                   shift_tick,
     input  logic                                   stall_tick,
-    input  logic                                   pattern_end,
            lnl_resp_if.sink                        resp,
     input  logic                  [LNL_LFSR_W-1:0] misr,
     input  logic                                   response_fail,
@@ -83,6 +84,7 @@ module lnl_session_controller
   lnl_error_e                       stop_code;
   logic                             stop;
   logic                             ended;
+  logic                             pattern_end;
   logic                             lbist_check;
   logic                             final_check;
   logic                             final_compare;
@@ -101,11 +103,13 @@ module lnl_session_controller
   logic           [     HALF_W-1:0] cycles_high_next;
   logic                             low_at_last;
 
-  // Start conditions
+  // Start conditions. The start pin is taken only when the register file
+  // would take CTRL.start.
+  assign start_accepted = INFIELD && start_pulse && start_allowed;
   assign in_session = (state == SESSION_START) || (state == SESSION_RUNNING);
   assign no_session = (state == SESSION_IDLE) || (state == SESSION_ARMED);
   assign arm = !INFIELD && (state == SESSION_IDLE) && start_req;
-  assign launch = INFIELD ? ((state == SESSION_IDLE) && (start_req || start_pulse)) :
+  assign launch = INFIELD ? ((state == SESSION_IDLE) && (start_req || start_accepted)) :
       ((state == SESSION_ARMED) && !abort_req && sync_hit && (phase == LNL_PHASE_PULSE));
   assign accept = INFIELD ? launch : arm;
 
@@ -335,6 +339,8 @@ module lnl_session_controller
   assign cycles = {cycles_high, cycles_low};
 
   // Event counters
+  assign pattern_end = resp.valid && resp.last_shift;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       patterns <= '0;

@@ -8,6 +8,8 @@ module tb_session #(
   logic                           rst;
   logic                           start_req;
   logic                           start_pulse;
+  logic                           start_allowed;
+  logic                           start_accepted;
   logic                           abort_req;
   logic                           clear_req;
   lnl_cfg_t                       cfg;
@@ -20,7 +22,6 @@ module tb_session #(
   logic                           reader_draining;
   logic                           shift_tick;
   logic                           stall_tick;
-  logic                           pattern_end;
   logic          [LNL_LFSR_W-1:0] misr;
   logic                           response_fail;
 
@@ -56,6 +57,8 @@ module tb_session #(
       .session           (session),
       .start_req         (start_req),
       .start_pulse       (start_pulse),
+      .start_allowed     (start_allowed),
+      .start_accepted    (start_accepted),
       .abort_req         (abort_req),
       .clear_req         (clear_req),
       .cfg               (cfg),
@@ -68,7 +71,6 @@ module tb_session #(
       .reader_draining   (reader_draining),
       .shift_tick        (shift_tick),
       .stall_tick        (stall_tick),
-      .pattern_end       (pattern_end),
       .resp              (resp),
       .misr              (misr),
       .response_fail     (response_fail),
@@ -121,6 +123,19 @@ module tb_session #(
     end
   end
 
+  // The start pin counts only when the register file allows a start
+  always @(posedge clk) begin
+    #0.1;
+    if (start_accepted !== (INFIELD && start_pulse && start_allowed)) begin
+      report_error($sformatf(
+                   "start_accepted %b with start_pulse %b and start_allowed %b",
+                   start_accepted,
+                   start_pulse,
+                   start_allowed
+                   ));
+    end
+  end
+
   function automatic logic [63:0] random64();
     return {$urandom, $urandom};
   endfunction
@@ -154,8 +169,8 @@ module tb_session #(
     stream_error_code  = LNL_ERR_NONE;
     shift_tick         = 1'b0;
     stall_tick         = 1'b0;
-    pattern_end        = 1'b0;
     resp.valid         = 1'b0;
+    resp.last_shift    = 1'b0;
     resp.lbist_end     = 1'($urandom);
     resp.final_shift   = 1'($urandom);
     misr               = random64();
@@ -193,8 +208,8 @@ module tb_session #(
     stream_error_code  = LNL_ERR_NONE;
     shift_tick         = 1'b0;
     stall_tick         = 1'b0;
-    pattern_end        = 1'b0;
     resp.valid         = 1'b0;
+    resp.last_shift    = 1'b0;
     response_fail      = 1'b0;
   endtask
 
@@ -282,6 +297,14 @@ module tb_session #(
   int unsigned tally_stalls;
   int unsigned tally_patterns;
 
+  // Last shift of an unload, which is the pattern end; no compare with it
+  task automatic end_pattern();
+    resp.valid       = 1'b1;
+    resp.last_shift  = 1'b1;
+    resp.lbist_end   = 1'b0;
+    resp.final_shift = 1'b0;
+  endtask
+
   // Random shift, stall and pattern-end events up to cycle last
   task automatic traffic(int unsigned last);
     while (cycle < last) begin
@@ -293,7 +316,7 @@ module tb_session #(
         tally_stalls++;
       end
       if ($urandom_range(0, 19) == 0) begin
-        pattern_end = 1'b1;
+        end_pattern();
         tally_patterns++;
       end
       if (!running) report_error("running dropped during traffic");
@@ -386,7 +409,7 @@ module tb_session #(
     repeat (8) begin
       shift_tick  = 1'b1;
       stall_tick  = 1'b1;
-      pattern_end = 1'b1;
+      end_pattern();
       step();
     end
     if (shifts !== tally_shifts || cycles !== 64'(f - s)) report_error("counters moved after done");
@@ -559,6 +582,7 @@ module tb_session #(
     active_geometry  = '0;
     misr             = '0;
     reader_draining  = 1'b0;
+    start_allowed    = 1'b1;
     resp.compare     = 1'b0;
     resp.data        = '0;
     resp.expected    = '0;
@@ -700,6 +724,26 @@ module tb_session #(
       if (error !== code) report_error("a later error changed the code");
     end
 
+    // A decode error detected in cycle d reaches us from its register in
+    // d + 1, so a timeout in d has the earlier error cycle and wins
+    for (int n = 0; n < 4; n++) begin
+      w = $urandom_range(5, 40);
+      cfg.watchdog = w;
+      start_session(cycle, s);
+      e = s + w;
+      traffic(e);
+      step();
+      error_valid = 1'b1;
+      error_code  = (n % 2 == 0) ? LNL_ERR_FRAMING : LNL_ERR_PROFILE;
+      if (INFIELD) begin
+        stream_error_valid = 1'b1;
+        stream_error_code  = LNL_ERR_UNDERRUN;
+      end
+      check_stop(e, LNL_ERR_TIMEOUT);
+      if (cycles !== 64'(e - s)) report_error("cycle count after a timeout is not e - S");
+    end
+    cfg.watchdog = '0;
+
     // Error priority: decode, stream, timeout, abort
     priority_case(RAISE_DECODE, RAISE_TIMEOUT, LNL_ERR_FRAMING);
     priority_case(RAISE_DECODE, RAISE_ABORT, LNL_ERR_PROFILE);
@@ -772,6 +816,15 @@ module tb_session #(
       end
       expect_bit("stop after idle errors", session.stop, 1'b1);
       if (error !== LNL_ERR_ABORT) report_error("idle errors changed the error code");
+
+      // The start pin is ignored while the register file refuses a start
+      start_allowed = 1'b0;
+      start_pulse = 1'b1;
+      step();
+      start_allowed = 1'b1;
+      expect_bit("start while refused", session.start, 1'b0);
+      step();
+      expect_bit("running after a refused start", running, 1'b0);
     end
 
     // Done never waits for the reader; busy stays high while it drains
@@ -819,7 +872,7 @@ module tb_session #(
     // Reset in mid-session, then a start request in the first cycle after it
     start_session(cycle, s);
     traffic(cycle + 17);
-    pattern_end = 1'b1;
+    end_pattern();
     step();
     apply_reset(3);
     expect_bit("armed after mid-session reset", armed, 1'b0);

@@ -8,6 +8,7 @@ module lnl_bit_window_formal
     input logic                                  clk,
     input logic                                  rst,
     input logic                                  start,
+    input logic                                  hold,
     input logic [LNL_LANE_CNT_W-1:0]             avail,
     input logic [    WORD_LANES-1:0][WORD_W-1:0] data,
     input logic [ LNL_CONSUME_W-1:0]             consume,
@@ -48,6 +49,7 @@ module lnl_bit_window_formal
       .clk    (clk),
       .rst    (rst),
       .session(session.unit),
+      .hold   (hold),
       .words  (words.sink),
       .window (window.window)
   );
@@ -76,7 +78,7 @@ module lnl_bit_window_formal
         room = LNL_LANE_CNT_W'(n);
       end
     end
-    if (rst || start) begin
+    if (rst || start || hold) begin
       room = '0;
     end
   end

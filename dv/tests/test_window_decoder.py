@@ -24,7 +24,7 @@ INDEX_MOD = 32
 
 OP_NONE, OP_STEP, OP_RAW32, OP_RAW64 = 0, 1, 2, 3
 MODE_CELL, MODE_LENGTH, MODE_BLOCK = 0, 1, 2
-CTL_RESET, CTL_START, CTL_BANK, CTL_LOAD, CTL_JUNK = 1, 2, 4, 8, 16
+CTL_RESET, CTL_START, CTL_BANK, CTL_LOAD, CTL_JUNK, CTL_HOLD = 1, 2, 4, 8, 16, 32
 CHECK_LOG2, CHECK_RAW, CHECK_COUNT = 1, 2, 4
 
 SOURCES = [
@@ -234,7 +234,7 @@ class Case:
     def __init__(self, name, seed, word_w=16, lanes=4, count=400, symbols=None, complete=None,
                  deep=0.3, fail_share=0.4, raw_share=0.1, invalid_share=0.0, go_low=0.1,
                  room_low=0.1, none_share=0.03, supply=(0, 4), swaps=0, restart=None,
-                 junk_in_reset=False):
+                 junk_in_reset=False, hold_share=0.0):
         self.name = name
         self.rng = rng = random.Random(seed)
         self.word_w = word_w
@@ -245,6 +245,7 @@ class Case:
         self.supply = supply
         self.restart = restart
         self.junk_in_reset = junk_in_reset
+        self.hold_share = hold_share
         if invalid_share:
             complete = False
         elif complete is None:
@@ -341,13 +342,23 @@ class Case:
             junk = self.junk_in_reset and bool(ctl & CTL_RESET)
             if junk:
                 ctl |= CTL_JUNK
+            # A held decode error: the controller asks for nothing and the
+            # window offers no room
+            held = not quiet and self.hold_share and rng.random() < self.hold_share
+            if held:
+                ctl |= CTL_HOLD
             item = None if quiet else items[item_ptr]
             profile = self.profiles[bank]
 
-            room_words = 0 if quiet else min(self.lanes, (WINDOW_BITS - len(window)) // word_w)
+            room_words = 0 if quiet or held else min(self.lanes,
+                                                     (WINDOW_BITS - len(window)) // word_w)
             avail = 0 if ctl & CTL_RESET else min(rng.randint(*self.supply), self.lanes,
                                                   src_end - src)
             op, mode, blocks_left, go, room = self.request(item, sub)
+            if held:
+                go = 0
+                self.bump("held_with_words" if avail and
+                          (WINDOW_BITS - len(window)) // word_w else "held")
             if junk:
                 # The testbench drives random tables in this cycle and checks only word room
                 op, go = rng.randrange(4), 1
@@ -602,3 +613,17 @@ def test_checkers_quiet_in_reset(tb16, seed):
     # Random tables and requests while in reset, at the start and in mid-stream
     case = Case(f"junk_in_reset_{seed}", seed, restart="reset", junk_in_reset=True)
     run_case(tb16, case, seed)
+
+
+def test_held_error_takes_no_word(tb16):
+    # Cycles with a registered decode error, where the window must offer no room
+    case = Case("held_error", 81, hold_share=0.1, supply=(2, 4))
+    stats = run_case(tb16, case, 81)
+    assert stats.get("held_with_words", 0) > 20, stats
+
+
+def test_held_error_takes_no_word_wide(tb64):
+    case = Case("held_error_wide", 82, word_w=64, lanes=1, hold_share=0.2, supply=(1, 1),
+                count=800)
+    stats = run_case(tb64, case, 82)
+    assert stats.get("held_with_words", 0) > 20, stats

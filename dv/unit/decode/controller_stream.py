@@ -200,10 +200,12 @@ def generate(seed, profiles, opts, static_mask):
         if group_left:
             token(CONTINUE, flags=COMMAND)
             count = min(group_left, total)
-            push_group(count, group_cell, geometry)
+            # An overrun's command would be pushed in the error cycle, where
+            # nothing is pushed (Errors)
             if group_left > total and last:
                 fail(FRAMING)
                 return out
+            push_group(count, group_cell, geometry)
             group_left -= count
             placed = count
 
@@ -279,10 +281,10 @@ def generate(seed, profiles, opts, static_mask):
             count = min(size, total - placed)
             group_cell = prof.cells[index]
             group_left = size - count
-            push_group(count, group_cell, geometry)
             if group_left and last:
                 fail(FRAMING)
                 return out
+            push_group(count, group_cell, geometry)
             placed += count
 
         if invalid_at == i:

@@ -445,6 +445,7 @@ module tb_decode_controller;
   int   takes;
   int   rows;
   logic error_seen;
+  logic error_due;
   logic did_reset;
   logic did_restart;
   logic restarting;
@@ -511,6 +512,7 @@ module tb_decode_controller;
       takes <= 0;
       rows <= 0;
       error_seen <= 1'b0;
+      error_due <= 1'b0;
       active_profile <= profile_init[0];
       shadow_profile <= profile_init[1];
       shadow_ready <= 1'(swap_ready_init);
@@ -572,16 +574,18 @@ module tb_decode_controller;
         shadow_ready   <= 1'(swap_rearm);
       end
 
-      // Errors in the cycle of the row or action that meets them
+      // Errors are detected in the cycle of the row or action that meets
+      // them and come out of the controller's register one cycle later
       acted = dec.take || continue_now;
       expect_error = !halted && ((acted && row_error) || (continue_now && tp == exp_error_token));
-      if (error_valid != expect_error) begin
+      error_due <= expect_error;
+      if (error_valid != error_due) begin
         fail($sformatf(
              "error %0b (code %0d) at token %0d, expected %0b at token %0d",
              error_valid,
              error_code,
              tp,
-             expect_error,
+             error_due,
              exp_error_token
              ));
       end
@@ -589,9 +593,22 @@ module tb_decode_controller;
         fail($sformatf("error code %0d, expected %0d", error_code, exp_error));
       end
 
-      // Advance the stream and the push models
+      // Nothing is asked for or pushed while the error is held
+      if (error_due && (dec.go || stage.push || cmd_push || literal_push || rec_push ||
+                        expect_push || header_accept || prof.swap_req)) begin
+        fail($sformatf(
+             "action in the held error cycle: go %0b stage %0b records %0b expects %0b",
+             dec.go,
+             stage.push,
+             rec_push,
+             expect_push
+             ));
+      end
+
+      // Advance the stream and the push models. A command completed in the
+      // error's detection cycle would be pushed in the held cycle, so it is not.
       in_flight <= 1'b0;
-      if (in_flight) cmd_pushed <= cmd_pushed + 1;
+      if (in_flight && !error_due) cmd_pushed <= cmd_pushed + 1;
       if (dec.take) begin
         tp <= tp + row_tokens;
         takes <= takes + row_tokens;
@@ -604,8 +621,10 @@ module tb_decode_controller;
         takes <= takes + 1;
         in_flight <= 1'b1;
       end
-      if (error_valid) begin
+      if (expect_error) begin
         halted <= 1'b1;
+      end
+      if (error_valid) begin
         error_seen <= 1'b1;
         stop <= 1'b1;
       end

@@ -17,6 +17,7 @@ module lnl_window_decoder_tb;
   localparam int unsigned CTL_BANK = 2;
   localparam int unsigned CTL_LOAD = 3;
   localparam int unsigned CTL_JUNK = 4;
+  localparam int unsigned CTL_HOLD = 5;
 
   // Vector check bits
   localparam int unsigned CHECK_LOG2 = 0;
@@ -25,6 +26,7 @@ module lnl_window_decoder_tb;
 
   logic clk = 1'b0;
   logic rst;
+  logic hold;
 
   lnl_session_if session ();
   lnl_word_if #(
@@ -42,6 +44,7 @@ module lnl_window_decoder_tb;
       .clk    (clk),
       .rst    (rst),
       .session(session),
+      .hold   (hold),
       .words  (words),
       .window (window)
   );
@@ -166,6 +169,7 @@ module lnl_window_decoder_tb;
   task automatic drive(input int unsigned bank);
     rst = v_ctl[CTL_RESET];
     session.start = v_ctl[CTL_START];
+    hold = v_ctl[CTL_HOLD];
     if (v_ctl[CTL_JUNK]) begin
       profile.table_active = junk_table();
       profile.active = junk_profile();

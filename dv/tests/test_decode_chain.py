@@ -58,9 +58,19 @@ SCRATCH = sim.BUILD_ROOT / "decode" / "chain"
 RUN_KEYS = ("word_pct", "take_pct", "rec_pop", "exp_pop", "reset_at")
 
 
+# Longest code of the loop block in its reduced layout run
+REDUCED_CODE_BITS = 12
+
+
 @pytest.fixture(scope="module")
 def binary():
     return sim.build("decode_chain", "tb_decode_chain", [str(ROOT / s) for s in SOURCES])
+
+
+@pytest.fixture(scope="module")
+def binary_reduced():
+    return sim.build("decode_chain_code12", "tb_decode_chain", [str(ROOT / s) for s in SOURCES],
+                     extra=[f"-GCODE_BITS={REDUCED_CODE_BITS}"])
 
 
 def run_case(binary, directory, case):
@@ -135,7 +145,8 @@ def test_crafted_stream(binary, name):
     tokens = expected.tokens
     roles = [t[0] for t in tokens]
     if "error" in case:
-        assert expected.error_code == stream.FRAMING, "case does not reach its error"
+        wanted = stream.PROFILE if case["error"] == "profile" else stream.FRAMING
+        assert expected.error_code == wanted, "case does not reach its error"
     else:
         assert expected.error_code == 0 and decoded is not None
     if name == "group_crosses_slice_and_pattern":
@@ -168,4 +179,21 @@ def test_crafted_stream(binary, name):
         assert any(t[0] == stream.CELL and t[2] == 31 for t in tokens)
     if name == "raw_blocks_straddling_words":
         assert any(p // 16 != (p + 7) // 16 for p in ser.raw_block_positions)
+    run_case(binary, directory, case)
+
+
+@pytest.mark.parametrize("size", ["reduced", "full"])
+@pytest.mark.parametrize("name", sorted(CASES["reduced_code"]))
+def test_reduced_code_length(request, name, size):
+    """Codes of at most 12 bits through the loop block at the layout's reduced size and at full size."""
+    binary = request.getfixturevalue("binary_reduced" if size == "reduced" else "binary")
+    case = CASES["reduced_code"][name]
+    longest = max(length for code in case["codes"]
+                  for length, count in enumerate(chain_cases.CODES[code]) if count)
+    assert longest == REDUCED_CODE_BITS
+    directory, (expected, _, decoded) = crafted_case(f"{name}_{size}", case)
+    if "error" in case:
+        assert expected.error_code == stream.FRAMING, "case does not reach its error"
+    else:
+        assert expected.error_code == 0 and decoded is not None
     run_case(binary, directory, case)

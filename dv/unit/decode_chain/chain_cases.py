@@ -30,6 +30,8 @@ from lnl_model.code import CanonicalCode  # noqa: E402
 CODES = {
     "flat": [0] * 5 + [32] + [0] * 11,
     "skewed": [0] * 4 + [8, 0, 24] + [0] * 10,
+    # Lengths 2 to 12, for the loop block at its reduced code length
+    "deep12": [0, 0, 1, 1, 1, 2, 4, 4, 4, 4, 4, 3, 4, 0, 0, 0, 0],
 }
 
 

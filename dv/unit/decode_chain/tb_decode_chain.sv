@@ -1,6 +1,9 @@
 // Decode chain testbench: the pointer loop block, profile tables, command
 // formation, queues and assembler, checked at their interfaces
-module tb_decode_chain;
+module tb_decode_chain #(
+    // Longest code of the loop block; the layout's reduced size is 12
+    parameter int unsigned CODE_BITS = lnl_pkg::LNL_MAX_CODE_LEN
+);
   import lnl_pkg::*;
 
   localparam int MaxWords = 1 << 18;
@@ -59,7 +62,8 @@ module tb_decode_chain;
 
   lnl_decode_loop #(
       .WORD_W    (16),
-      .WORD_LANES(4)
+      .WORD_LANES(4),
+      .CODE_BITS (CODE_BITS)
   ) u_loop (
       .clk              (clk),
       .rst              (rst),
@@ -412,6 +416,7 @@ module tb_decode_chain;
   int codewords;
   int raw_blocks;
   logic error_seen;
+  logic acted_q;
   logic did_reset;
   int reset_hold;
   lnl_record_t got_rec;
@@ -490,6 +495,7 @@ module tb_decode_chain;
           raw_blocks <= 0;
           quiet <= 0;
           error_seen <= 1'b0;
+          acted_q <= 1'b0;
           fifo_tail <= 0;
           pp <= 0;
           ap <= 0;
@@ -551,6 +557,7 @@ module tb_decode_chain;
             end
           end
           row_takes = 0;
+          acted_q <= u_loop.dec.go || u_loop.u_decode_controller.fire_continue;
           if (u_loop.dec.go && u_loop.dec.take) begin
             if (error_seen) fail("decoder take after the error");
             if (u_loop.dec.op == LNL_DEC_STEP) begin
@@ -574,6 +581,21 @@ module tb_decode_chain;
                    exp_error,
                    exp_error_takes
                    ));
+            end
+            // The error leaves its register one cycle after the action that
+            // met it, and while it is held nothing moves
+            if (!acted_q) fail("decode error not in the cycle after a decoder action");
+            if (u_loop.dec.go || u_loop.window.consume != '0 || words.room != '0) begin
+              fail($sformatf(
+                   "held error: request %0b, %0d bits consumed, room %0d",
+                   u_loop.dec.go,
+                   u_loop.window.consume,
+                   words.room
+                   ));
+            end
+            if (stage.push || cmd_push || literal_push || rec_push || expect_push ||
+                header_accept || prof.swap_req) begin
+              fail("push while the decode error is held");
             end
             error_seen <= 1'b1;
             stop <= 1'b1;

@@ -22,7 +22,7 @@ smtbmc yices
 [script]
 read_slang --no-synthesis-define lnl_pkg.sv lnl_session_if.sv lnl_window_if.sv lnl_dec_if.sv lnl_profile_if.sv lnl_huffman_decoder.sv lnl_decode_controller.sv lnl_command_former.sv lnl_decode_account_formal_chk.sv lnl_decode_account_formal.sv --top lnl_decode_account_formal
 prep -top lnl_decode_account_formal
-select -assert-count 13 c:*a_account_*
+select -assert-count 14 c:*a_account_*
 flatten
 setundef -anyseq
 

@@ -227,7 +227,8 @@ module lnl_decode_account_formal
       .rec_push    (rec_push),
       .rec_data    (rec_data),
       .expect_push (expect_push),
-      .expect_data (expect_data)
+      .expect_data (expect_data),
+      .error_held  (error_valid)
   );
 
   // Accepted profile, short patterns and a window padded with zeros

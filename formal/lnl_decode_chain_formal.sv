@@ -287,6 +287,8 @@ module lnl_decode_chain_formal
   logic [TallyW-1:0] other_commands;
   logic [TallyW-1:0] completed;
   logic [TallyW-1:0] completed_q;
+  logic [TallyW-1:0] dropped;
+  logic              overrun_q;
   logic [TallyW-1:0] popped;
 
   assign completed = lengths_taken + literals_done + other_commands;
@@ -301,6 +303,8 @@ module lnl_decode_chain_formal
       blocks_owed    <= '0;
       other_commands <= '0;
       completed_q    <= '0;
+      dropped        <= '0;
+      overrun_q      <= 1'b0;
       popped         <= '0;
     end else begin
       cells_taken <= cells_taken + TallyW'(cell_taken);
@@ -313,6 +317,9 @@ module lnl_decode_chain_formal
       other_commands <= other_commands + TallyW'(header_accept) +
           TallyW'(u_controller.fire_continue);
       completed_q <= completed;
+      // The group command of an overrun meets the held error and is dropped
+      dropped <= dropped + TallyW'(u_controller.stage_push && error_valid);
+      overrun_q <= u_controller.overrun_error;
       popped <= popped + TallyW'(cmd.pop);
     end
   end
@@ -374,8 +381,10 @@ module lnl_decode_chain_formal
       assert (!in_block || (blocks_taken == blocks_owed - TallyW'(u_controller.blocks_left)));
       // A failed cluster is owed the blocks of its own width
       a_cluster_width : assert (!fail_taken || (dec.blocks_left == width_blocks));
-      // Every completed command is in the command FIFO two cycles later, or popped
-      a_commands : assert (TallyW'(queue_cmd_count) + popped == completed_q);
+      // Every completed command is in the command FIFO two cycles later, or
+      // popped, or dropped after an overrun
+      a_commands : assert (TallyW'(queue_cmd_count) + popped + dropped == completed_q);
+      a_dropped_overrun : assert (!(u_controller.stage_push && error_valid) || overrun_q);
       // The controller's own room counts equal the queues' counts
       a_room_counts :
       assert ((cmd_count == queue_cmd_count) && (rec_count == queue_rec_count)

@@ -28,7 +28,8 @@ module lnl_decode_account_formal_chk
     input logic                                                     rec_push,
     input lnl_record_t                                              rec_data,
     input logic                                                     expect_push,
-    input logic          [ LNL_EXPECT_BITS-1:0]                     expect_data
+    input logic          [ LNL_EXPECT_BITS-1:0]                     expect_data,
+    input logic                                                     error_held
 );
 
   localparam int unsigned Slots = LNL_ROW_CODES;
@@ -189,9 +190,13 @@ module lnl_decode_account_formal_chk
   assign continuation = is_group && !group_q;
   assign group_size = (LNL_GROUP_W + 4)'(1) << log2_q;
 
-  // Every group and literal is pushed once, the cycle after its row
+  // Every group and literal is pushed once, the cycle after its row. The group
+  // of an overrun is dropped with the error held in that cycle.
   a_account_group_push :
-  assert property (@(posedge clk) disable iff (rst || clear) !group_q || is_group);
+  assert property (@(posedge clk) disable iff (rst || clear) !group_q || is_group || error_held);
+  a_account_held_quiet :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      !error_held || (!cmd_push && !literal_push && !rec_push && !expect_push));
   a_account_literal_push :
   assert property (@(posedge clk) disable iff (rst || clear) !literal_q || is_literal);
   a_account_push_source :

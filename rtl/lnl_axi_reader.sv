@@ -2,14 +2,16 @@
 // order with INCR bursts of at most half the 32-word prefetch FIFO, several
 // outstanding, and only while the FIFO has room for every beat owed. Beats
 // carry a bad flag through the FIFO, and the window takes one word at each
-// needed delivery point, so bus latency only shows as an underrun. Every AXI
-// output comes straight from a flop.
+// needed delivery point, so bus latency only shows as an underrun. Stream
+// errors leave through a register, and every AXI output comes straight from a
+// flop.
 module lnl_axi_reader
   import lnl_pkg::*;
 (
     input  logic                                    clk,
     input  logic                                    rst,
            lnl_session_if.unit                      session,
+    input  lnl_error_e                              session_error,
     input  lnl_stream_cfg_t                         cfg,
     input  logic                                    decoder_starved,
     // Read address
@@ -68,6 +70,7 @@ module lnl_axi_reader
   logic                                 stream_session;
   logic                                 session_over;
   logic                                 stream_open;
+  logic                                 stream_failed;
   logic           [   LNL_AXI_ID_W-1:0] tag;
   logic           [   LNL_AXI_ID_W-1:0] request_tag;
 
@@ -143,6 +146,7 @@ module lnl_axi_reader
   logic                                 underrun_point;
   logic                                 underrun_end;
   logic                                 bus_error;
+  logic                                 error_detected;
   logic           [        WORDS_W-1:0] delivered;
   logic           [         ADDR_W-1:0] deliver_addr;
   logic           [         ADDR_W-1:0] error_addr;
@@ -341,21 +345,40 @@ module lnl_axi_reader
     end
   end
 
+  // After a stream error nothing is needed or detected until the next start
   assign point = stream_open && (point_wait == '0);
   assign words_remain = (delivered != cfg.words);
-  assign needed = point && (words.room != '0) && words_remain;
+  assign needed = point && !stream_failed && (words.room != '0) && words_remain;
 
   assign underrun_point = needed && prefetch_empty;
   assign bus_error = needed && !prefetch_empty && prefetch_head.bad;
   assign move = needed && !prefetch_empty && !prefetch_head.bad;
-  assign underrun_end = stream_open && decoder_starved && !words_remain;
+  assign underrun_end = stream_open && !stream_failed && decoder_starved && !words_remain;
 
   assign prefetch_pop = move;
   assign words.data[0] = prefetch_head.data;
   assign words.avail = LNL_LANE_CNT_W'(move);
 
-  assign error_valid = underrun_point || bus_error || underrun_end;
-  assign error_code = bus_error ? LNL_ERR_BUS : (error_valid ? LNL_ERR_UNDERRUN : LNL_ERR_NONE);
+  // Stream errors
+  assign error_detected = underrun_point || bus_error || underrun_end;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      error_valid <= 1'b0;
+      error_code  <= LNL_ERR_NONE;
+    end else begin
+      error_valid <= error_detected;
+      error_code  <= bus_error ? LNL_ERR_BUS : (error_detected ? LNL_ERR_UNDERRUN : LNL_ERR_NONE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || session.start) begin
+      stream_failed <= 1'b0;
+    end else if (error_detected) begin
+      stream_failed <= 1'b1;
+    end
+  end
 
   // Delivered words and the address of the oldest word in the FIFO
   always_ff @(posedge clk) begin
@@ -371,10 +394,13 @@ module lnl_axi_reader
     end
   end
 
+  // BUS_ERROR. A decode error in the detection cycle outranks a bus error, so
+  // we wait for the session's own error code. deliver_addr stays on the bad
+  // word from the detection until the next start, which also clears the code.
   always_ff @(posedge clk) begin
     if (rst) begin
       error_addr <= '0;
-    end else if (bus_error) begin
+    end else if (session_error == LNL_ERR_BUS) begin
       error_addr <= deliver_addr;
     end
   end

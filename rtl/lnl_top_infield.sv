@@ -97,6 +97,7 @@ module lnl_top_infield
       .clk            (clk),
       .rst            (rst),
       .session        (session),
+      .session_error  (session_error),
       .cfg            (stream_cfg),
       .decoder_starved(decoder_starved),
       .arid           (arid),

@@ -128,8 +128,10 @@ def test_bus_error_same_cycle_under_two_latencies(binary, kind):
     fault_word = 20 if kind == "early" else 23
     fast, ideal, session = bus_error_case(binary, f"bus_{kind}_fast", fault_word, kind, FAST)
     slow, _, _ = bus_error_case(binary, f"bus_{kind}_slow", fault_word, kind, SLOW, seed=2)
-    expected = (fast["start"] + ideal[fault_word], rc.ERR_BUS)
-    assert fast["error"] == expected
+    # Detected at the bad word's delivery point, seen one cycle later
+    assert fast["detected"] == (fast["start"] + ideal[fault_word], rc.ERR_BUS)
+    assert fast["error"] == (fast["start"] + ideal[fault_word] + 1, rc.ERR_BUS)
+    assert (fast["end"], fast["end_code"]) == fast["error"]
     assert slow["error"][1] == rc.ERR_BUS
     assert slow["error"][0] - slow["start"] == fast["error"][0] - fast["start"]
     assert fast["delivered"] == fault_word
@@ -137,13 +139,133 @@ def test_bus_error_same_cycle_under_two_latencies(binary, kind):
 
 def test_early_rlast_mid_burst(binary):
     record, ideal, _ = bus_error_case(binary, "early_mid", 13, "early", FAST)
-    assert record["error"] == (record["start"] + ideal[13], rc.ERR_BUS)
+    assert record["error"] == (record["start"] + ideal[13] + 1, rc.ERR_BUS)
 
 
 def test_exokay_is_good(binary):
     record, ideal, session = bus_error_case(binary, "exokay", 7, "exokay", FAST, words=40)
     assert len(record["moves"]) == 40
     assert record["error"][1] == rc.ERR_UNDERRUN
+
+
+def bus_error_seen(model):
+    """BUS_ERROR in the last cycle of the run."""
+    return model.ev["STATUS"][-1][2]
+
+
+# At P = 1 with a window that takes 64 bits every cycle, the cycle after a
+# stream error holds a needed delivery point, with the bad word still at the
+# head, the stalled word just arrived, or the decoder starved again
+STREAM_ERROR_WORD = 60
+
+
+@pytest.mark.parametrize("kind", ["bus", "underrun_point", "underrun_end"])
+def test_stream_error_seen_one_cycle_later(binary, kind):
+    desire = [64] * 3000
+    words = STREAM_ERROR_WORD if kind == "underrun_end" else 300
+    session = Session(start=10, finish=1500, base=0x40_0000, words=words, burst_len=16,
+                      outstanding=8, period=1, delay=100, drain=100, **FAST)
+    bad_addr = session.base + 8 * STREAM_ERROR_WORD
+    faults = {"bus": [(bad_addr, "slverr", 0)],
+              "underrun_point": [(bad_addr, "stall", 12)],
+              "underrun_end": []}[kind]
+    model = simulate(binary, Scenario([session], 1600, faults=faults, desire=desire),
+                     f"registered_{kind}")
+    record = model.sessions[0]
+    ideal = rc.ideal_moves(session, desire, 1500)
+    code = rc.ERR_BUS if kind == "bus" else rc.ERR_UNDERRUN
+    if kind == "underrun_end":
+        # The last word's 64 bits feed the decoder for one more cycle
+        detected = record["start"] + ideal[words - 1] + 2
+    else:
+        detected = record["start"] + ideal[STREAM_ERROR_WORD]
+    assert record["detected"] == (detected, code)
+    assert record["error"] == (detected + 1, code)
+    assert (record["end"], record["end_code"]) == (detected + 1, code)
+    assert record["delivered"] == STREAM_ERROR_WORD
+    assert record["moves"][-1] < detected
+    if kind == "underrun_point":
+        returned = [beat[0] for beat in model.ev["R"] if beat[4] == rc.word_data(bad_addr)]
+        assert returned == [detected]
+    assert bus_error_seen(model) == (bad_addr if kind == "bus" else 0)
+
+
+# The first session ends in a bus error on its word 3, which sets BUS_ERROR.
+# The second meets a decode error, an abort or its final compare around the
+# delivery point of its word 20, where that word is bad, missing or good.
+FIRST_BAD_WORD = 3
+SECOND_WORD = 20
+SECOND_START = 700
+
+
+def second_session_case(binary, name, word, decode_lead=None, finish_lead=None, abort=0):
+    desire = steady_desire(3000, every=3, amount=24)
+    first = Session(start=10, finish=600, base=0x1_0000, words=100, burst_len=8,
+                    outstanding=4, period=10, delay=60, **FAST)
+    second = Session(start=SECOND_START, finish=1900, base=0x2_0000, words=100, burst_len=8,
+                     outstanding=4, period=10, delay=60, **FAST)
+    point = SECOND_START + rc.ideal_moves(second, desire, 1500)[SECOND_WORD]
+    if decode_lead is not None:
+        second.decode = point - decode_lead
+    if finish_lead is not None:
+        second.finish = point - finish_lead
+        second.abort = abort
+    faults = [(first.base + 8 * FIRST_BAD_WORD, "slverr", 0)]
+    addr = second.base + 8 * SECOND_WORD
+    if word == "bad":
+        faults.append((addr, "slverr", 0))
+    elif word == "missing":
+        faults.append((addr, "stall", 100000))
+    model = simulate(binary, Scenario([first, second], 2000, faults=faults, desire=desire),
+                     name)
+    first_record, record = model.sessions
+    assert first_record["end_code"] == rc.ERR_BUS
+    assert record["start"] == SECOND_START
+    return model, record, point
+
+
+@pytest.mark.parametrize("word", ["bad", "missing", "good"])
+def test_decode_error_wins_in_its_detection_cycle(binary, word):
+    # Both errors have the error cycle point + 1. The reader still raises its
+    # own, and BUS_ERROR keeps the first session's address.
+    model, record, point = second_session_case(binary, f"decode_same_{word}", word,
+                                               decode_lead=0)
+    assert (record["end"], record["end_code"]) == (point + 1, rc.ERR_FRAMING)
+    stream = {"bad": (point + 1, rc.ERR_BUS), "missing": (point + 1, rc.ERR_UNDERRUN),
+              "good": None}[word]
+    assert record["error"] == stream
+    assert record["delivered"] == SECOND_WORD + int(word == "good")
+    assert bus_error_seen(model) == 0x1_0000 + 8 * FIRST_BAD_WORD
+
+
+def test_decode_error_leaves_next_point_unneeded(binary):
+    # A decode error detected one cycle before the point ends the session at
+    # the point with the same status, whatever the word there
+    outcomes = set()
+    for word in ("bad", "missing", "good"):
+        model, record, point = second_session_case(binary, f"decode_before_{word}", word,
+                                                   decode_lead=1)
+        assert record["error"] is None
+        assert point not in record["moves"]
+        outcomes.add((record["end"] - point, record["end_code"], record["delivered"],
+                      bus_error_seen(model)))
+    assert outcomes == {(0, rc.ERR_FRAMING, SECOND_WORD, 0x1_0000 + 8 * FIRST_BAD_WORD)}
+
+
+@pytest.mark.parametrize("how,lead,abort,code", [
+    ("abort_same_cycle", 0, 1, rc.ERR_ABORT),
+    ("final_same_cycle", 0, 0, rc.ERR_NONE),
+    ("abort_next_cycle", -1, 1, rc.ERR_BUS),
+])
+def test_bus_error_against_abort_and_final_compare(binary, how, lead, abort, code):
+    # An abort or final compare in the detection cycle comes first and keeps
+    # BUS_ERROR; an abort in the bus error's own error cycle loses to it
+    model, record, point = second_session_case(binary, f"bus_{how}", "bad", finish_lead=lead,
+                                               abort=abort)
+    assert (record["end"], record["end_code"]) == (point - lead, code)
+    assert record["error"] == (point + 1, rc.ERR_BUS)
+    expected = 0x2_0000 + 8 * SECOND_WORD if code == rc.ERR_BUS else 0x1_0000 + 8 * FIRST_BAD_WORD
+    assert bus_error_seen(model) == expected
 
 
 def test_bad_word_never_needed(binary):
@@ -167,7 +289,7 @@ def test_partial_burst_then_nothing(binary):
                      "partial")
     record = model.sessions[0]
     ideal = rc.ideal_moves(session, desire, 2500)
-    assert record["error"] == (record["start"] + ideal[37], rc.ERR_UNDERRUN)
+    assert record["error"] == (record["start"] + ideal[37] + 1, rc.ERR_UNDERRUN)
     assert record["delivered"] == 37
 
 
@@ -178,7 +300,7 @@ def test_slow_memory_underrun_at_first_point(binary):
                       gap_percent=0, ready_percent=100)
     model = simulate(binary, Scenario([session], 1000, desire=desire), "slow_first")
     record = model.sessions[0]
-    assert record["error"] == (record["start"] + 5, rc.ERR_UNDERRUN)
+    assert record["error"] == (record["start"] + 5 + 1, rc.ERR_UNDERRUN)
 
 
 def test_underrun_after_last_word(binary):
@@ -198,7 +320,7 @@ def test_empty_stream(binary):
     model = simulate(binary, Scenario([session], 600, desire=desire), "empty")
     record = model.sessions[0]
     assert record["requests"] == 0
-    assert record["error"] == (record["start"] + 30, rc.ERR_UNDERRUN)
+    assert record["error"] == (record["start"] + 30 + 1, rc.ERR_UNDERRUN)
 
 
 def test_lbist_only_requests_nothing(binary):
@@ -295,8 +417,9 @@ def test_request_decided_at_end_is_drained(binary, offset):
 # With arready held low for five cycles a request is loaded in S, S + 6,
 # S + 12 and so on. The session ends in every cycle around those loads by an
 # abort (stop and ended), by the final compare (ended only) or by an underrun
-# at the first delivery point, and the checker asserts that the address
-# channel stays a stable flop and that nothing is loaded after the end.
+# at the first delivery point, whose error cycle is one later, and the checker
+# asserts that the address channel stays a stable flop and that nothing is
+# loaded after the end.
 SLOW_READY = 5
 LOAD_EVERY = SLOW_READY + 1
 END_CASES = ([("abort", k) for k in range(1, 15)] + [("final", k) for k in range(1, 15)]
@@ -318,12 +441,12 @@ def test_end_around_request_load_with_slow_arready(binary, how, offset):
                                       ready_after=SLOW_READY), f"end_{how}_{offset}")
     record = model.sessions[0]
     end = record["end"] - record["start"]
-    assert end == offset
+    assert end == offset + int(how == "error")
     if how == "error":
-        assert record["error"] == (record["start"] + offset, rc.ERR_UNDERRUN)
-    loads = offset // LOAD_EVERY + 1
+        assert record["error"] == (record["start"] + offset + 1, rc.ERR_UNDERRUN)
+    loads = end // LOAD_EVERY + 1
     assert record["requests"] == loads
-    assert record["after_end"] == int(offset % LOAD_EVERY == 0)
+    assert record["after_end"] == int(end % LOAD_EVERY == 0)
     # Every request is owed, so the reader drains from the cycle after the end
     assert model.ev["DRAIN"][0] == (record["end"] + 1, 1)
     assert len(model.sessions[1]["moves"]) == 20

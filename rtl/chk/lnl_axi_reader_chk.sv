@@ -60,8 +60,13 @@ module lnl_axi_reader_chk
     input logic                                     underrun_point,
     input logic                                     underrun_end,
     input logic                                     bus_error,
+    input logic                                     error_detected,
+    input logic                                     stream_failed,
     input logic                                     error_valid,
     input lnl_error_e                               error_code,
+    input lnl_error_e                               session_error,
+    input logic            [    LNL_AXI_ADDR_W-1:0] deliver_addr,
+    input logic            [    LNL_AXI_ADDR_W-1:0] error_addr,
     input logic                                     draining,
     input logic            [LNL_STREAM_WORDS_W-1:0] delivered
 );
@@ -189,21 +194,47 @@ module lnl_axi_reader_chk
   assert property (needed |-> point && stream_open);
   delivered_in_range :
   assert property (stream_open |-> delivered <= cfg.words);
-  error_code_stream :
-  assert property (error_valid |-> error_code == LNL_ERR_BUS || error_code == LNL_ERR_UNDERRUN);
-  error_only_open :
-  assert property (error_valid |-> stream_open);
-  no_move_with_error :
-  assert property (error_valid |-> avail == '0);
   start_clears :
-  assert property (start |=> prefetch_empty && delivered == '0);
+  assert property (start |=> prefetch_empty && delivered == '0 && !stream_failed);
+
+  // Stream errors
+  error_valid_from_flop :
+  assert property (disable iff (!reset_seen) error_valid == ($past(
+      rst
+  ) ? 1'b0 : $past(
+      error_detected
+  )));
+  error_code_from_flop :
+  assert property (error_valid |-> error_code == $past(bus_error ? LNL_ERR_BUS : LNL_ERR_UNDERRUN));
+  error_code_idle :
+  assert property (!error_valid |-> error_code == LNL_ERR_NONE);
+  error_only_open :
+  assert property (error_detected |-> stream_open && !stream_failed);
+  no_move_with_error :
+  assert property (error_detected |-> avail == '0);
+  failed_after_error :
+  assert property (error_valid |-> stream_failed);
+  failed_held :
+  assert property (stream_failed && !start |=> stream_failed);
+  no_delivery_after_error :
+  assert property (stream_failed |-> !needed && avail == '0 && !error_detected);
+  bad_word_held :
+  assert property (stream_failed && !start |=> $stable(deliver_addr));
+  bus_error_addr_by_session :
+  assert property (!$stable(error_addr) |-> $past(rst || session_error == LNL_ERR_BUS));
+  bus_error_addr_taken :
+  assert property ($past(
+      session_error == LNL_ERR_BUS && !rst
+  ) |-> error_addr == $past(
+      deliver_addr
+  ));
 
   // Reset. The outputs are flops with a synchronous reset, so they are low
   // from the first edge at which reset is seen.
   quiet_in_reset :
-  assert property (disable iff (1'b0) rst |-> avail == '0 && !error_valid);
+  assert property (disable iff (1'b0) rst |-> avail == '0 && !error_detected);
   quiet_after_reset_edge :
-  assert property (disable iff (!reset_seen) $past(rst) |-> !arvalid && !rready);
+  assert property (disable iff (!reset_seen) $past(rst) |-> !arvalid && !rready && !error_valid);
 
   // Coverage
   several_bursts :
@@ -239,6 +270,12 @@ module lnl_axi_reader_chk
   cover property (underrun_end);
   bus_error_seen :
   cover property (bus_error);
+  bus_error_taken :
+  cover property (error_valid && error_code == LNL_ERR_BUS ##2 session_error == LNL_ERR_BUS);
+  bus_error_outranked :
+  cover property (error_valid && error_code == LNL_ERR_BUS ##2 session_error != LNL_ERR_BUS);
+  error_after_end :
+  cover property (error_valid && session_over);
 
 endmodule
 
@@ -295,8 +332,13 @@ bind lnl_axi_reader lnl_axi_reader_chk u_chk (
     .underrun_point(underrun_point),
     .underrun_end  (underrun_end),
     .bus_error     (bus_error),
+    .error_detected(error_detected),
+    .stream_failed (stream_failed),
     .error_valid   (error_valid),
     .error_code    (error_code),
+    .session_error (session_error),
+    .deliver_addr  (deliver_addr),
+    .error_addr    (error_addr),
     .draining      (status.draining),
     .delivered     (delivered)
 );

@@ -10,8 +10,11 @@ BURST_MAX = PREFETCH_DEPTH // 2
 WINDOW_VIEW = 64
 PAGE_BYTES = 4096
 WORD_BYTES = 8
+ERR_NONE = 0
+ERR_FRAMING = 1
 ERR_BUS = 3
 ERR_UNDERRUN = 4
+ERR_ABORT = 6
 RESP_SLVERR = 2
 RESP_DECERR = 3
 
@@ -19,6 +22,11 @@ FAULT_KINDS = {"slverr": 1, "decerr": 2, "exokay": 3, "early": 4, "missing": 5, 
 
 # Cycles 0 to 3 are always in reset
 POWER_ON_RESET = 4
+
+# BUS_ERROR follows the session's error code, which shows two cycles after the
+# error cycle e, so it holds the bad word's address from e + 3 on. No cycle is
+# promised for the change itself, so e + 1 and e + 2 may show either value.
+BUS_ERROR_SEEN_AFTER = 3
 
 
 def word_data(addr):
@@ -43,6 +51,8 @@ class Session:
     latency_max: int = 12
     gap_percent: int = 10
     ready_percent: int = 70
+    # Cycle in which the decoder detects a decode error (0: none)
+    decode: int = 0
 
 
 @dataclasses.dataclass
@@ -63,7 +73,8 @@ class Scenario:
             lines.append(
                 f"session {s.start} {s.finish} {s.abort} {s.base:x} {s.words} {s.burst_len} "
                 f"{s.outstanding} {s.period} {s.delay} {s.drain} {s.lbist_only} "
-                f"{s.latency_min} {s.latency_max} {s.gap_percent} {s.ready_percent}")
+                f"{s.latency_min} {s.latency_max} {s.gap_percent} {s.ready_percent} "
+                f"{s.decode}")
         for addr, kind, arg in self.faults:
             lines.append(f"fault {addr:x} {FAULT_KINDS[kind]} {arg}")
         for at, length in self.resets:
@@ -131,7 +142,8 @@ class ReaderModel:
 
     The logged address and data handshakes are stimulus at the ports. From them
     and the scripted window demand we predict every word moved, every error with
-    its cycle and code, BUS_ERROR, the words delivered and the draining status.
+    its cycle and code, the session's end and error code, BUS_ERROR, the words
+    delivered and the draining status.
     """
 
     def __init__(self, scenario, events):
@@ -162,6 +174,12 @@ class ReaderModel:
                 self.fail(f"{kind} violation in cycle {item[0]}")
 
         error_addr = 0
+        # (error cycle, address) of a bus error that became the session's error
+        addr_update = None
+        bad_addr = 0
+        # (error cycle, code) of a detected stream error
+        pending = None
+        failed = False
         tag = None
         session = None
         plan_index = -1
@@ -181,8 +199,19 @@ class ReaderModel:
         session_drain = 0
 
         for c in range(done + 1):
+            logged_errors = [item[1] for item in by_cycle.get(("ERR", c), [])]
+            expect_errors = [pending[1]] if pending is not None and pending[0] == c else []
             if scn.in_reset(c):
+                # A stream error detected in the cycle before reset still
+                # leaves its register in the first reset cycle
+                if logged_errors != expect_errors:
+                    self.fail(f"cycle {c} in reset: expected errors {expect_errors}, saw "
+                              f"{logged_errors}")
+                pending = None
+                failed = False
                 error_addr = 0
+                addr_update = None
+                delivered = 0
                 tag = None
                 session = None
                 fifo, tracker = [], []
@@ -191,15 +220,31 @@ class ReaderModel:
                 # The address channel is a flop, so a request may still rise
                 # in the cycle in which reset arrives
                 first_reset_cycle = c > 0 and not scn.in_reset(c - 1)
-                for kind in ("ARV", "R", "MOVE", "ERR"):
+                for kind in ("ARV", "R", "MOVE"):
                     if kind == "ARV" and first_reset_cycle:
                         continue
                     if (kind, c) in by_cycle:
                         self.fail(f"{kind} in reset cycle {c}")
                 continue
 
+            # Status at the start of the cycle
+            if addr_update is not None and c >= addr_update[0] + BUS_ERROR_SEEN_AFTER:
+                error_addr = addr_update[1]
+                addr_update = None
+            logged_status = by_cycle.get(("STATUS", c), [])
+            if len(logged_status) != 1:
+                self.fail(f"cycle {c}: {len(logged_status)} status lines")
+            for _, delivered_seen, addr_seen in logged_status:
+                allowed = {error_addr}
+                if addr_update is not None and c > addr_update[0]:
+                    allowed.add(addr_update[1])
+                if delivered_seen != delivered or addr_seen not in allowed:
+                    self.fail(f"status in cycle {c}: {delivered_seen} words, {addr_seen:#x}; "
+                              f"expected {delivered}, {' or '.join(hex(a) for a in allowed)}")
+
             starting = by_cycle.get(("START", c))
-            open_now = session is not None and end_cycle is None and not session.lbist_only
+            open_now = (session is not None and end_cycle is None and not session.lbist_only
+                        and not failed)
 
             # Read address, counted from the cycle it is raised. A request
             # decided in the end cycle is raised in the cycle after it.
@@ -244,14 +289,17 @@ class ReaderModel:
                 self.fail(f"draining {int(draining_logged(c))} in cycle {c}, expected "
                           f"{int(expect_draining)}")
 
-            # Delivery point, decoder demand and errors
+            # Delivery point, decoder demand and errors. In the cycle after a
+            # decode error the window has no room and the decoder takes nothing.
             error = None
             move = None
             if open_now and c > session_start:
                 rel = c - session_start
+                hold = bool(session.decode) and c == session.decode + 1
                 point = rel >= session.delay and (rel - session.delay) % session.period == 0
-                need = point and window <= WINDOW_VIEW and delivered < session.words
-                want = scn.desire[rel] if rel < len(scn.desire) else 0
+                need = (point and not hold and window <= WINDOW_VIEW
+                        and delivered < session.words)
+                want = 0 if hold else (scn.desire[rel] if rel < len(scn.desire) else 0)
                 starved = want > window
                 all_delivered = delivered == session.words
                 if starved != (c in starved_logged):
@@ -262,7 +310,7 @@ class ReaderModel:
                         error = ERR_UNDERRUN
                     elif fifo[0][1]:
                         error = ERR_BUS
-                        error_addr = (session.base + 8 * delivered) & MASK40
+                        bad_addr = (session.base + 8 * delivered) & MASK40
                     else:
                         move = fifo.pop(0)[0]
                         if move != word_data((session.base + 8 * delivered) & MASK40):
@@ -281,26 +329,46 @@ class ReaderModel:
                               f"{[hex(m[1]) for m in logged_moves]}")
             elif logged_moves:
                 self.fail(f"unexpected word move in cycle {c}")
-            logged_errors = [item[1] for item in by_cycle.get(("ERR", c), [])]
-            if error is not None:
-                record["error"] = (c, error)
-                if logged_errors != [error]:
-                    self.fail(f"cycle {c}: expected error {error}, saw {logged_errors}")
-            elif logged_errors:
-                self.fail(f"unexpected error {logged_errors} in cycle {c}")
 
-            # Session end, by error or by the plan
+            # A detected error leaves the reader in the next cycle, its error
+            # cycle, and the reader delivers nothing more in this session
+            if logged_errors != expect_errors:
+                self.fail(f"cycle {c}: expected errors {expect_errors}, saw {logged_errors}")
+            stream_now = expect_errors[0] if expect_errors else None
+            if stream_now is not None:
+                record["error"] = (c, stream_now)
+                pending = None
+            if error is not None:
+                record["detected"] = (c, error)
+                pending = (c + 1, error)
+                failed = True
+
+            # Session end. Of the errors of one error cycle a decode error wins,
+            # then a stream error, then an abort, and any error beats the final
+            # compare.
             if session is not None and end_cycle is None and c > session_start:
-                finish = error is not None or c == session.finish
-                logged_end = by_cycle.get(("END", c))
-                if finish != bool(logged_end):
-                    self.fail(f"session end in cycle {c}: expected {finish}")
-                if finish:
+                code = None
+                if session.decode and c == session.decode + 1:
+                    code = ERR_FRAMING
+                elif stream_now is not None:
+                    code = stream_now
+                elif c == session.finish:
+                    code = ERR_ABORT if session.abort else ERR_NONE
+                logged_end = [item[1] for item in by_cycle.get(("END", c), [])]
+                expect_end = [] if code is None else [code]
+                if logged_end != expect_end:
+                    self.fail(f"session end in cycle {c}: expected {expect_end}, saw {logged_end}")
+                if code is not None:
                     end_cycle = c
                     over_since = c + 1
                     session_drain = session.drain
                     record["end"] = c
+                    record["end_code"] = code
                     record["delivered"] = delivered
+                    if code == ERR_BUS:
+                        addr_update = (c, bad_addr)
+            elif ("END", c) in by_cycle:
+                self.fail(f"session end in cycle {c} outside a session")
 
             # Read data
             for _, rid, rresp, rlast, rdata in by_cycle.get(("R", c), []):
@@ -328,11 +396,6 @@ class ReaderModel:
                 tracker = []
                 owed = open_bursts = beat_index = 0
 
-            for _, delivered_seen, addr_seen in by_cycle.get(("STATUS", c), []):
-                if delivered_seen != delivered or addr_seen != error_addr:
-                    self.fail(f"status in cycle {c}: {delivered_seen} words, {addr_seen:#x}; "
-                              f"expected {delivered}, {error_addr:#x}")
-
             # Start clears the FIFO and the counts at the end of cycle S
             if starting:
                 plan_index = starting[0][1]
@@ -346,14 +409,15 @@ class ReaderModel:
                 beat_index = owed = open_bursts = 0
                 over_since = None
                 end_cycle = None
+                failed = False
                 next_addr = session.base & ~7
                 left = session.words if not session.lbist_only else 0
                 window = 0
                 delivered = 0
                 record = {"start": c, "plan": plan_index, "moves": [], "error": None,
-                          "end": None, "delivered": 0, "stale": 0, "requests": 0,
-                          "max_open": 0, "needed": 0, "first_request": None,
-                          "after_end": 0}
+                          "detected": None, "end": None, "end_code": None, "delivered": 0,
+                          "stale": 0, "requests": 0, "max_open": 0, "needed": 0,
+                          "first_request": None, "after_end": 0}
                 self.sessions.append(record)
         return self
 

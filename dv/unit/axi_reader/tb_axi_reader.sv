@@ -34,6 +34,7 @@ module tb_axi_reader;
     int unsigned latency_max;
     int unsigned gap_percent;
     int unsigned ready_percent;
+    int unsigned decode;
   } session_plan_t;
 
   typedef struct {
@@ -61,6 +62,7 @@ module tb_axi_reader;
   ) words ();
 
   lnl_stream_cfg_t                         cfg;
+  lnl_error_e                              session_error;
   logic                                    decoder_starved;
   logic               [  LNL_AXI_ID_W-1:0] arid;
   logic               [LNL_AXI_ADDR_W-1:0] araddr;
@@ -85,6 +87,7 @@ module tb_axi_reader;
       .clk            (clk),
       .rst            (rst),
       .session        (session),
+      .session_error  (session_error),
       .cfg            (cfg),
       .decoder_starved(decoder_starved),
       .arid           (arid),
@@ -140,7 +143,9 @@ module tb_axi_reader;
   logic                 draining_seen;
   burst_t               bursts             [            $];
   int unsigned          stall_until;
-  int unsigned          status_at;
+  int unsigned          start_after;
+  lnl_error_e           end_code;
+  int unsigned          code_at;
 
   // Next-cycle drive, applied at the rising edge
   logic                 next_rst;
@@ -153,6 +158,7 @@ module tb_axi_reader;
   logic          [63:0] next_rdata;
   logic          [ 1:0] next_rresp;
   logic                 next_rlast;
+  lnl_error_e           next_session_error;
 
   function automatic logic [63:0] word_data(input logic [39:0] addr);
     logic [63:0] mixed;
@@ -195,7 +201,7 @@ module tb_axi_reader;
         session_plan_t plan;
         code = $fscanf(
             fd,
-            "%d %d %d %h %d %d %d %d %d %d %d %d %d %d %d",
+            "%d %d %d %h %d %d %d %d %d %d %d %d %d %d %d %d",
             plan.start,
             plan.finish,
             plan.abort,
@@ -210,9 +216,10 @@ module tb_axi_reader;
             plan.latency_min,
             plan.latency_max,
             plan.gap_percent,
-            plan.ready_percent
+            plan.ready_percent,
+            plan.decode
         );
-        if (code != 15) $fatal(1, "bad session line");
+        if (code != 16) $fatal(1, "bad session line");
         plans[session_count++] = plan;
       end else if (key == "fault") begin
         fault_t fault;
@@ -243,12 +250,16 @@ module tb_axi_reader;
   end
 
   // Window stand-in. Its count follows the scripted demand of the decoder and
-  // grows by 64 when a word moves.
+  // grows by 64 when a word moves. In the cycle after a decode error the
+  // decoder takes nothing and the window has no room.
   logic [7:0] desire;
-  assign desire = (window_active && cycle - window_start < SCRIPT_CYCLES) ?
+  logic       decode_hold;
+  assign decode_hold = window_active && plans[current].decode != 0 &&
+      cycle == plans[current].decode + 1;
+  assign desire = (window_active && !decode_hold && cycle - window_start < SCRIPT_CYCLES) ?
       desire_script[cycle-window_start] : 8'd0;
   assign decoder_starved = !rst && (desire != 0) && (int'(desire) > window_count);
-  assign words.room = (window_count <= VIEW) ? LNL_LANE_CNT_W'(1) : '0;
+  assign words.room = (window_count <= VIEW && !decode_hold) ? LNL_LANE_CNT_W'(1) : '0;
 
   // Observe the settled cycle and plan the next one
   always @(negedge clk) begin
@@ -256,12 +267,12 @@ module tb_axi_reader;
     logic session_end;
     int   consumed;
 
-    // Reset. The AXI outputs are flops, low from the first edge that sees
-    // reset and open again one cycle after it.
-    if (rst && (words.avail != 0 || error_valid)) begin
+    // Reset. The AXI outputs and the error are flops, low from the first edge
+    // that sees reset, and rready opens again one cycle after it.
+    if (rst && words.avail != 0) begin
       $fdisplay(log_fd, "QUIET %0d", cycle);
     end
-    if (rst_before && (arvalid || rready)) begin
+    if (rst_before && (arvalid || rready || error_valid)) begin
       $fdisplay(log_fd, "QUIET %0d", cycle);
     end
     if (!rst && !rst_before && !rready) begin
@@ -301,37 +312,52 @@ module tb_axi_reader;
       $fdisplay(log_fd, "DRAIN %0d %0d", cycle, status.draining);
       draining_seen = status.draining;
     end
-    if (cycle == status_at) begin
+    if (!rst) begin
       $fdisplay(log_fd, "STATUS %0d %0d %h", cycle, status.delivered, status.error_addr);
     end
     consumed = (desire != 0 && int'(desire) <= window_count) ? int'(desire) : 0;
 
-    // Session end
+    // Session end, with the session controller's ranking of the errors of
+    // one error cycle: a registered decode error, then a stream error, then
+    // an abort. A final compare loses to any error.
     if (in_session && cycle == start_cycle) next_window_active = 1'b1;
     session_end = 1'b0;
     if (in_session && !rst && cycle > start_cycle) begin
-      if (error_valid) begin
-        $fdisplay(log_fd, "END %0d 2", cycle);
-        session_end = 1'b1;
-        next_stop   = 1'b1;
+      session_end = 1'b1;
+      if (plans[current].decode != 0 && cycle == plans[current].decode + 1) begin
+        end_code = LNL_ERR_FRAMING;
+      end else if (error_valid) begin
+        end_code = error_code;
       end else if (cycle == plans[current].finish) begin
-        $fdisplay(log_fd, "END %0d %0d", cycle, plans[current].abort);
-        session_end = 1'b1;
-        next_stop   = (plans[current].abort != 0);
+        end_code = (plans[current].abort != 0) ? LNL_ERR_ABORT : LNL_ERR_NONE;
+      end else begin
+        session_end = 1'b0;
       end
     end
     if (session_end) begin
+      $fdisplay(log_fd, "END %0d %0d", cycle, end_code);
       in_session = 1'b0;
       next_window_active = 1'b0;
       next_ended = 1'b1;
-      status_at = cycle + 1;
+      next_stop = (end_code != LNL_ERR_NONE);
+      // The code shows two cycles after the error cycle, and the controller
+      // takes a start one cycle later after an error than after a compare
+      code_at = cycle + 2;
+      start_after = cycle + ((end_code != LNL_ERR_NONE) ? 3 : 2);
+    end
+
+    // Session error code, cleared at the end of the start cycle
+    if (cycle + 1 == code_at && end_code != LNL_ERR_NONE) begin
+      next_session_error = end_code;
+    end else if (session.start) begin
+      next_session_error = LNL_ERR_NONE;
     end
 
     // Window count
     next_window_count = rst ? 0 : window_count - consumed + (moved ? VIEW : 0);
 
-    // Next start, at the earliest two cycles after the end and refused while
-    // the reader drains
+    // Next start, at the earliest two cycles after a final compare or three
+    // after an error, and refused while the reader drains
     next_rst = in_reset_plan(cycle + 1);
     next_start = 1'b0;
     if (next_rst) begin
@@ -339,10 +365,14 @@ module tb_axi_reader;
       next_window_active = 1'b0;
       next_ended = 1'b0;
       next_stop = 1'b0;
+      next_session_error = LNL_ERR_NONE;
+      code_at = 0;
+      start_after = 0;
       bursts.delete();
       stall_until = 0;
     end else if (!in_session && !session_end && next_plan < session_count &&
-                 cycle + 1 >= plans[next_plan].start && !status.draining) begin
+                 cycle + 1 >= plans[next_plan].start && cycle + 1 >= start_after &&
+                 !status.draining) begin
       next_start        = 1'b1;
       current           = next_plan;
       next_plan         = next_plan + 1;
@@ -413,6 +443,7 @@ module tb_axi_reader;
     session.start      <= next_start;
     session.ended      <= next_ended;
     session.stop       <= next_stop;
+    session_error      <= next_session_error;
     session.lbist_only <= plans[current].lbist_only != 0;
     cfg.base           <= plans[current].base;
     cfg.words          <= plans[current].words;
@@ -445,7 +476,9 @@ module tb_axi_reader;
     rst_before = 1'b1;
     draining_seen = 1'b0;
     stall_until = 0;
-    status_at = 0;
+    start_after = 0;
+    end_code = LNL_ERR_NONE;
+    code_at = 0;
     next_rst = 1'b1;
     next_start = 1'b0;
     next_ended = 1'b0;
@@ -456,6 +489,7 @@ module tb_axi_reader;
     next_rdata = '0;
     next_rresp = '0;
     next_rlast = 1'b0;
+    next_session_error = LNL_ERR_NONE;
     session.phase = '0;
     session.armed = 1'b0;
     session.running = 1'b0;

@@ -1,5 +1,6 @@
-// Prefetch room, outstanding limit and read-address rules of the stream reader
-// against any slave and any session sequence, with one configuration
+// Prefetch room, outstanding limit, read-address and stream-error rules of the
+// stream reader against any slave and any session sequence, with one
+// configuration
 module lnl_axi_reader_formal
   import lnl_pkg::*;
 (
@@ -9,6 +10,7 @@ module lnl_axi_reader_formal
     input logic                                 ended,
     input logic                                 stop,
     input logic                                 lbist_only,
+    input lnl_error_e                           session_error,
     input lnl_stream_cfg_t                      cfg,
     input logic                                 decoder_starved,
     input logic                                 arready,
@@ -55,6 +57,7 @@ module lnl_axi_reader_formal
       .clk            (clk),
       .rst            (rst),
       .session        (session),
+      .session_error  (session_error),
       .cfg            (cfg),
       .decoder_starved(decoder_starved),
       .arid           (arid),
@@ -137,6 +140,13 @@ module lnl_axi_reader_formal
   logic                      arvalid_next_before;
   logic                      loaded_before;
 
+  // Stream error history
+  logic                      detected_before;
+  logic                      failed_before;
+  logic                      bus_session_before;
+  logic [LNL_AXI_ADDR_W-1:0] deliver_addr_before;
+  logic [LNL_AXI_ADDR_W-1:0] error_addr_before;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       pending <= 1'b0;
@@ -149,6 +159,11 @@ module lnl_axi_reader_formal
     rst_before          <= rst;
     arvalid_next_before <= u_reader.arvalid_next;
     loaded_before       <= u_reader.issue;
+    detected_before     <= u_reader.error_detected;
+    failed_before       <= u_reader.stream_failed;
+    bus_session_before  <= (session_error == LNL_ERR_BUS);
+    deliver_addr_before <= u_reader.deliver_addr;
+    error_addr_before   <= u_reader.error_addr;
   end
 
   // Beats owed by the bursts in the tracker, for the induction
@@ -196,6 +211,9 @@ module lnl_axi_reader_formal
     if (started) begin
       a_arvalid_flop : assert (arvalid == (rst_before ? 1'b0 : arvalid_next_before));
       a_rready_flop : assert (rready == !rst_before);
+      a_error_flop : assert (error_valid == (rst_before ? 1'b0 : detected_before));
+      a_bus_error_addr_by_session :
+      assert (u_reader.error_addr == error_addr_before || rst_before || bus_session_before);
     end
     if (started && !rst) begin
       a_reserve_limit : assert (reserved <= (LNL_PREFETCH_CNT_W + 1)'(LNL_PREFETCH_DEPTH));
@@ -230,6 +248,11 @@ module lnl_axi_reader_formal
       assert (!(fresh && (ended || stop) && !u_reader.drain_expired) || status.draining);
       a_ar_no_page_cross : assert (!arvalid || burst_last_word < PageWordW'(LNL_AXI_BOUNDARY / 8));
       a_ar_len : assert (!arvalid || arlen < LNL_AXI_LEN_W'(LNL_BURST_MAX));
+      a_failed_after_error : assert (!error_valid || u_reader.stream_failed);
+      a_no_delivery_after_error :
+      assert (!u_reader.stream_failed || (words.avail == '0 && !u_reader.error_detected));
+      a_bad_word_held :
+      assert (!failed_before || start_before || rst_before || u_reader.deliver_addr == deliver_addr_before);
     end
   end
 

@@ -360,6 +360,10 @@ module lnl_session_controller
       if (shift_tick) begin
         shifts <= shifts + 1'b1;
       end
+    end else if ((state == SESSION_STOPPING) && stall_tick) begin
+      // A stall decided in the error cycle reaches us in the stopping cycle
+      // after it, and still counts
+      stalls <= stalls + 1'b1;
     end
   end
 

@@ -523,6 +523,9 @@ module tb_session #(
         : LNL_ERR_FRAMING;
     cfg.watchdog = ((first == RAISE_TIMEOUT) || (second == RAISE_TIMEOUT)) ?
         32'($urandom_range(5, 40)) : '0;
+    tally_shifts   = 0;
+    tally_stalls   = 0;
+    tally_patterns = 0;
     start_session(cycle + $urandom_range(0, 3), s);
     e = (cfg.watchdog != 0) ? s + cfg.watchdog : cycle + $urandom_range(1, 40);
     traffic(e);
@@ -535,10 +538,20 @@ module tb_session #(
     stream_error_valid = 1'b1;
     stream_error_code = LNL_ERR_BUS;
     abort_req = 1'b1;
+    // A stall decided in e counts, a shift decided in e does not
+    stall_tick = 1'b1;
+    shift_tick = 1'b1;
+    tally_stalls++;
     check_stop(e, first_code);
     if (cycles !== 64'(e - s)) report_error("cycle count after an error is not e - S");
+    stall_tick = 1'b1;
+    shift_tick = 1'b1;
     repeat (3) step();
     if (error !== first_code) report_error("a later error changed the code");
+    if (stalls !== tally_stalls)
+      report_error($sformatf("stalls %0d after an error, expected %0d", stalls, tally_stalls));
+    if (shifts !== tally_shifts)
+      report_error($sformatf("shifts %0d after an error, expected %0d", shifts, tally_shifts));
     cfg.watchdog = '0;
   endtask
 

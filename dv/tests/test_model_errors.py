@@ -1,4 +1,8 @@
-"""Errors, abort, watchdog and LBIST-only sessions, with cycles worked out by hand."""
+"""Errors, abort, watchdog and LBIST-only sessions, with cycles worked out by hand.
+
+A decode or stream error detected in cycle d has the error cycle e = d + 1, a
+timeout or abort the cycle in which it is raised. Done follows in e + 2.
+"""
 
 import pathlib
 import sys
@@ -11,7 +15,8 @@ from lnl_model import cubes
 from lnl_model.bits import BitWriter
 from lnl_model.decoder import (CELL, HEADER, LENGTH, NO_COMMAND, PATTERN_COMMAND, Action, FramingError,
                                decode)
-from lnl_model.ingress import FillingIngress, ScriptedIngress
+from lnl_model.infield import LOST, SLVERR, InfieldIngress, StreamSetup
+from lnl_model.ingress import FillingIngress, ScriptedIngress, TesterIngress
 from lnl_model.predictor import SessionPattern, predict
 from lnl_model.profile import Descriptor, Header, Profile
 from lnl_model.session import SessionConfig, build_stream, run_session
@@ -74,7 +79,8 @@ def test_group_past_last_pattern():
     assert decoded.error[0] == 1 and decoded.actions[-1] == Action(LENGTH, 1, 2, error=1)
     timing = predict(decoded.actions, [SessionPattern(2, 1, False, True, True, Descriptor())], 4, 4,
                      ingress=FillingIngress())
-    assert (timing.error_code, timing.error_cycle, timing.action_cycles) == (1, 3, [2, 3, 3])
+    assert (timing.error_code, timing.detect_cycle, timing.error_cycle) == (1, 3, 4)
+    assert timing.action_cycles == [2, 3, 3]
 
 
 def test_continuation_past_last_pattern():
@@ -90,7 +96,8 @@ def test_continuation_past_last_pattern():
     assert len(decoded.records) == 1
     timing = predict(decoded.actions, [SessionPattern(2, 1, False, False, True, Descriptor())], 4, 4,
                      ingress=FillingIngress())
-    assert (timing.error_code, timing.error_cycle, timing.action_cycles) == (1, 5, [2, 3, 3, 4, 5])
+    assert (timing.error_code, timing.detect_cycle, timing.error_cycle) == (1, 5, 6)
+    assert timing.action_cycles == [2, 3, 3, 4, 5]
 
 
 @pytest.mark.parametrize("kind,code", [("header", 1), ("swap", 2)])
@@ -108,14 +115,16 @@ def test_bad_header_when_it_would_be_taken(kind, code):
     patterns = [SessionPattern(2, 1, False, False, True, Descriptor())]
     timing = predict(decoded.actions, patterns, 4, 4, ingress=FillingIngress())
     # header in 2, groups in 3 and 4, the bad header in 5
-    assert (timing.error_code, timing.error_cycle, timing.done_cycle) == (code, 5, 7)
+    assert (timing.error_code, timing.detect_cycle, timing.error_cycle, timing.done_cycle) == (code, 5, 6, 8)
     assert timing.action_cycles == [2, 3, 3, 4, 4, 5]
+    assert timing.registers["CYCLES"] == 6
 
 
 # Stream errors and their order
 
 GROUP = [HEAD, Action(CELL, 5), Action(LENGTH, 7, 1)]
 ONE = [SessionPattern(1, 1, False, True, True, Descriptor())]
+INVALID = Action(CELL, 2, error=1, invalid=True)
 
 
 def test_underrun_when_starved_after_the_last_word():
@@ -123,7 +132,7 @@ def test_underrun_when_starved_after_the_last_word():
     timing = predict(GROUP, ONE, 4, 4, ingress=ingress)
     # Cell in cycle 4, then the Length needs 7 bits with none left to come
     assert timing.action_cycles == [2, 4]
-    assert (timing.error_code, timing.error_cycle, timing.done_cycle) == (4, 5, 7)
+    assert (timing.error_code, timing.detect_cycle, timing.error_cycle, timing.done_cycle) == (4, 5, 6, 8)
 
 
 def test_no_underrun_while_words_remain():
@@ -137,23 +146,99 @@ def test_bus_error_stops_the_session():
     ingress = ScriptedIngress({1: 32, 3: 5}, errors={4: 3})
     timing = predict(GROUP, ONE, 4, 4, ingress=ingress)
     assert timing.action_cycles == [2, 4]
-    assert (timing.error_code, timing.error_cycle) == (3, 4)
-    assert timing.scan_enable == [(1, 1), (6, 0)]
-    assert (timing.scan_enable_low, timing.gates_open) == (6, 7)
+    assert (timing.error_code, timing.detect_cycle, timing.error_cycle) == (3, 4, 5)
+    assert timing.scan_enable == [(1, 1), (7, 0)]
+    assert (timing.scan_enable_low, timing.gates_open) == (7, 8)
+    assert timing.registers["CYCLES"] == 5
 
 
-@pytest.mark.parametrize("errors,watchdog,abort,code", [
-    ({3: 3}, 0, None, 1),
-    ({4: 3}, 4, None, 3),
-    ({}, 4, 4, 5),
-    ({}, 0, 4, 6),
+def test_decoder_acts_in_the_error_cycle_of_a_stream_error():
+    actions = GROUP + [Action(CELL, 5), Action(LENGTH, 7, 1)]
+    patterns = [SessionPattern(2, 1, False, True, True, Descriptor())]
+    timing = predict(actions, patterns, 4, 4, ingress=ScriptedIngress({1: 128}, errors={3: 3}))
+    assert (timing.error_code, timing.detect_cycle, timing.error_cycle) == (3, 3, 4)
+    assert timing.action_cycles == [2, 3, 3, 4, 4]
+
+
+def test_window_takes_nothing_while_a_decode_error_is_registered():
+    # the invalid Cell is seen with the two bits left after the header, and
+    # the 64 bits scripted for cycle 4 never arrive
+    ingress = ScriptedIngress({1: 34, 4: 64}, errors={4: 3})
+    timing = predict([HEAD, INVALID], ONE, 4, 4, ingress=ingress)
+    assert (timing.error_code, timing.detect_cycle, timing.error_cycle) == (1, 3, 4)
+    assert ingress.log["window_counts"] == [0, 34, 2, 2]
+
+
+def test_tester_window_closed_while_ticks_go_on():
+    ingress = TesterIngress(stream_words=100)
+    ingress.fifo = 3
+    assert ingress.cycle(7, 2, 0, closed=True) == (0, None)
+    assert ingress.fifo == 4 and ingress.log["word_cycles"] == []
+    assert FillingIngress().cycle(7, 2, 0, closed=True) == (0, None)
+
+
+# Same error cycle: decode, stream, timeout, abort. A later error cycle loses.
+@pytest.mark.parametrize("decode,errors,watchdog,abort,code,detect,error", [
+    pytest.param(True, {}, 3, None, 5, 3, 3, id="timeout_in_d_beats_decode_detected_in_d"),
+    pytest.param(True, {}, 4, None, 1, 3, 4, id="decode_detected_in_d_beats_timeout_in_d_plus_1"),
+    pytest.param(True, {}, 0, 3, 6, 3, 3, id="abort_in_d_beats_decode_detected_in_d"),
+    pytest.param(True, {}, 0, 4, 1, 3, 4, id="decode_detected_in_d_beats_abort_in_d_plus_1"),
+    pytest.param(True, {3: 3}, 0, None, 1, 3, 4, id="decode_beats_bus_detected_in_the_same_cycle"),
+    pytest.param(True, {3: 4}, 0, None, 1, 3, 4, id="decode_beats_underrun_detected_in_the_same_cycle"),
+    pytest.param(True, {2: 3}, 0, None, 3, 2, 3, id="bus_detected_first_beats_decode"),
+    pytest.param(True, {4: 3}, 0, None, 1, 3, 4, id="no_stream_error_in_the_cycle_after_a_decode_error"),
+    pytest.param(False, {3: 3}, 4, None, 3, 3, 4, id="bus_detected_in_d_beats_timeout_in_d_plus_1"),
+    pytest.param(False, {3: 4}, 3, None, 5, 3, 3, id="timeout_in_d_beats_underrun_detected_in_d"),
+    pytest.param(False, {3: 4}, 0, 4, 4, 3, 4, id="underrun_detected_in_d_beats_abort_in_d_plus_1"),
+    pytest.param(False, {3: 3, 4: 4}, 0, None, 3, 3, 4, id="second_stream_error_ignored"),
+    pytest.param(False, {}, 4, 4, 5, 4, 4, id="timeout_beats_abort_in_one_cycle"),
 ])
-def test_errors_meeting_in_one_cycle(errors, watchdog, abort, code):
-    actions = [HEAD, Action(CELL, 2, error=1, invalid=True)] if code == 1 else GROUP
+def test_error_priority(decode, errors, watchdog, abort, code, detect, error):
+    # with the window filled in cycle 1, the header is taken in 2 and the
+    # invalid Cell seen in 3
+    actions = [HEAD, INVALID] if decode else GROUP
     ingress = ScriptedIngress({1: 128}, errors=errors)
     timing = predict(actions, ONE, 4, 4, ingress=ingress, watchdog=watchdog, abort_cycle=abort)
-    assert timing.error_code == code
-    assert timing.error_cycle == (3 if code == 1 else 4)
+    assert (timing.error_code, timing.detect_cycle, timing.error_cycle) == (code, detect, error)
+    assert (timing.done_cycle, timing.registers["CYCLES"]) == (error + 2, error)
+
+
+def test_decode_error_after_a_stream_error_is_ignored():
+    actions = GROUP + [INVALID]
+    timing = predict(actions, ONE, 4, 4, ingress=ScriptedIngress({1: 128}, errors={3: 3}))
+    assert (timing.error_code, timing.detect_cycle, timing.error_cycle) == (3, 3, 4)
+
+
+# In-field: a framing error in cycle 4 with the next delivery point in cycle 5
+# (D = 2, P = 3) or in cycle 4 itself (D = 2, P = 2). Word 0 arrives in cycle
+# 2, the header is taken in 3 and leaves 32 bits, so either point would be needed.
+@pytest.mark.parametrize("fault", [None, SLVERR, LOST], ids=["good", "slverr", "empty"])
+@pytest.mark.parametrize("period", [3, 2], ids=["point_after", "point_same_cycle"])
+def test_infield_framing_error_hides_the_next_point(period, fault):
+    ingress = InfieldIngress(StreamSetup(base=0x1000, words=4, period=period, delay=2),
+                             {1: fault} if fault else {})
+    timing = predict([HEAD, INVALID], ONE, 4, 4, ingress=ingress)
+    assert (timing.error_code, timing.detect_cycle, timing.error_cycle, timing.done_cycle) == (1, 4, 5, 7)
+    log = ingress.log
+    if period == 3:
+        assert log["closed_points"] == [(5, 32)]
+        assert (log["word_cycles"], log["stream_error"], log["bus_error_address"]) == ([2], None, None)
+    else:
+        assert log["closed_points"] == []
+        delivered = [2] if fault else [2, 4]
+        stream_error = {None: None, SLVERR: (3, 4), LOST: (4, 4)}[fault]
+        assert (log["word_cycles"], log["stream_error"]) == (delivered, stream_error)
+
+
+def test_infield_no_point_after_a_stream_error():
+    # word 1 is lost at the point in cycle 3, so the point in cycle 4, with 32
+    # bits left after the header, is not needed
+    ingress = InfieldIngress(StreamSetup(words=4, period=1, delay=2), {1: LOST})
+    timing = predict(GROUP, ONE, 4, 4, ingress=ingress)
+    assert (timing.error_code, timing.detect_cycle, timing.error_cycle) == (4, 3, 4)
+    assert timing.action_cycles == [3, 4, 4]
+    assert ingress.log["word_cycles"] == [2]
+    assert ingress.log["closed_points"] == [(4, 32)]
 
 
 # Abort and watchdog in a stream session: one pattern of one slice
@@ -259,8 +344,9 @@ def test_error_stops_the_session(kind, code, lbist):
     assert result.decoded.error[0] == code and timing.error_code == code
     assert len(result.decoded.records) == 2
     error = timing.error_cycle
-    assert timing.action_cycles[-1] == error
+    assert timing.action_cycles[-1] == timing.detect_cycle == error - 1
     assert timing.done_cycle == error + 2
+    assert timing.registers["CYCLES"] == error
     pulses = [s[0] for s in timing.shifts] + [c[1] for c in timing.captures]
     assert max(pulses) <= error + 1
     low_from = max(error + 2, max(pulses) + result.config.hold)

@@ -194,7 +194,7 @@ def test_invalid_length_waits_for_room():
     patterns = [lbist_pattern(32), stream_pattern(70)]
     timing = run(actions, patterns, lbist=1)
     assert timing.action_cycles[-1] == 66
-    assert (timing.error_code, timing.error_cycle) == (1, 127)
+    assert (timing.error_code, timing.detect_cycle, timing.error_cycle) == (1, 127, 128)
 
 
 # Invalid codewords
@@ -203,7 +203,7 @@ def invalid(kind, bits=3):
     return Action(kind, bits, error=1, invalid=True)
 
 
-@pytest.mark.parametrize("before,kind,cycles,error_cycle", [
+@pytest.mark.parametrize("before,kind,cycles,detect", [
     ([], CELL, [2], 3),
     ([cell(5)], LENGTH, [2, 3], 3),
     ([fail(6)], BLOCK, [2, 3], 3),
@@ -213,11 +213,12 @@ def invalid(kind, bits=3):
     ([fail(6), block(4), block(4), block(4), block(4)], BLOCK, [2, 3, 3, 3, 3, 3], 4),
     ([cell(5), length(7, 1)], CELL, [2, 3, 3], 4),
 ])
-def test_invalid_codeword_slot(before, kind, cycles, error_cycle):
+def test_invalid_codeword_slot(before, kind, cycles, detect):
     timing = run([HEAD] + before + [invalid(kind)], [stream_pattern(8)])
     assert timing.action_cycles == cycles
-    assert (timing.error_code, timing.error_cycle, timing.done_cycle) == (1, error_cycle, error_cycle + 2)
-    assert timing.registers["CYCLES"] == error_cycle
+    assert (timing.error_code, timing.detect_cycle, timing.error_cycle) == (1, detect, detect + 1)
+    assert timing.done_cycle == detect + 3
+    assert timing.registers["CYCLES"] == detect + 1
     assert timing.registers["SHIFTS"] == 0
 
 
@@ -226,5 +227,5 @@ def test_invalid_codeword_seen_once_enough_bits_arrive():
     timing = run([HEAD, cell(5), invalid(LENGTH)], [stream_pattern(8)], ingress=ingress)
     # one bit after the Cell in cycle 4, one in cycle 5 and 6, three in cycle 7
     assert timing.action_cycles == [2, 4]
-    assert (timing.error_code, timing.error_cycle) == (1, 7)
+    assert (timing.error_code, timing.detect_cycle, timing.error_cycle) == (1, 7, 8)
     assert timing.starved_cycles == 4

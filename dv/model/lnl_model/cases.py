@@ -263,6 +263,7 @@ def summary(args, patterns, encoding, result):
         "x_violations": len(result.x_violations),
         "error_code": timing.error_code,
         "error_cycle": timing.error_cycle,
+        "detect_cycle": timing.detect_cycle,
         "done_cycle": timing.done_cycle,
         "stream_bound_ticks": timing.stream_bound_ticks,
         "decoder_bound_ticks": timing.decoder_bound_ticks,
@@ -372,6 +373,13 @@ def write_top(args):
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     patterns, config, encoding, capture = make_session(args)
+    if args.watchdog_at_error is not None:
+        # place the watchdog limit relative to the cycle that detects the planted error
+        planted = run_session(config, encoding.bits, encoding.profiles, capture=capture, report_errors=True,
+                              keep=False)
+        if planted.timing.error_code not in (decoder.ERROR_FRAMING, decoder.ERROR_PROFILE):
+            raise SystemExit("--watchdog-at-error needs a session that ends in a decode error")
+        config.watchdog = planted.timing.detect_cycle + args.watchdog_at_error
     result = run_session(config, encoding.bits, encoding.profiles, capture=capture, report_errors=True,
                          abort_cycle=args.abort_cycle)
     timing = result.timing
@@ -435,6 +443,8 @@ def main(argv=None):
         sub.add_argument("--end-groups", action="store_true", help="end every pattern with a whole group")
         sub.add_argument("--split-swap", action="store_true", help="run a group across the swap header")
         sub.add_argument("--watchdog", type=int, default=0, help="WATCHDOG limit in cycles")
+        sub.add_argument("--watchdog-at-error", type=int,
+                         help="WATCHDOG limit this many cycles after the cycle that detects the planted error")
         sub.add_argument("--abort-cycle", type=int, help="cycle from S in which the core sees CTRL.abort")
         sub.add_argument("--probe", type=int, default=0, help="read STATUS this many cycles after an error")
         sub.add_argument("--out", required=True)

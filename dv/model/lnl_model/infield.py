@@ -178,7 +178,9 @@ class InfieldIngress(Ingress):
 
     Memory is taken to keep the FIFO ahead of every needed delivery point, so
     only the test's own faults decide what a needed point finds: a lost word
-    leaves the FIFO empty (underrun), a bad word raises a bus error.
+    leaves the FIFO empty (underrun), a bad word raises a bus error. A point
+    in a closed cycle is not needed, and closed_points keeps it with the
+    window count at its start while words remain.
     """
 
     word_bits = WORD_BITS
@@ -194,16 +196,18 @@ class InfieldIngress(Ingress):
                 raise ValueError(f"unknown memory fault {kind} on word {word}")
         self.delivered = 0
         self.log = {"word_cycles": [], "needed_points": 0, "bus_error_address": None,
-                    "stream_error": None}
+                    "stream_error": None, "closed_points": []}
 
     def exhausted(self):
         return self.delivered >= self.words
 
-    def cycle(self, cycle, phase, window_count):
+    def cycle(self, cycle, phase, window_count, closed=False):
         setup = self.setup
         if cycle < setup.delay or (cycle - setup.delay) % setup.period:
             return 0, None
-        if window_count > DELIVERY_ROOM or self.delivered >= self.words:
+        if closed and self.delivered < self.words:
+            self.log["closed_points"].append((cycle, window_count))
+        if closed or window_count > DELIVERY_ROOM or self.delivered >= self.words:
             return 0, None
         self.log["needed_points"] += 1
         fault = self.faults.get(self.delivered)

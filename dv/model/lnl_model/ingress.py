@@ -16,10 +16,12 @@ class Ingress:
 
     cycle() gets the cycle, its phase and the window count at the start of the
     cycle, and returns the number of words that move into the window at the end
-    of the cycle (each word_bits wide) and the error code raised in the cycle,
-    or None. exhausted() tells whether every stream word has been delivered by
-    the end of the previous cycle. The predictor calls exhausted() before
-    cycle() in every cycle.
+    of the cycle (each word_bits wide) and the error code detected in the
+    cycle, or None. In a closed cycle, the one after a decode or stream error
+    is detected, the window takes no word and nothing is detected.
+    exhausted() tells whether every stream word has been delivered by the end
+    of the previous cycle. The predictor calls exhausted() before cycle() in
+    every cycle.
     """
 
     word_bits = CHANNEL_BITS
@@ -27,7 +29,7 @@ class Ingress:
     def __init__(self):
         self.log = {}
 
-    def cycle(self, cycle, phase, window_count):
+    def cycle(self, cycle, phase, window_count, closed=False):
         raise NotImplementedError
 
     def exhausted(self):
@@ -45,9 +47,9 @@ class TesterIngress(Ingress):
         self.fifo = 0
         self.log = {"taken_ticks": [], "word_cycles": []}
 
-    def cycle(self, cycle, phase, window_count):
+    def cycle(self, cycle, phase, window_count, closed=False):
         fifo = self.fifo
-        moved = min(fifo, WINDOW_LANES, (WINDOW_BITS - window_count) // CHANNEL_BITS)
+        moved = 0 if closed else min(fifo, WINDOW_LANES, (WINDOW_BITS - window_count) // CHANNEL_BITS)
 
         # a taken tick writes its word at the end of the phase-2 cycle
         push = phase == TAKE_PHASE and fifo < STREAM_FIFO_WORDS
@@ -78,9 +80,11 @@ class ScriptedIngress(Ingress):
         self.now = 0
         self.log = {"window_counts": []}
 
-    def cycle(self, cycle, phase, window_count):
+    def cycle(self, cycle, phase, window_count, closed=False):
         self.now = cycle
         self.log["window_counts"].append(window_count)
+        if closed:
+            return 0, None
         return self.moves.get(cycle, 0), self.errors.get(cycle)
 
     def exhausted(self):
@@ -92,5 +96,5 @@ class FillingIngress(Ingress):
 
     word_bits = 1
 
-    def cycle(self, cycle, phase, window_count):
-        return WINDOW_BITS - window_count, None
+    def cycle(self, cycle, phase, window_count, closed=False):
+        return 0 if closed else WINDOW_BITS - window_count, None

@@ -23,6 +23,7 @@ ERROR_BUS = 3
 ERROR_UNDERRUN = 4
 ERROR_TIMEOUT = 5
 ERROR_ABORT = 6
+DECODE_ERRORS = frozenset((ERROR_FRAMING, ERROR_PROFILE))
 
 
 @dataclass
@@ -52,6 +53,7 @@ class Timing:
     done_cycle: int = 0
     error_code: int = 0
     error_cycle: int = None
+    detect_cycle: int = None
     last_shift: int = None
     last_capture: int = None
     scan_enable_low: int = None
@@ -149,7 +151,7 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
             ingress=None, watchdog=0, abort_cycle=None):
     """Step a session cycle by cycle until the final compare or an error.
 
-    actions come from the decoder, and an action with an error code raises it
+    actions come from the decoder, and an action with an error code detects it
     in the cycle that takes it. ingress defaults to the tester build's. watchdog
     is the WATCHDOG register (0 disables it), and abort_cycle the cycle in
     which the core sees CTRL.abort.
@@ -195,20 +197,25 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
 
     cycle = 0
     error_code = 0
+    # A decode or stream error detected in cycle d is registered, and d + 1 is
+    # its error cycle. No stream word moves in d + 1, and after a decode error
+    # the decoder takes and pushes nothing in it either.
+    registered = 0
     while True:
         cycle += 1
         phase = (cycle - 1) & 3
         if cycle - last_progress > DEADLOCK_CYCLES:
             raise RuntimeError(f"no progress since cycle {last_progress}")
+        decoder_held = registered in DECODE_ERRORS
 
         # ingress
         exhausted = ingress.exhausted()
-        moved, stream_error = ingress.cycle(cycle, phase, window)
+        moved, stream_error = ingress.cycle(cycle, phase, window, closed=bool(registered))
 
         # decoder
         taken = consumed = decode_error = 0
         starved = False
-        if next_action < action_count:
+        if next_action < action_count and not decoder_held:
             room = len(commands) + (completed != NO_COMMAND) < COMMAND_FIFO
             taken, consumed, decode_error, starved = decoder_step(actions, next_action, window, records,
                                                                   expects, room)
@@ -277,21 +284,22 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
                 else:
                     timing.decoder_bound_ticks += 1
 
-        # errors of this cycle, winner first
-        if decode_error:
-            error_code = decode_error
-        elif stream_error:
-            error_code = stream_error
+        # errors with this error cycle, winner first, then one detected now
+        if registered:
+            error_code = registered
         elif watchdog and cycle == watchdog:
             error_code = ERROR_TIMEOUT
         elif abort_cycle is not None and cycle == abort_cycle:
             error_code = ERROR_ABORT
+        elif decode_error or stream_error:
+            registered = decode_error or stream_error
+            timing.detect_cycle = cycle
 
         # end of cycle: window
         window += moved * word_bits - consumed
 
         # end of cycle: decoder pushes, with commands one cycle behind
-        if completed != NO_COMMAND:
+        if completed != NO_COMMAND and not decoder_held:
             commands.append(completed)
         completed = NO_COMMAND
         for _ in range(taken):
@@ -371,6 +379,8 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
     if error_code:
         stop_after_error(timing, cycle, error_code, hold, shift_pulses, unload_ends)
     else:
+        # an error detected in the cycle of the final compare comes too late
+        timing.detect_cycle = None
         timing.final_cycle = final_cycle
         timing.done_cycle = final_cycle + 1
         timing.scan_enable_low = timing.last_shift + hold
@@ -404,6 +414,8 @@ def stop_after_error(timing, error_cycle, error_code, hold, shift_pulses, unload
         timing.scan_enable.append((low_from, 0))
     timing.error_code = error_code
     timing.error_cycle = error_cycle
+    if timing.detect_cycle is None:
+        timing.detect_cycle = error_cycle
     timing.done_cycle = error_cycle + 2
     timing.scan_enable_low = low_from
     timing.gates_open = low_from + 1

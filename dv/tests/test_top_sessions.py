@@ -23,7 +23,7 @@ CASE_DIR = sim.BUILD_ROOT / "top" / "cases"
 FULL = os.environ.get("LNL_TOP_FULL") == "1"
 DESCRIPTORS = [0x001C801E, 0x001C801F, 0x0043622A, 0x001C9C37]
 VALUE_FLAGS = ("lbist", "setup", "hold", "fail_every", "dense_fail", "error", "probe", "watchdog",
-               "abort_cycle")
+               "abort_cycle", "watchdog_at_error")
 SWITCHES = ("swap", "compare", "fail_last", "end_groups", "split_swap")
 
 # The testbench needs about 200 cycles from S to shift in a timed register request
@@ -100,6 +100,8 @@ def test_top_session(design, cases, name):
         assert status["shapes"][shape] > 0, f"{name} holds no {shape}: {status['shapes']}"
     if CASES[name].get("error"):
         assert status["error_code"], f"{name} ends without an error"
+    if "expect_error" in CASES[name]:
+        assert status["error_code"] == CASES[name]["expect_error"], status
     lnl_tb_run.run_case(design, cases[name], timeout=3600)
 
 

@@ -36,8 +36,13 @@ BOUND_MEMORY = ["+arready_delay=0", "+latency_min=13", "+latency_max=13", "+gap_
 def generate(name, spec=None):
     """Write one case; return the outcome the tests assert on."""
     result = lnl_tb_infield_cases.write_case(spec or CASES[name], CASE_DIR / name)
+    log = result.ingress_log
     return name, SimpleNamespace(error_code=result.error_code, passed=result.passed, failed=result.failed,
-                                 cycles=result.cycles, error_cycle=result.timing.error_cycle)
+                                 cycles=result.cycles, error_cycle=result.timing.error_cycle,
+                                 detect_cycle=result.timing.detect_cycle, done_cycle=result.done_cycle,
+                                 status=result.status, bus_error=result.bus_error, irq_status=result.irq_status,
+                                 word_cycles=log["word_cycles"], stream_error=log["stream_error"],
+                                 closed_points=log["closed_points"])
 
 
 # The model's cloud capture keeps one simulator per process, so cases are written in processes
@@ -148,6 +153,40 @@ def test_infield_lbist_refused_until_activate(design, cases):
 ])
 def test_infield_error(design, cases, name, code):
     assert cases[name].error_code == code
+    run(design, name)
+
+
+# A framing error detected in cycle d with the next delivery point in d + 1
+# (D = 69) or in d itself (D = 64), each with a good word, a bad word and an
+# empty prefetch FIFO there. The point in d + 1 is not needed, and a stream
+# error detected in d loses to the framing error, so the three cases of each
+# point end alike.
+FRAMING_POINTS = [f"infield_c130_l24_framing_point_{where}_{kind}" for where in ("next_cycle", "same_cycle")
+                  for kind in ("good_word", "bad_word", "empty_fifo")]
+
+
+def test_infield_framing_point_cases_reach_their_corner(cases):
+    outcomes = {"next_cycle": set(), "same_cycle": set()}
+    for name in FRAMING_POINTS:
+        result = cases[name]
+        detect = result.detect_cycle
+        if "next_cycle" in name:
+            # the window had room, so the point would have been needed
+            assert [w for c, w in result.closed_points if c == detect + 1 and w <= 64], name
+            assert result.stream_error is None
+        else:
+            expected = {"good_word": None, "bad_word": (3, detect), "empty_fifo": (4, detect)}
+            assert result.stream_error == expected[name.split("same_cycle_")[1]], name
+            assert (detect in result.word_cycles) == name.endswith("good_word"), name
+        where = "next_cycle" if "next_cycle" in name else "same_cycle"
+        outcomes[where].add((result.error_code, result.error_cycle, result.done_cycle, result.cycles,
+                             result.status, result.bus_error, result.irq_status))
+    for where, seen in outcomes.items():
+        assert len(seen) == 1 and next(iter(seen))[0] == 1, (where, seen)
+
+
+@pytest.mark.parametrize("name", FRAMING_POINTS)
+def test_infield_framing_error_whatever_the_next_point(design, cases, name):
     run(design, name)
 
 

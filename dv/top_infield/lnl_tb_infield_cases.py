@@ -38,8 +38,9 @@ def stream_setup(spec, bits):
 
 def resolve_word(place, clean, setup):
     """A fault's word: a number, "after:N" (N words past what a clean session
-    delivers) or "cycle:C" (the first word a clean session delivers at or after
-    cycle C)."""
+    delivers), "cycle:C" (the first word a clean session delivers at or after
+    cycle C) or "detect" (the word a clean session delivers in the cycle that
+    detects its decode error)."""
     if isinstance(place, int):
         return place
     kind, _, value = place.partition(":")
@@ -48,6 +49,11 @@ def resolve_word(place, clean, setup):
         word = len(delivered) + int(value)
     elif kind == "cycle":
         word = next(w for w, c in enumerate(delivered) if c >= int(value))
+    elif kind == "detect":
+        detect = clean.timing.detect_cycle
+        if detect not in delivered:
+            raise ValueError(f"no word is delivered in cycle {detect}, which detects the error")
+        word = delivered.index(detect)
     else:
         raise ValueError(f"bad fault place {place}")
     if word >= setup.words:
@@ -117,9 +123,11 @@ def final_operations(result, config):
     if "FAIL_LOG0" in registers:
         reads += [(infield.REG_FAIL_LOG0, registers["FAIL_LOG0"]), (infield.REG_FAIL_LOG1, registers["FAIL_LOG1"])]
     reads.append((infield.REG_STREAM_STATUS, (result.delivered & 0xFFFFFF) << 8))
-    if result.bus_error is not None:
-        reads += [(infield.REG_BUS_ERROR_LO, result.bus_error & 0xFFFFFFFF),
-                  (infield.REG_BUS_ERROR_HI, result.bus_error >> 32)]
+    if result.error_code:
+        # BUS_ERROR changes only when a bus error is the session's error, and
+        # every case runs after a reset or after sessions without one
+        address = result.bus_error or 0
+        reads += [(infield.REG_BUS_ERROR_LO, address & 0xFFFFFFFF), (infield.REG_BUS_ERROR_HI, address >> 32)]
     reads.append((infield.REG_IRQ_STATUS, result.irq_status))
     ops += [f"read {address:03x} {data:08x} ffffffff" for address, data in reads]
     return ops

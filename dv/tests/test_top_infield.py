@@ -148,6 +148,7 @@ def test_infield_lbist_refused_until_activate(design, cases):
     ("infield_c130_l24_underrun_point", 4),
     ("infield_c130_l24_underrun_end", 4),
     ("infield_c130_l24_framing", 1),
+    ("infield_c130_l24_framing_stall_in_error_cycle", 1),
     ("infield_c130_l24_watchdog", 5),
     ("infield_c130_l24_abort", 6),
 ])
@@ -188,6 +189,19 @@ def test_infield_framing_point_cases_reach_their_corner(cases):
 @pytest.mark.parametrize("name", FRAMING_POINTS)
 def test_infield_framing_error_whatever_the_next_point(design, cases, name):
     run(design, name)
+
+
+# A stall tick decided in the error cycle e counts in STALLS, with the error
+# registered from a detection in e - 1
+@pytest.mark.parametrize("name", ["infield_c130_l24_slverr_slow_memory",
+                                  "infield_c130_l24_framing_stall_in_error_cycle"])
+def test_infield_stall_in_error_cycle_reaches_its_corner(name):
+    config, encoding, setup, faults, _, result, _ = lnl_tb_infield_cases.predict_case(CASES[name])
+    error = result.timing.error_cycle
+    assert result.timing.detect_cycle == error - 1 and (error - 1) % 4 == 0
+    config.watchdog = error - 1
+    earlier = infield.run_infield(config, encoding.bits, encoding.profiles, setup, faults=faults, keep=False)
+    assert earlier.registers["STALLS"] + 1 == result.registers["STALLS"]
 
 
 def test_infield_exokay_is_taken_as_okay(design, cases):

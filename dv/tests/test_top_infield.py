@@ -150,6 +150,7 @@ def test_infield_lbist_refused_until_activate(design, cases):
     ("infield_c130_l24_framing", 1),
     ("infield_c130_l24_framing_stall_in_error_cycle", 1),
     ("infield_c130_l24_watchdog", 5),
+    ("infield_c130_l24_watchdog_at_stall_decision", 5),
     ("infield_c130_l24_abort", 6),
 ])
 def test_infield_error(design, cases, name, code):
@@ -191,14 +192,15 @@ def test_infield_framing_error_whatever_the_next_point(design, cases, name):
     run(design, name)
 
 
-# A stall tick decided in the error cycle e counts in STALLS, with the error
-# registered from a detection in e - 1
+# A stall tick decided in the error cycle e counts in STALLS, whether the
+# error is registered from a detection in e - 1 or is a timeout in e
 @pytest.mark.parametrize("name", ["infield_c130_l24_slverr_slow_memory",
-                                  "infield_c130_l24_framing_stall_in_error_cycle"])
+                                  "infield_c130_l24_framing_stall_in_error_cycle",
+                                  "infield_c130_l24_watchdog_at_stall_decision"])
 def test_infield_stall_in_error_cycle_reaches_its_corner(name):
     config, encoding, setup, faults, _, result, _ = lnl_tb_infield_cases.predict_case(CASES[name])
     error = result.timing.error_cycle
-    assert result.timing.detect_cycle == error - 1 and (error - 1) % 4 == 0
+    assert (error - 1) % 4 == 0 and error in result.timing.stall_decisions
     config.watchdog = error - 1
     earlier = infield.run_infield(config, encoding.bits, encoding.profiles, setup, faults=faults, keep=False)
     assert earlier.registers["STALLS"] + 1 == result.registers["STALLS"]

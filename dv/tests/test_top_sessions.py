@@ -175,16 +175,20 @@ def test_top_tap_reset_while_request_in_flight(design, cases):
 
 def stop_cycles(case_dir):
     """Error cycles that meet the schedule at its corners: in a shift run, in the
-    phase-0 cycle that decides a shift, and in the second pulse of a capture burst."""
+    phase-0 cycle that decides a shift, in the second pulse of a capture burst,
+    and in a phase-0 cycle that decides a stall tick."""
     shifts = event_cycles(case_dir, "shift")
     runs = [s for s, t in zip(shifts, shifts[1:]) if t == s + 4 and s > EARLIEST_TIMED_ACCESS]
     captures = event_cycles(case_dir, "capture")
     bursts = [c for c in captures if c + 1 in captures and c + 2 in captures and c - 1 not in captures
               and c > EARLIEST_TIMED_ACCESS]
+    stalls = [c for c in json.loads((case_dir / "status.json").read_text())["stall_decisions"]
+              if c > EARLIEST_TIMED_ACCESS]
     return {
         "shift_run": runs[len(runs) // 3] + 1,
         "shift_decision": runs[2 * len(runs) // 3] - 2,
         "capture_burst": bursts[len(bursts) // 2] + 1,
+        "stall_decision": stalls[len(stalls) // 2],
     }
 
 
@@ -192,12 +196,15 @@ WATCHDOG_CASE = "top_c200_l40_profile_swap"
 
 
 @pytest.mark.parametrize("where,probe", [("shift_run", 2), ("shift_decision", 1),
-                                         ("capture_burst", 2)])
+                                         ("capture_burst", 2), ("stall_decision", 2)])
 def test_top_watchdog_stop(design, cases, where, probe):
     limit = stop_cycles(cases[WATCHDOG_CASE])[where]
     case = variant(WATCHDOG_CASE, f"watchdog_{where}", watchdog=limit, probe=probe)
     status = json.loads((case / "status.json").read_text())
     assert status["error_code"] == 5 and status["error_cycle"] == limit
+    if where == "stall_decision":
+        # the stall tick decided in the error cycle counts
+        assert limit in status["stall_decisions"] and status["registers"]["STALLS"] == len(status["stall_decisions"])
     lnl_tb_run.run_case(design, case)
 
 

@@ -403,6 +403,7 @@ def write_top(args):
     status = summary(args, patterns, encoding, result)
     status.update({"fail": not result.passed and not timing.error_code,
                    "patterns_done": timing.registers["PATTERNS"], "gates_open": timing.gates_open,
+                   "stall_decisions": timing.stall_decisions,
                    "x_chains": args.resolved_x_chains, "shapes": stream_shapes(result)})
     (out / "status.json").write_text(json.dumps(status, indent=1) + "\n")
     return result

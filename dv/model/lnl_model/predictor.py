@@ -41,6 +41,7 @@ class Timing:
     ingress_log: dict = field(default_factory=dict)
     action_cycles: list = field(default_factory=list)
     shifts: list = field(default_factory=list)
+    stall_decisions: list = field(default_factory=list)
     captures: list = field(default_factory=list)
     scan_enable: list = field(default_factory=list)
     stall_ticks: int = 0
@@ -279,6 +280,8 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
             else:
                 pop_record = pop_expect = False
                 timing.stall_ticks += 1
+                if keep_shifts:
+                    timing.stall_decisions.append(cycle)
                 if behind_stream:
                     timing.stream_bound_ticks += 1
                 else:

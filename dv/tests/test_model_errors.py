@@ -16,7 +16,8 @@ from lnl_model.bits import BitWriter
 from lnl_model.decoder import (CELL, HEADER, LENGTH, NO_COMMAND, PATTERN_COMMAND, Action, FramingError,
                                decode)
 from lnl_model.infield import LOST, SLVERR, InfieldIngress, StreamSetup
-from lnl_model.ingress import FillingIngress, ScriptedIngress, TesterIngress
+from lnl_model import ingress as ingresses
+from lnl_model.ingress import FillingIngress, ScriptedIngress
 from lnl_model.predictor import SessionPattern, predict
 from lnl_model.profile import Descriptor, Header, Profile
 from lnl_model.session import SessionConfig, build_stream, run_session
@@ -170,7 +171,7 @@ def test_window_takes_nothing_while_a_decode_error_is_registered():
 
 
 def test_tester_window_closed_while_ticks_go_on():
-    ingress = TesterIngress(stream_words=100)
+    ingress = ingresses.TesterIngress(stream_words=100)
     ingress.fifo = 3
     assert ingress.cycle(7, 2, 0, closed=True) == (0, None)
     assert ingress.fifo == 4 and ingress.log["word_cycles"] == []

@@ -629,6 +629,7 @@ The following rules settle the remaining corners of a session:
 * An error in the cycle of the final compare wins, so neither pass nor fail
   is set.
 * When several errors have the same error cycle, a decode error wins over a
+  stream error (bus or underrun, in-field build only), a stream error over a
   timeout, and a timeout over an abort. Errors with a later error cycle are
   ignored. So a timeout in cycle d wins over a decode error detected in
   cycle d, and a decode error detected in cycle d wins over a timeout in
@@ -1063,9 +1064,7 @@ waiting for arready at that point stays raised until arready, and the first
 burst of the next session waits behind it. The session tag has 4 bits, so a
 beat held back through 16 sessions would be taken.
 
-When several errors have the same error cycle, a decode error wins over a
-stream error (bus or underrun), which wins over a timeout, which wins over an
-abort.
+Errors that share an error cycle are ranked as given in Errors.
 
 Safety manager and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1163,7 +1162,8 @@ with draining set is refused, and one performed in the cycle after is taken.
    * - 0x057, 0x058
      - BUS_ERROR
      - RO
-     - Byte address of the bad word of the last bus error, bits 31:0 and 39:32
+     - Byte address of the bad word of the last session that ended with a bus
+       error, bits 31:0 and 39:32
    * - 0x05C
      - IRQ_ENABLE
      - RW

@@ -374,6 +374,10 @@ library clock gates and generated domain clocks), and it was read once more
 against the flow and the synthesized netlist. The layout runs that cover
 these rows were first made on the tester build's block, so each row says
 which runs stand and which do not. Rows 6 and 7 were found by that layout.
+The layout has since moved to one run per unit, and the decode error is now
+registered at the block's edge (see the last review below). The rows are
+kept as they were found. Rows 3, 4 and 6 describe the block and the top
+around its abstract, which are no longer laid out.
 
 .. list-table::
    :header-rows: 1
@@ -483,3 +487,103 @@ which runs stand and which do not. Rows 6 and 7 were found by that layout.
        feeds the reader's underrun check, which stops the session like the
        decode error, so both have the 700 ps budget of the stop path.
      - make synth-block and make pnr (second tester run)
+
+Review of the unit-by-unit layout and the pipelined scan enable
+---------------------------------------------------------------
+
+Two layout attempts of the full-size loop block did not route on these
+machines, so the layout moved to one run per unit, with the decode error
+registered at the loop block's edge. The first later-work feature, the
+pipelined scan enable, was planned at the same time. One reviewer read both
+changes against the requirements. In the rows on the pipelined scan enable,
+D is the number of flop stages that the integrator puts into the scan-enable
+tree, and L is the launch cycle at the scan flops. That feature is not built
+yet, so its rows name the test that its plan calls for, which does not exist
+yet either.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - LBIST at 256 chains with LOS and D = 4. The last load slice starts
+       filling when the slice before it leaves, eight cycles earlier, and is
+       ready at L - 4 at the earliest, but the fall must be decided at L - 5.
+       Every LOS pattern then stalls a tick, which adds 16,384 cycles to a
+       session of 4,096 patterns that should have no stall. Reduced chain
+       counts never show it.
+     - Serious
+     - The launch is committed on a forecast: the clusters that the last
+       slice still lacks fit in the cycles left at one a cycle, and their
+       source (the PRPG, or entries in the command FIFO) is already there.
+       At D = 0 the rule is release 1.0's.
+     - Not yet built: an LBIST session with LOS at 256 chains for each D from
+       0 to 4, with no stall and the model's cycle count
+   * - 2
+     - A decoder-bound LOS pattern whose last slice is ready at L - 2
+       launches at L with D = 0 and at L + 4 with D = 3, so the schedule
+       depends on D. The cycle in which the launch is decided was not
+       defined, so a slice ready exactly at L - D could split the design and
+       the model.
+     - Serious
+     - The launch is decided in cycle L - D - 1 from registered state only.
+       The schedule depends on D through this rule alone, and the model, the
+       tester programs and the golden cycle counts are made for the D of the
+       integrated part.
+     - Not yet built: top-level LOS cases with the last slice ready in each
+       cycle from L - D - 2 to L - D + 1, for each D, at zero deviation
+   * - 3
+     - D = 4 and LOS. The fall is driven at L - 4 and an error stops the
+       session at L - 3. No launch follows, but the 0 still reaches the flops
+       at L, and the pass-through pulses that follow the sequencer's own low
+       scan enable reach flops whose scan enable is still high.
+     - Serious
+     - The sequencer keeps a D-deep copy of the pipeline, and the return to
+       pass-through, the session end and every stop wait on its last stage.
+       An edge already driven completes, and the fall after a stop is timed
+       at the flops.
+     - Not yet built: a stop by error, abort and timeout in every cycle from
+       L - D - 1 to L + 1, for each D, with the partition model's scan-enable
+       and pulse checks
+   * - 4
+     - Three layout runs side by side at about 12 GB each need 36 GB on a
+       24 GB machine. A 40,000-cell limit counted after synthesis also lets a
+       39,000-cell unit grow past it in clock-tree and hold repair, as the
+       first block layout grew by 10,000 cells (physical build, rows 1
+       and 6).
+     - Serious
+     - At most two runs at once, each with four threads and a measured peak
+       of about 10 GB. The limit is checked on the cell count after
+       clock-tree and hold repair.
+     - The sign-off table of make pnr and make pnr-infield, with the cell
+       count after repair and the peak memory of every run
+   * - 5
+     - In-field, a framing error detected in cycle d now reaches the session
+       controller from a register in cycle d + 1. A delivery point in that
+       cycle with an empty prefetch FIFO would add an underrun, or one with a
+       bad word a bus error, so the error reported would depend on memory
+       latency.
+     - Serious
+     - While the registered decode error is pending, the loop consumes and
+       pushes nothing, the window takes no delivery, and no other error is
+       recorded. The specification states it under Errors.
+     - test_top_infield.py::test_infield_framing_error_whatever_the_next_point
+       (the next delivery point in the detection cycle or the one after,
+       each with a good word, a bad word and an empty FIFO, all with the same
+       status, error address, interrupt and stop cycle),
+       test_model_errors.py::test_infield_framing_error_hides_the_next_point
+       and ::test_window_takes_nothing_while_a_decode_error_is_registered,
+       test_axi_reader.py::test_decode_error_wins_in_its_detection_cycle
+   * - 6
+     - The in-field delivery period and the scan-enable pipeline depth were
+       both called P.
+     - Minor
+     - The pipeline depth is called D. Note that the specification already
+       uses D for the in-field start delay, so the feature's own
+       specification still has to give the depth a free name.
+     - None needed

@@ -91,7 +91,7 @@ Units
    * - Pointer loop block
      - lnl_decode_loop, lnl_decode_loop_tester, lnl_decode_loop_infield
      - Bit window, Huffman decoder and decode controller with their own copy
-       of the active decode tables, laid out as one block per build
+       of the active decode tables, one block with flat ports per build
    * - Slice assembler
      - lnl_slice_assembler
      - Place one cluster per cycle into a two-slice ping-pong
@@ -116,11 +116,12 @@ Units
 lnl_core holds every unit that both builds share. The bit window, the Huffman
 decoder and the decode controller sit in the pointer loop block, which
 lnl_core instantiates as lnl_decode_loop_tester or lnl_decode_loop_infield,
-depending on the build. lnl_top_tester adds the
-reset synchronizer, the TAP and the tester ingress. lnl_top_infield adds the
-reset synchronizer, the APB4 slave and the AXI4 reader, and brings the
-session state out to the safety manager. Both tops have the flat ports of the
-interface specification.
+depending on the build. lnl_top_tester adds the reset synchronizer, the TAP
+and the tester ingress. lnl_top_infield adds the reset synchronizer, the APB4
+slave and the AXI4 reader, and brings the session state out to the safety
+manager. Both tops have the flat ports of the interface specification.
+lnl_core and the two tops are wiring only. Every gate sits in a unit, so the
+layout has no run for them (see Physical build).
 
 How a pattern flows
 -------------------
@@ -187,11 +188,19 @@ Pointer loop block
 The window, the decoder and the controller's mode, block-count and
 slice-position logic form a loop that closes in one cycle, from the window
 flops through the row decoder back into the window shift and the mode and
-position registers. We lay this loop out as one block, so that its timing
-does not depend on the top. Each build has its own block because the windows
-differ (four 16-bit lanes in the tester build, one 64-bit lane in the
-in-field build). Both wrappers have plain vector ports and no parameters, and
-the simulation has the same hierarchy as the layout.
+position registers. We keep this loop in one module with flat ports,
+lnl_decode_loop, so that its timing can be closed on its own. Each build has
+its own wrapper because the windows differ (four 16-bit lanes in the tester
+build, one 64-bit lane in the in-field build). The wrappers,
+lnl_decode_loop_tester and lnl_decode_loop_infield, have plain vector ports,
+and the simulation has the same hierarchy as the synthesis.
+
+The wrappers have one parameter, CODE_BITS, the longest code that the
+block's decoder takes. The product uses the default of 16
+(LNL_MAX_CODE_LEN), the longest code a profile can hold. A smaller value
+removes the compares and offsets of the longer lengths, and the layout runs
+the block that way because it is too large at full size (see Physical
+build).
 
 A swap applies to the very next codeword, so the block holds its own copy of
 the active decode tables (limits, deltas, fail codes), log2 lengths and
@@ -215,7 +224,7 @@ gates in between.
 
    * - Port
      - Dir
-     - Top side
+     - Other side
      - Block side
    * - start, stop
      - in
@@ -232,7 +241,7 @@ gates in between.
    * - word_room
      - out
      - Stream FIFO pop
-     - Window count compare, logic
+     - Window count compare, logic. Zero while a decode error is pending
    * - starved
      - out
      - AXI reader underrun (in-field), unused in the tester build
@@ -269,20 +278,40 @@ gates in between.
    * - error_valid, error_code
      - out
      - Session controller stop, error code and cycle count
-     - Decoder invalid row and header check, logic
+     - Decode error register, flop
 
-After synthesis the tester block is 59,240 cells with 1,069 flops, and its
-loop from the window flops back to themselves has 921 ps of slack at the slow
-corner (`make synth-block`). The same run gives the decode error path from the
-window flops to error_valid about 1,810 ps inside the block, which leaves about
-1,140 ps of the 3,000 ps period for the session controller in the top.
-
-The decode error, the swap request and the record and expect pushes stay
-combinational across the edge. Registering the error would stop the session
-and its cycle count one cycle late, and registering the swap request would
-give the pattern command formed after the header the old geometry. These
-crossings therefore get budgets in both SDCs. The start and stop inputs only
+The swap request and the record and expect pushes leave the block from
+logic, because registering the swap request would give the pattern command
+formed after the header the old geometry. The start and stop inputs only
 gate the decoder request and arrive from flops.
+
+Registered decode error
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoder finds a framing error (an invalid codeword, a bad header, a group
+past the last pattern) or a profile error (a swap with no ready shadow) in
+the cycle in which it would take the codeword or header, cycle d. The error
+leaves the block from a register, so the session controller sees it in cycle
+d + 1, and that is the error cycle e from which the stop is counted. Before
+the register, the error ran from the window flops through the decoder into
+the session controller's stop and cycle count in the same cycle, and it was
+the path that failed setup in the layout of the full-size block.
+
+The stop therefore comes one cycle after detection, and the interface
+specification defines it that way (see Errors), so the model counts it the
+same way and every stop cycle and count stays exact. For example, a framing
+error detected in cycle S + 5,000 has its error cycle at S + 5,001. No pulse
+comes after S + 5,002, done and the error code are seen from S + 5,003, and
+CYCLES holds 5,001.
+
+While the error is pending in cycle d + 1, the loop takes no codeword or raw
+field, the command stage, record and expect pushes, header_accept and
+swap_req stay low, starved stays low, and word_room reads zero, so the window
+takes no stream word. The register gates these with its own output, which is early in the
+cycle, and the pointer loop's path is unchanged. In the in-field build no
+delivery point is needed in that cycle, so neither an underrun nor a bus
+error can arise behind the decode error. The error code, BUS_ERROR and the
+interrupt then show the decode error whatever the memory latency.
 
 Storage
 -------
@@ -357,11 +386,13 @@ FIFO has room for every beat already requested. Each beat carries a bad flag
 word only at delivery points, every P cycles from a start delay after the
 session start, so memory latency never enters the schedule. An empty FIFO at
 a needed delivery point is an underrun, and a bad word raises a bus error only
-where it is needed. The read ID carries a session tag, so beats of an earlier
-session that return late are dropped. Done never waits for the bus: a
-separate draining status refuses a new start until the beats owed have
-returned or the drain limit has passed, and the stream registers refuse
-writes while a session runs or the reader drains.
+where it is needed. Both leave the reader from a register, like the decode
+error, so their error cycle is the cycle after detection, and no delivery
+point after the detection is needed. The read ID carries a session tag, so
+beats of an earlier session that return late are dropped. Done never waits
+for the bus: a separate draining status refuses a new start until the beats
+owed have returned or the drain limit has passed, and the stream registers
+refuse writes while a session runs or the reader drains.
 
 A burst is at most 16 beats, half the prefetch FIFO, so the reader can ask
 for the next burst while the previous one is still being delivered. With a
@@ -376,6 +407,91 @@ counter, so the session length does not depend on when it was started. The
 safety manager reads busy, done, pass, fail, the error code and the 64-bit
 session cycle count straight from the core, and the interrupt has five
 sources with enables and write-one-to-clear status.
+
+Physical build
+--------------
+
+The full-size tester build is about 104,000 cells after synthesis
+(``make synth``), and a flat layout much over 60,000 ASAP7 cells does not fit
+the 24 GB machines we lay out on. Two attempts at the loop block at full size,
+with the top placed around its abstract, did not route there either. We
+therefore lay out the design unit by unit, as the requirements allow for a
+block past 40,000 cells, and synthesize and time the full-size design of each
+build flat with ``make synth`` and ``make synth-infield``. Their netlists also
+run the gate-level tests. There is no layout of a whole build.
+
+``make pnr`` lays out every run of the tester build and ``make pnr-infield``
+every run of the in-field build, with the stock OpenROAD flow. These rules
+hold for the runs:
+
+* Every module of a build is in exactly one run. A run holds one unit, or a
+  unit with the small modules it instantiates, so no run needs a wrapper.
+  Units with interface ports are read with slang's top-level interface ports,
+  which become flat ports named after the port and the signal (cfg.addr).
+* lnl_core and the two tops are wiring only and get no run.
+* No run is above 40,000 cells, counted after clock-tree and hold repair, not
+  only after synthesis.
+* A run passes with every net routed, no router DRC or antenna violation,
+  and no negative setup slack at WC or hold slack at BC.
+* One config (syn/pnr/config.mk) and one SDC template (syn/pnr/unit.sdc) serve
+  every run. What differs between runs (module, parameters, floorplan,
+  macros, port budgets and the paths through a unit) sits in one run table,
+  syn/pnr/runs.mk.
+* At most two runs go side by side, each with four threads and a peak of
+  about 10 GB or less, so that two fit a 24 GB machine. A run shared by both
+  builds is made once while its inputs are unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Also holds
+     - Build
+   * - lnl_decode_loop_tester, lnl_decode_loop_infield
+     - lnl_decode_loop, lnl_bit_window, lnl_huffman_decoder,
+       lnl_decode_controller
+     - One each, at CODE_BITS = 14
+   * - lnl_tester_ingress
+     - lnl_rf_storage and one register-file macro
+     - Tester
+   * - lnl_jtag_tap
+     - lnl_tap_bridge, two lnl_sync_bit, lnl_reset_sync on tck
+     - Tester
+   * - lnl_axi_reader
+     - Its prefetch FIFO and burst tracker (lnl_fifo, lnl_storage)
+     - In-field
+   * - lnl_apb_slave
+     -
+     - In-field
+   * - lnl_regfile, lnl_session_controller
+     -
+     - One each (INFIELD = 1 in the in-field build)
+   * - lnl_decode_queues
+     - lnl_rf_fifo, lnl_rf_storage and two register-file macros, the record
+       and expect FIFOs
+     - Both
+   * - lnl_slice_assembler
+     - lnl_prpg
+     - Both
+   * - lnl_capture_clock
+     - Four lnl_clock_gate
+     - Both
+   * - lnl_fail_log
+     - Its FIFO
+     - Both
+   * - lnl_profile_tables, lnl_scan_sequencer, lnl_command_former,
+       lnl_xmask_compactor, lnl_misr, lnl_response_checker, lnl_reset_sync
+     -
+     - Both
+
+The loop block is about 50,000 cells at full size (``make synth-block``), so
+its runs cut the decoder's longest code to 14 bits through CODE_BITS, to stay
+under the limit after repair. A reduced block takes only profiles whose codes
+fit, so it serves the layout and its own unit test, never the product. The
+full-size loop is timed with the rest of its build by ``make synth`` and
+``make synth-infield``. The sign-off table of ``make pnr`` and
+``make pnr-infield`` gives the cells after repair, the slack, the run time and
+the peak memory of every run.
 
 Verification
 ------------

@@ -168,8 +168,9 @@ next session, which then underruns.
 Tie-offs
 ~~~~~~~~
 
-Every input except pprot is used, so nothing has to be tied off in a full
-configuration. These are the cases that come up in practice:
+Every input is used except pprot and the two byte-offset bits of paddr, so
+nothing has to be tied off in a full configuration. These are the cases that
+come up in practice:
 
 * Chains the partition does not have (at or above its chain count) are
   always masked, so their scan_out value never reaches an output. Tie those
@@ -223,14 +224,15 @@ the tester stream FIFO writes one 16-bit stream word at a time through the
 mask. The mask is taken as active high (a 1 writes the bit). The ASAP7
 liberty does not state the polarity, so check it in the target library's
 datasheet. To swap the macro, change the instance inside
-lnl_rf_storage, the liberty in syn/asap7_libs.tcl, and the REGFILE settings in
-syn/pnr/common.mk. rtl/fakeregfile_64x64.sv is a simulation model only.
+lnl_rf_storage, the liberty in syn/asap7_libs.tcl, and the REGFILE setting in
+syn/pnr/config.mk. rtl/fakeregfile_64x64.sv is a simulation model only.
 
 To swap the clock gate, replace the cell name and pins in the ``SYNTHESIS``
 branch of lnl_clock_gate and the cell name in the check of syn/synth.tcl. Its
 scan enable stays tied low, because the partition's shift already runs
 through the gate's own enable. ``make synth`` fails if a latch is left after
-generic synthesis or if no clock-gate cell is found.
+generic synthesis, or unless it finds exactly four clock-gate cells, one for
+each capture domain.
 
 The timing in the specification counts on two stages in every synchronizer.
 A synchronizer cell from the target library must keep that depth, or the
@@ -432,8 +434,92 @@ these:
      - Driven on the falling edge of tck
 
 The SDCs carry no timing exception other than the asynchronous clk and tck
-groups, and scan_enable has no multicycle path. The layout flow in syn/pnr hardens the pointer loop block first with its own
-SDC, and the top SDC above applies around it.
+groups, and scan_enable has no multicycle path.
+
+Layout runs and their budgets
+-----------------------------
+
+We lay the block out unit by unit (``make pnr``, ``make pnr-infield``), with
+one config, syn/pnr/config.mk, one SDC template, syn/pnr/unit.sdc, and a run
+table, syn/pnr/runs.mk, that holds what differs between runs. The budgets of
+these runs are a good starting point if you place the units apart, lay the
+block out in pieces, or write constraints for a hierarchical flow. The chip's
+own ports keep the budgets of the build SDCs above.
+
+Every unit port gets a maximum and a minimum delay as a fraction of the
+3,000 ps period. The delays are counted from the clock at one of the unit's
+own flops, not at its clock port. The chip's clock tree balances the flops of
+every unit, so a budget leaves out the unit's own insertion delay, and the
+inputs need no hold buffers to make up for it. The defaults are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Fraction
+     - ps
+     - Reason
+   * - An output is valid after the clock edge by
+     - 0.25
+     - 750
+     - Most outputs leave a flop or a short decode of flops
+   * - An input arrives after the clock edge at
+     - 0.3
+     - 900
+     - Leaves 0.05 (150 ps) for the wire between two units, and the
+       receiving unit gets the rest of the period
+   * - Minimum delay of every input and output
+     - 0
+     - 0
+     - Outputs may change right after the edge, and the receiving unit takes
+       the whole hold check with 20 ps of uncertainty
+   * - TAP pins, against tck (10,000 ps)
+     - 0.3, hold 0.05
+     - 3,000, hold 500
+     - The tester's own timing, as in the build SDC. tdo leaves on the falling
+       edge and must be valid 0.3 of the period before the next rising edge
+
+The runs use 50 ps of setup and 20 ps of hold uncertainty on clk and tck, a
+BUFx2_ASAP7_75t_R as the driver of every input and a load of 2.0 on every
+output. The clock gates' outputs are generated clocks of clk, and the
+partition's own tree starts at the domain_clk port.
+
+Some ports are decided in the cycle from another unit's output. These take
+their own fractions from the run table, set so that every path from a flop
+in one unit to a flop in another still adds up to one period with 0.05 of
+wire at each crossing. The longest chains are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chain
+     - Fractions along it
+   * - Register access, in-field
+     - APB pins 0.3, register bus out of lnl_apb_slave 0.35 and into
+       lnl_regfile 0.4, profile access out 0.45 (address, data) and 0.55
+       (write, commit, activate), accepted flag and read data out of
+       lnl_profile_tables 0.8 and back into lnl_regfile 0.85
+   * - Record pop
+     - Active geometry out of lnl_profile_tables 0.25, record out of
+       lnl_decode_queues 0.45 and into lnl_scan_sequencer 0.5, record and
+       expect pops out 0.7 and into the queues and the loop block 0.75
+   * - Command pop
+     - Command out of lnl_decode_queues 0.25, pop out of lnl_slice_assembler
+       0.55 and into the queues and the loop block 0.6
+   * - Command push
+     - Formation stage out of the loop block 0.25, push and data out of
+       lnl_command_former 0.6 and into lnl_decode_queues 0.65
+   * - Partition
+     - scan_out into lnl_xmask_compactor at 0.5, because half the period
+       belongs to the partition as in the build SDCs
+
+Every path from an input to an output of a unit is listed in the run table
+with the reason for it, for example the APB pins through lnl_apb_slave to
+the register bus, and the SDC stops on any path through a unit that is not
+listed. The reset ports are left out of timing until placement, because the
+reset nets have no buffers before then, and are timed again from clock-tree
+synthesis on.
+
 
 Tester session over the TAP
 ---------------------------
@@ -664,6 +750,27 @@ signature match), which tells an LBIST failure from a top-up failure.
      - CTRL.abort was written
 
 Errors 3 and 4 occur in the in-field build only.
+
+Every error stops the session in its error cycle e, counted as the interface
+specification gives under Errors. A timeout or abort has its error cycle
+where it is raised. A decode error (1 or 2) and a stream error (3 or 4) are
+found one cycle earlier, in cycle d, and reach the session controller from a
+register, so their error cycle is d + 1. From e on every error ends the
+session the same way. No pulse comes after cycle e + 1, sm_done and sm_error
+are set from cycle e + 2, scan_enable is low from the later of e + 2 and the
+hold time after the last pulse, and CYCLES and sm_cycles stay at e - S. For
+example, a framing error found in cycle S + 5,000 has its error cycle at
+S + 5,001, sm_done rises in cycle S + 5,003, and sm_cycles reads 5,001.
+
+In the cycle after a decode error is found, the decoder takes nothing and the
+window takes no stream word, so no delivery point is needed then and no
+underrun or bus error can follow it. When errors share an error cycle, a
+decode error wins over a stream error, a stream error over a timeout and a
+timeout over an abort, and an error with a later error cycle is ignored.
+BUS_ERROR changes only when the bus error becomes the session's error. The
+error that the safety manager reads therefore never depends on memory latency.
+After a bus or underrun error no delivery point is needed either, so the
+reader delivers nothing more, while it still drains the beats it is owed.
 
 Example in C
 ~~~~~~~~~~~~

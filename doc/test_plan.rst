@@ -182,6 +182,54 @@ Corner cases
        normal and inverted)
      - ``make test``
 
+Error stops
+~~~~~~~~~~~
+
+Decode and stream errors reach the session controller from a register, one
+cycle after detection, and the schedule requirement covers their stops too.
+The interface specification gives the rules under Errors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement
+     - Shown by
+     - Target
+   * - Schedule, in-field: a framing error stops the session on the model's
+       cycle, with the same status, error code, BUS_ERROR, interrupt and
+       stop cycle whether the next delivery point holds a good word, a bad
+       word or finds the prefetch FIFO empty
+     - test_top_infield.py::test_infield_framing_error_whatever_the_next_point
+       (the point in the cycle after detection and in the detection cycle,
+       each with a good word, a bad word and an empty FIFO),
+       test_top_infield.py::test_infield_framing_point_cases_reach_their_corner
+       (the six cases end alike in the model, and each meets its corner),
+       test_model_errors.py::test_infield_framing_error_hides_the_next_point,
+       test_model_errors.py::test_window_takes_nothing_while_a_decode_error_is_registered
+     - ``make test``
+   * - Schedule, tester: a framing error against a watchdog timeout, with the
+       timeout in the detection cycle (timeout wins) and in the cycle after
+       it (framing wins)
+     - test_top_sessions.py::test_top_session[top_c200_l40_framing_with_timeout_same_cycle]
+       and [top_c200_l40_framing_before_timeout],
+       test_model_errors.py::test_error_priority
+     - ``make test``
+   * - Schedule, tester: a profile error from a header that swaps with no
+       ready shadow
+     - test_top_sessions.py::test_top_session[top_c200_l40_profile_error_after_swap]
+       and [top_c193_l24_profile_error]
+     - ``make test``
+   * - Schedule, in-field: a bus or underrun error is seen one cycle after
+       detection, no delivery point after it is needed, a decode error found
+       in the same cycle wins, and a later one is ignored
+     - test_axi_reader.py::test_stream_error_seen_one_cycle_later,
+       test_axi_reader.py::test_decode_error_wins_in_its_detection_cycle,
+       test_axi_reader.py::test_decode_error_leaves_next_point_unneeded,
+       test_axi_reader.py::test_bus_error_against_abort_and_final_compare,
+       test_model_errors.py::test_infield_no_point_after_a_stream_error,
+       test_model_errors.py::test_decode_error_after_a_stream_error_is_ignored
+     - ``make test``
+
 Formal properties
 ~~~~~~~~~~~~~~~~~
 
@@ -292,6 +340,17 @@ Targets, CI and sign-off
    * - Full-size synthesis and timing
      - syn/synth.tcl, syn/sta.tcl and their in-field versions
      - ``make synth``, ``make synth-infield``
+   * - Layout unit by unit: every net routed, no router DRC, no negative
+       setup slack at WC or hold slack at BC, and no run above 40,000 cells
+       after clock-tree and hold repair, with the peak memory of each run
+     - syn/signoff.py, which fails on a missing report or section and prints
+       the sign-off table
+     - ``make pnr``, ``make pnr-infield``
+   * - The loop block with a reduced CODE_BITS, as its layout runs take it,
+       decodes as the full-size block for codes that fit
+     - test_decode_chain.py::test_reduced_code_length (codes of up to 12
+       bits through the block at CODE_BITS 12 and 16, against the same model)
+     - ``make test``
    * - The synthesized netlist passes a top-level test, and from X in Icarus
        leaves reset with every control output known
      - dv/gate (see Gate level)
@@ -358,7 +417,8 @@ Tester build
        every row shape, blocks_left 1 to 8, rows cut by the window edge, the
        view edge and command room, raw blocks straddling stream words,
        invalid codewords at each slot, swaps with a codeword arriving in the
-       swap cycle, the 64-bit single-lane window, checkers quiet in reset
+       swap cycle, the 64-bit single-lane window, no window room while a
+       decode error is held, checkers quiet in reset
    * - test_profile_tables.py
      - Commit validation and derived tables, locks, swap and activate, reset
        in mid-commit
@@ -377,7 +437,8 @@ Tester build
        200 chains, a short failed cluster after a group, a split group
        followed by a swap header, dense failed clusters, room running out
        mid-step, swap with a codeword in the swap cycle, a group of 4,096
-       over one-slice patterns, the last cell inverted
+       over one-slice patterns, the last cell inverted, and codes of up to
+       12 bits through the loop block at CODE_BITS 12 and 16
    * - test_slice_assembler.py
      - Cluster placement, ping-pong, LBIST hand-over, geometry changes
    * - test_scan_sequencer.py
@@ -406,15 +467,17 @@ Tester build
      - Reference model: code, round trip, the encoder's cell choice by hit
        count, failed clusters and power-of-two groups, compactor, galois
        checks of the LFSR, phase shifter and MISR, predictor rules, hand-worked rows of
-       every shape, the command pipeline, each error kind, abort and the
-       watchdog
+       every shape, the command pipeline, each error kind with its error
+       cycle one after detection, the ranking of errors that share an error
+       cycle, abort and the watchdog
    * - test_top_*.py
      - Tester build through its ports: cycle-exact sessions at reduced
        geometries, LOC and LOS, all mask modes, profile swap, compare
        patterns with planted faults, dense failed clusters, groups ending
        patterns, a group split across a swap header, resets in mid-traffic
        checked every cycle, register rules, and framing, profile, watchdog
-       and abort stops checked cycle by cycle against the model
+       and abort stops checked cycle by cycle against the model, including a
+       framing error against a timeout in the same and the next cycle
 
 Cover points are the ``cover property`` statements of the bound checkers in
 rtl/chk. ``make coverage`` finds every one of them and requires each to be
@@ -438,7 +501,8 @@ In-field build
        missing RLAST with identical error cycles under two latencies, bad
        words never needed, underrun at a delivery point and at the end,
        drain ended by return and by limit, stale beats after abort and
-       retry, reset in mid-traffic, an error or abort in every cycle around
+       retry, stream errors seen one cycle after detection, a decode error in
+       and one cycle before the detection cycle, reset in mid-traffic, an error or abort in every cycle around
        a request load with ARREADY held low, a request decided at the end
        raised and drained, a request held past the drain limit, the longest
        allowed burst at the shortest delivery period, and the latency bound
@@ -450,7 +514,9 @@ In-field build
    * - test_top_infield.py
      - The in-field build through its ports at zero deviation: stream only,
        LBIST only, LBIST plus top-up with both golden compares, every error
-       kind, abort, watchdog, start refused while draining and a second
+       kind, abort, watchdog, a framing error with the next delivery point
+       in the same or the next cycle holding a good word, a bad word or
+       nothing, start refused while draining and a second
        session with stale beats dropped, the same session started in each of
        the four phases, LBIST refused before the profile is activated, a
        lost beat never holding done, a bad word never needed, resets in

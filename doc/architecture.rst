@@ -413,11 +413,11 @@ Physical build
 
 The full-size tester build is about 104,000 cells after synthesis
 (``make synth``), and a flat layout much over 60,000 ASAP7 cells does not fit
-the 24 GB machines we lay out on. Two attempts at the loop block at full size,
-with the top placed around its abstract, did not route there either. We
-therefore lay out the design unit by unit, as the requirements allow for a
-block past 40,000 cells, and synthesize and time the full-size design of each
-build flat with ``make synth`` and ``make synth-infield``. Their netlists also
+the 24 GB machines we lay out on. Two layout attempts of the loop block at
+full size did not route there either. We therefore lay out the design unit
+by unit, as the requirements allow for a block past 40,000 cells, and
+synthesize and time the full-size design of each build flat with
+``make synth`` and ``make synth-infield``. Their netlists also
 run the gate-level tests. There is no layout of a whole build.
 
 ``make pnr`` lays out every run of the tester build and ``make pnr-infield``

@@ -214,6 +214,11 @@ The interface specification gives the rules under Errors.
        and [top_c200_l40_framing_before_timeout],
        test_model_errors.py::test_error_priority
      - ``make test``
+   * - Schedule, in-field: a stall tick decided in the error cycle of a
+       framing error counts in STALLS
+     - test_top_infield.py::test_infield_error[infield_c130_l24_framing_stall_in_error_cycle],
+       test_top_infield.py::test_infield_stall_in_error_cycle_reaches_its_corner
+     - ``make test``
    * - Schedule, tester: a profile error from a header that swaps with no
        ready shadow
      - test_top_sessions.py::test_top_session[top_c200_l40_profile_error_after_swap]
@@ -437,8 +442,9 @@ Tester build
        200 chains, a short failed cluster after a group, a split group
        followed by a swap header, dense failed clusters, room running out
        mid-step, swap with a codeword in the swap cycle, a group of 4,096
-       over one-slice patterns, the last cell inverted, and codes of up to
-       12 bits through the loop block at CODE_BITS 12 and 16
+       over one-slice patterns, the last cell inverted, nothing consumed,
+       offered or pushed while a decode error is held, a profile error, and
+       codes of up to 12 bits through the loop block at CODE_BITS 12 and 16
    * - test_slice_assembler.py
      - Cluster placement, ping-pong, LBIST hand-over, geometry changes
    * - test_scan_sequencer.py
@@ -451,7 +457,8 @@ Tester build
      - Compaction matrix, masks, latency, response checker and failure log
    * - test_session_controller.py
      - Start after the sync word, in-field start and phase restart, stream
-       errors and their priority, LBIST only, busy and ended, watchdog,
+       errors and their priority, a timeout one cycle before a registered
+       decode error, LBIST only, busy and ended, watchdog,
        abort, error timing, golden compares, the cycle counter across its
        halves, reset in mid-session
    * - test_regfile.py, test_tap.py

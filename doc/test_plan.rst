@@ -348,8 +348,9 @@ Targets, CI and sign-off
    * - Layout unit by unit: every net routed, no router DRC, no negative
        setup slack at WC or hold slack at BC, and no run above 40,000 cells
        after clock-tree and hold repair, with the peak memory of each run
-     - syn/signoff.py, which fails on a missing report or section and prints
-       the sign-off table
+     - syn/signoff.py, which prints the sign-off table and fails on a
+       missing report or section, an unparsed line, a run over 40,000 cells
+       or a failing figure
      - ``make pnr``, ``make pnr-infield``
    * - The loop block with a reduced CODE_BITS, as its layout runs take it,
        decodes as the full-size block for codes that fit

@@ -450,7 +450,7 @@ hold for the runs:
    * - lnl_decode_loop_tester, lnl_decode_loop_infield
      - lnl_decode_loop, lnl_bit_window, lnl_huffman_decoder,
        lnl_decode_controller
-     - One each, at CODE_BITS = 14
+     - One each, at CODE_BITS = 12
    * - lnl_tester_ingress
      - lnl_rf_storage and one register-file macro
      - Tester
@@ -485,7 +485,7 @@ hold for the runs:
      - Both
 
 The loop block is about 50,000 cells at full size (``make synth-block``), so
-its runs cut the decoder's longest code to 14 bits through CODE_BITS, to stay
+its runs cut the decoder's longest code to 12 bits through CODE_BITS, to stay
 under the limit after repair. A reduced block takes only profiles whose codes
 fit, so it serves the layout and its own unit test, never the product. The
 full-size loop is timed with the rest of its build by ``make synth`` and

@@ -352,8 +352,8 @@ Targets, CI and sign-off
        missing report or section, an unparsed line, a run over 40,000 cells
        or a failing figure
      - ``make pnr``, ``make pnr-infield``
-   * - The loop block with a reduced CODE_BITS, as its layout runs take it,
-       decodes as the full-size block for codes that fit
+   * - The loop block at CODE_BITS 12, the size of its layout runs, decodes
+       as the full-size block for codes that fit
      - test_decode_chain.py::test_reduced_code_length (codes of up to 12
        bits through the block at CODE_BITS 12 and 16, against the same model)
      - ``make test``

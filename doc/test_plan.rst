@@ -214,10 +214,12 @@ The interface specification gives the rules under Errors.
        and [top_c200_l40_framing_before_timeout],
        test_model_errors.py::test_error_priority
      - ``make test``
-   * - Schedule, in-field: a stall tick decided in the error cycle of a
-       framing error counts in STALLS
-     - test_top_infield.py::test_infield_error[infield_c130_l24_framing_stall_in_error_cycle],
-       test_top_infield.py::test_infield_stall_in_error_cycle_reaches_its_corner
+   * - Schedule: a stall tick decided in the error cycle counts in STALLS,
+       after a framing error and after a watchdog timeout
+     - test_top_infield.py::test_infield_error[infield_c130_l24_framing_stall_in_error_cycle]
+       and [infield_c130_l24_watchdog_at_stall_decision],
+       test_top_infield.py::test_infield_stall_in_error_cycle_reaches_its_corner,
+       test_top_sessions.py::test_top_watchdog_stop[stall_decision]
      - ``make test``
    * - Schedule, tester: a profile error from a header that swaps with no
        ready shadow

@@ -487,39 +487,49 @@ partition's own tree starts at the domain_clk port.
 Some ports are decided in the cycle from another unit's output. These take
 their own fractions from the run table, set so that every path from a flop
 in one unit to a flop in another still adds up to one period with 0.05 of
-wire at each crossing. The longest chains are these:
+wire at each crossing. Each such budget is written twice, in the run that
+drives the port and in the run that receives it, and the header of the run
+table lists the chains with their fractions. The longest chains run through
+these units, in this order:
 
 .. list-table::
    :header-rows: 1
 
    * - Chain
-     - Fractions along it
-   * - Register access, in-field
-     - APB pins 0.3, register bus out of lnl_apb_slave 0.35 and into
-       lnl_regfile 0.4, profile access out 0.45 (address, data) and 0.55
-       (write, commit, activate), accepted flag and read data out of
-       lnl_profile_tables 0.8 and back into lnl_regfile 0.85
+     - Units along it
+   * - Register access
+     - APB pins through lnl_apb_slave (in-field) or the TAP bridge's flops
+       (tester), lnl_regfile, lnl_profile_tables for the accepted flag and
+       read data, and back into lnl_regfile
+   * - Start from the safety manager
+     - Reader status, lnl_regfile (start allowed), lnl_session_controller
+       (accepted start), lnl_regfile (profile strobes locked)
+   * - In-field words
+     - Loop block (word room), lnl_axi_reader (word count), loop block
    * - Record pop
-     - Active geometry out of lnl_profile_tables 0.25, record out of
-       lnl_decode_queues 0.45 and into lnl_scan_sequencer 0.5, record and
-       expect pops out 0.7 and into the queues and the loop block 0.75
+     - lnl_profile_tables (active geometry), lnl_decode_queues (record),
+       lnl_scan_sequencer (pops and slice take), the queues, the loop block
+       and lnl_slice_assembler
    * - Command pop
-     - Command out of lnl_decode_queues 0.25, pop out of lnl_slice_assembler
-       0.55 and into the queues and the loop block 0.6
+     - lnl_decode_queues (command), lnl_slice_assembler (pop), the queues
+       and the loop block
    * - Command push
-     - Formation stage out of the loop block 0.25, push and data out of
-       lnl_command_former 0.6 and into lnl_decode_queues 0.65
+     - Loop block (formation stage), lnl_command_former, lnl_decode_queues
+   * - Loop pushes
+     - lnl_session_controller (start, stop), loop block (record and expect
+       pushes, header accept, swap request, word room), the queues, the
+       profile tables and the ingress
    * - Partition
-     - scan_out into lnl_xmask_compactor at 0.5, because half the period
+     - scan_out enters lnl_xmask_compactor at 0.5, because half the period
        belongs to the partition as in the build SDCs
 
 Every path from an input to an output of a unit is listed in the run table
 with the reason for it, for example the APB pins through lnl_apb_slave to
 the register bus, and the SDC stops on any path through a unit that is not
-listed. The reset ports are left out of timing until placement, because the
-reset nets have no buffers before then, and are timed again from clock-tree
-synthesis on.
-
+listed. Inputs that a build ties off, such as the start pin and the reader
+status in the tester build, are constants in the run table. The reset ports
+are left out of timing until placement, because the reset nets have no
+buffers before then, and are timed again from clock-tree synthesis on.
 
 Tester session over the TAP
 ---------------------------

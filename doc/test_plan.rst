@@ -512,11 +512,12 @@ In-field build
        words never needed, underrun at a delivery point and at the end,
        drain ended by return and by limit, stale beats after abort and
        retry, stream errors seen one cycle after detection, a decode error in
-       and one cycle before the detection cycle, reset in mid-traffic, an error or abort in every cycle around
-       a request load with ARREADY held low, a request decided at the end
-       raised and drained, a request held past the drain limit, the longest
-       allowed burst at the shortest delivery period, and the latency bound
-       of the specification at and one cycle past it
+       and one cycle before the detection cycle, reset in mid-traffic, an
+       error or abort in every cycle around a request load with ARREADY held
+       low, a request decided at the end raised and drained, a request held
+       past the drain limit, the longest allowed burst at the shortest
+       delivery period, and the latency bound of the specification at and
+       one cycle past it
    * - test_regfile.py (in-field)
      - APB answers straight from flops with one wait state, partial strobes
        refused, the stream registers refused during a session and during a

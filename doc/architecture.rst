@@ -412,8 +412,8 @@ Physical build
 --------------
 
 The full-size tester build is about 104,000 cells after synthesis
-(``make synth``), and a flat layout much over 60,000 ASAP7 cells does not fit
-the 24 GB machines we lay out on. Two layout attempts of the loop block at
+(``make synth``), and a flat layout of that size does not fit the 24 GB
+machines we lay out on. Two layout attempts of the loop block at
 full size did not route there either. We therefore lay out the design unit
 by unit, as the requirements allow for a block past 40,000 cells, and
 synthesize and time the full-size design of each build flat with

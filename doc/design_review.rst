@@ -518,10 +518,10 @@ yet either.
        session of 4,096 patterns that should have no stall. Reduced chain
        counts never show it.
      - Serious
-     - The launch is committed on a forecast: the clusters that the last
-       slice still lacks fit in the cycles left at one a cycle, and their
-       source (the PRPG, or entries in the command FIFO) is already there.
-       At D = 0 the rule is release 1.0's.
+     - The launch is committed on a forecast. It is committed when the
+       clusters that the last slice still lacks fit in the cycles left at
+       one a cycle, and their source (the PRPG, or entries in the command
+       FIFO) is already there. At D = 0 the rule is release 1.0's.
      - Not yet built: an LBIST session with LOS at 256 chains for each D from
        0 to 4, with no stall and the model's cycle count
    * - 2

@@ -777,8 +777,10 @@ window takes no stream word, so no delivery point is needed then and no
 underrun or bus error can follow it. When errors share an error cycle, a
 decode error wins over a stream error, a stream error over a timeout and a
 timeout over an abort, and an error with a later error cycle is ignored.
-BUS_ERROR changes only when the bus error becomes the session's error. The
-error that the safety manager reads therefore never depends on memory latency.
+BUS_ERROR changes only when the bus error becomes the session's error, and it
+shows the address from cycle e + 3, one cycle after done, so an APB read
+started once sm_done is seen always finds it. The error that the safety
+manager reads therefore never depends on memory latency.
 After a bus or underrun error no delivery point is needed either, so the
 reader delivers nothing more, while it still drains the beats it is owed.
 

@@ -7,6 +7,10 @@ TOP_INFIELD := lnl_top_infield
 F_INFIELD := rtl/lnl_infield.f
 SLANG_UNDRIVEN := -Wunassigned-variable -Wundriven-port -Werror
 
+# Parallel jobs follow the cores that make may use (nproc honours taskset)
+JOBS ?= $(shell nproc)
+PYTEST_JOBS = -n $(JOBS) --dist loadgroup
+
 .PHONY: all lint elab cloud test ci
 
 all: lint elab test
@@ -30,19 +34,34 @@ cloud:
 	$(MAKE) -s -C dv/cloud
 
 test: cloud
-	$(PY) -m pytest -q dv/tests
+	$(PY) -m pytest -q $(PYTEST_JOBS) dv/tests
 
-# Each of these keeps its own build folder, so they can run side by side
+# CI runs the proofs alone, so that each has a core within its time limit, then
+# the coverage pass, which is also the test pass, beside the planted faults.
+# Every stage runs whatever an earlier one gave, and the run fails if any did.
+# Pytest's summary line is repeated last.
 ci:
-	$(MAKE) lint elab
-	$(MAKE) -j4 --output-sync=target test coverage formal mutants-ci MUTANT_JOBS=2
+	@status=0; start=$$(date +%s); \
+	$(MAKE) lint elab || status=1; \
+	echo "lint and elab done after $$(($$(date +%s) - start)) s"; \
+	$(MAKE) formal || status=1; \
+	echo "formal done after $$(($$(date +%s) - start)) s"; \
+	$(MAKE) -j2 -Oline coverage mutants-ci MUTANT_BASE=0 || status=1; \
+	echo "CI results after $$(($$(date +%s) - start)) s on $(JOBS) cores:"; \
+	tail -n 1 build/formal/summary.txt 2>/dev/null || echo "formal: no summary"; \
+	grep -h '^summary' build/mut_ci/mutants/summary.txt 2>/dev/null || echo "mutants-ci: no summary"; \
+	grep -h '^Total\|^Cover points\|^FAIL' build/cov/coverage/report.txt 2>/dev/null || echo "coverage: no report"; \
+	tail -n 1 build/cov/pytest.log 2>/dev/null || echo "tests: no pytest summary"; \
+	exit $$status
 
 .PHONY: mutants mutants-ci mutants-check
 
 # MUTANT_JOBS rows run side by side; RECORD=1 writes outcomes and seconds into
-# the table
-MUTANT_JOBS ?= 1
-MUTANT_ARGS = --jobs $(MUTANT_JOBS) $(if $(filter 1,$(RECORD)),--record)
+# the table. MUTANT_BASE=0 skips the run of the tests on the unchanged RTL,
+# which only make ci may do, because its own test pass stands for it.
+MUTANT_JOBS ?= $(JOBS)
+MUTANT_ARGS = --jobs $(MUTANT_JOBS) $(if $(filter 1,$(RECORD)),--record) \
+  $(if $(filter 0,$(MUTANT_BASE)),--no-base)
 
 mutants: cloud
 	LNL_BUILD_DIR=$(CURDIR)/build/mut $(PY) dv/mutants/mutants.py run $(MUTANT_ARGS)
@@ -51,8 +70,11 @@ mutants: cloud
 # fits beside the other CI targets; make mutants runs every row against every
 # test up to the top level
 mutants-ci: cloud
-	LNL_BUILD_DIR=$(CURDIR)/build/mut_ci $(PY) dv/mutants/mutants.py run \
-	  --catching-only --subset dv/mutants/ci_rows.txt $(MUTANT_ARGS)
+	rm -rf build/mut_ci
+	mkdir -p build/mut_ci/mutants
+	set -o pipefail; LNL_BUILD_DIR=$(CURDIR)/build/mut_ci $(PY) dv/mutants/mutants.py run \
+	  --catching-only --subset dv/mutants/ci_rows.txt $(MUTANT_ARGS) | \
+	  tee build/mut_ci/mutants/summary.txt
 
 mutants-check:
 	$(PY) dv/mutants/mutants.py check
@@ -100,7 +122,7 @@ synth-block-infield:
 .PHONY: formal
 
 formal:
-	formal/run.sh
+	LNL_FORMAL_JOBS=$(JOBS) formal/run.sh
 
 .PHONY: stall
 
@@ -163,8 +185,11 @@ gate-infield: $(NETLIST_INFIELD) cloud
 
 coverage: cloud
 	rm -rf build/cov
-	LNL_BUILD_DIR=$(CURDIR)/build/cov LNL_COVERAGE=1 $(PY) -m pytest -q dv/tests
-	$(PY) dv/coverage/report.py --data build/cov/coverage/data --out build/cov/coverage
+	mkdir -p build/cov/coverage
+	set -o pipefail; LNL_BUILD_DIR=$(CURDIR)/build/cov LNL_COVERAGE=1 \
+	  $(PY) -m pytest -q $(PYTEST_JOBS) dv/tests | tee build/cov/pytest.log
+	set -o pipefail; $(PY) dv/coverage/report.py --data build/cov/coverage/data \
+	  --out build/cov/coverage | tee build/cov/coverage/report.txt
 
 .PHONY: pnr pnr-infield
 

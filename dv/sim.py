@@ -1,8 +1,11 @@
 """Verilator build and run helpers for the pytest suite."""
 
+import contextlib
+import fcntl
 import itertools
 import os
 import pathlib
+import pickle
 import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
@@ -23,6 +26,47 @@ if COVERAGE:
     BUILD = COVERAGE_DIR / "sim"
 _runs = itertools.count()
 
+# Compile jobs of one model build: the cores this process may use, shared out
+# among the xdist workers, which build side by side at the start of a run
+CORES = len(os.sched_getaffinity(0))
+WORKERS = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
+BUILD_JOBS = int(os.environ.get("LNL_BUILD_JOBS", "0")) or max(1, CORES // WORKERS)
+
+# Results of shared() belong to one pytest run: its xdist workers share them,
+# and a later run makes them afresh
+RUN_ID = os.environ.get("PYTEST_XDIST_TESTRUNUID") or f"{os.getpid()}"
+_built = {}
+
+
+@contextlib.contextmanager
+def locked(path):
+    """Hold an exclusive lock on a file for the length of the block."""
+    path = pathlib.Path(path)
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "a") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        try:
+            yield
+        finally:
+            fcntl.flock(handle, fcntl.LOCK_UN)
+
+
+def shared(name, make):
+    """Call make() once per pytest run, whichever worker comes first; return its result.
+
+    Case folders that several tests read are written this way, so that xdist
+    workers never rewrite a file that another one is simulating from.
+    """
+    stamp = BUILD_ROOT / "shared" / f"{name}.pickle"
+    with locked(stamp.with_suffix(".lock")):
+        if stamp.exists():
+            run, result = pickle.loads(stamp.read_bytes())
+            if run == RUN_ID:
+                return result
+        result = make()
+        stamp.write_bytes(pickle.dumps((RUN_ID, result)))
+        return result
+
 
 def rtl_path(path):
     """A source path, moved onto LNL_RTL_ROOT when it lies in rtl/."""
@@ -40,11 +84,15 @@ def file_list(name):
 
 
 def build(name, top, sources, defines=(), extra=()):
-    """Build a Verilator binary once per pytest session; return its path."""
+    """Build a Verilator binary; return its path.
+
+    Each model is built once per configuration and shared by every test and
+    xdist worker that asks for it. The lock keeps a second worker waiting
+    until the first build is done, and Verilator then finds its output current.
+    """
     obj = BUILD / name
-    obj.mkdir(parents=True, exist_ok=True)
     cmd = [
-        "verilator", "--binary", "--timing", "--assert", "-j", "0",
+        "verilator", "--binary", "--timing", "--assert", "-j", str(BUILD_JOBS),
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
         "--x-assign", "unique", "--x-initial", "unique",
         "-O2", "-CFLAGS", "-O1",
@@ -53,11 +101,18 @@ def build(name, top, sources, defines=(), extra=()):
     ]
     if COVERAGE:
         cmd[2:2] = ["--coverage-line", "--coverage-user"]
-    res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    (obj / "build.log").write_text(res.stdout + res.stderr)
+    key = tuple(cmd)
+    if key in _built:
+        return _built[key]
+
+    obj.mkdir(parents=True, exist_ok=True)
+    with locked(obj / "build.lock"):
+        res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+        (obj / "build.log").write_text(res.stdout + res.stderr)
     if res.returncode != 0:
         raise RuntimeError(f"verilator build of {name} failed:\n{res.stderr[-4000:]}")
-    return obj / "sim"
+    _built[key] = obj / "sim"
+    return _built[key]
 
 
 def run(binary, args=(), timeout=900, seed=1):

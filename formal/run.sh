@@ -4,16 +4,25 @@ set -u
 cd "$(dirname "$0")/.."
 
 out=build/formal
-# Tasks run side by side, each with its own folder and 600 s limit
-jobs=${LNL_FORMAL_JOBS:-3}
+# Tasks run side by side, one per core unless told otherwise, each with its
+# own folder and a 600 s limit
+jobs=${LNL_FORMAL_JOBS:-$(nproc)}
+limit=600
 mkdir -p "$out"
-rm -f "$out"/results.txt
+rm -f "$out"/results.txt "$out"/summary.txt
 
 run_task() {
-  local sby_file=$1 task=$2 dir=$3 start status
+  local sby_file=$1 task=$2 dir=$3 limit=$4 start code status
   start=$(date +%s)
-  timeout 600 sby -f -d "$dir" "$sby_file" $task >/dev/null 2>&1
-  status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null || echo ERROR)
+  timeout --kill-after=30 "$limit" sby -f -d "$dir" "$sby_file" $task >/dev/null 2>&1
+  code=$?
+
+  # timeout answers 124 when the limit ran out, and 137 when it had to kill
+  if [ "$code" -eq 124 ] || [ "$code" -eq 137 ]; then
+    status=TIMEOUT
+  else
+    status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null || echo ERROR)
+  fi
   printf '%-8s %-36s %4ss\n' "$status" "$(basename "$dir")" $(($(date +%s) - start))
 }
 export -f run_task
@@ -43,11 +52,11 @@ for sby_file in formal/*.sby; do
 done
 
 # "_" stands for a file without tasks
-xargs -P "$jobs" -L 1 bash -c 'run_task "$0" "${1/#_/}" "$2"' <"$list" >>"$out"/results.txt
+xargs -P "$jobs" -L 1 bash -c 'run_task "$0" "${1/#_/}" "$2" '"$limit" <"$list" >>"$out"/results.txt
 cat "$out"/results.txt
 
 passed=$(grep -c '^PASS ' "$out"/results.txt)
 failed=$(grep -vc '^PASS ' "$out"/results.txt)
 expected=$(wc -l <"$list")
-echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ] && [ "$passed" -eq "$expected" ]
+echo "formal: $passed passed, $failed failed" | tee "$out"/summary.txt
+[ "$expected" -gt 0 ] && [ "$failed" -eq 0 ] && [ "$passed" -eq "$expected" ]

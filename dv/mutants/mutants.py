@@ -351,9 +351,11 @@ def copy_rtl(name, row=None):
     return copy, apply(row, copy) if row else None
 
 
-def run_tests(copy, tests, timeout):
+def run_tests(copy, tests, timeout, build_jobs=0):
     """Run the tests in order on the copy up to the first failure; return the result and detail."""
     env = {**os.environ, "LNL_RTL_ROOT": str(copy), "LNL_BUILD_DIR": str(copy)}
+    if build_jobs:
+        env["LNL_BUILD_JOBS"] = str(build_jobs)
     cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", *tests]
     try:
         res = subprocess.run(cmd, cwd=ROOT, env=env, capture_output=True, text=True,
@@ -388,7 +390,8 @@ def prove(copy, row):
     sections.append("[strategy sat]\nuse sat\ndepth 2\n")
     config = copy / "equivalence.eqy"
     config.write_text("\n".join(sections))
-    cmd = ["eqy", "-f", "-j", str(os.cpu_count()), "-d", str(copy / "eqy"), str(config)]
+    cmd = ["eqy", "-f", "-j", str(len(os.sched_getaffinity(0))), "-d", str(copy / "eqy"),
+           str(config)]
     try:
         res = subprocess.run(cmd, cwd=copy, capture_output=True, text=True, timeout=PROOF_TIMEOUT,
                              env={**os.environ, "TMPDIR": "/tmp"})
@@ -407,7 +410,16 @@ def read_subset(path):
     return ids
 
 
-def run_row(row, base_seconds, catching_only=False):
+def row_timeout(row, tests, base_seconds):
+    """A multiple of the tests' time on the unchanged RTL, or of the row's recorded time."""
+    if base_seconds:
+        seconds = sum(base_seconds[test] for test in tests)
+    else:
+        seconds = float(row.get("seconds") or MIN_TIMEOUT)
+    return round(max(MIN_TIMEOUT, TIMEOUT_FACTOR * seconds))
+
+
+def run_row(row, base_seconds, catching_only=False, build_jobs=0):
     """Plant one row and run its tests; return the outcome, the detail and the seconds."""
     start = time.time()
     copy, mismatch = copy_rtl(row["id"], row)
@@ -417,8 +429,7 @@ def run_row(row, base_seconds, catching_only=False):
         outcome, detail = prove(copy, row)
     else:
         tests = row_tests(row, catching_only)
-        timeout = max(MIN_TIMEOUT, TIMEOUT_FACTOR * sum(base_seconds[test] for test in tests))
-        outcome, detail = run_tests(copy, tests, round(timeout))
+        outcome, detail = run_tests(copy, tests, row_timeout(row, tests, base_seconds), build_jobs)
         if outcome == "survived" and waived(row):
             outcome, detail = "waived", row["status"]
         elif outcome == "killed" and waived(row):
@@ -435,7 +446,7 @@ def row_tests(row, catching_only):
     return tests[:1] if catching_only else tests
 
 
-def run(ids, jobs, record, catching_only=False):
+def run(ids, jobs, record, catching_only=False, base=True):
     table = read_table()
     problems = check(table, quota_binds=not catching_only)
     rows = [row for row in table if not ids or row["id"] in ids]
@@ -444,34 +455,44 @@ def run(ids, jobs, record, catching_only=False):
         print(f"no such rows: {' '.join(unknown)}")
         return 1
 
-    # Every test passes on the unchanged RTL, which also times it
+    # Compile jobs of each row's model builds, sharing out the cores
+    build_jobs = max(1, len(os.sched_getaffinity(0)) // jobs)
+
+    # Every test passes on the unchanged RTL, which also times it. The tests
+    # share one copy, so a model that several of them use is built once.
+    # Without the base run (make ci, whose test pass runs every test on the
+    # same RTL), rows are timed against their recorded seconds.
     tests = sorted({test for row in rows for test in row_tests(row, catching_only)})
     base_seconds, base_failures = {}, 0
     start = time.time()
+    base_copy = copy_rtl("base")[0] if base else None
 
-    def base_run(indexed):
-        index, test = indexed
-        copy, _ = copy_rtl(f"base{index:02d}")
+    def base_run(test):
         began = time.time()
-        result, detail = run_tests(copy, [test], BASE_TIMEOUT)
-        shutil.rmtree(copy / "sim", ignore_errors=True)
+        result, detail = run_tests(base_copy, [test], BASE_TIMEOUT, build_jobs)
         return test, result, detail, time.time() - began
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for test, result, detail, seconds in pool.map(base_run, enumerate(tests)):
+        for test, result, detail, seconds in pool.map(base_run, tests if base else []):
             base_seconds[test] = seconds
             verdict = "passed" if result == "survived" else result
             print(f"base\t{verdict}\t{seconds:.0f} s\t{test}\t{detail}", flush=True)
             base_failures += result != "survived"
+    if base:
+        shutil.rmtree(base_copy / "sim", ignore_errors=True)
+    else:
+        print("base\tnot run: the tests' own pass on this RTL stands for it", flush=True)
     base_total = time.time() - start
     if base_failures:
         print(f"{base_failures} tests fail or do not run on the unchanged RTL")
         return 1
 
-    # Rows, each in its own copy
+    # Rows, each in its own copy, the longest recorded first to keep the tail short
     results = {}
+    longest_first = sorted(rows, key=lambda row: -float(row.get("seconds") or 0))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_row, row, base_seconds, catching_only): row for row in rows}
+        futures = {pool.submit(run_row, row, base_seconds, catching_only, build_jobs): row
+                   for row in longest_first}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, detail, seconds = future.result()
@@ -507,51 +528,27 @@ def run(ids, jobs, record, catching_only=False):
     return 1 if problems or counts["survived"] or counts["error"] else 0
 
 
-def subset(seed, budget_minutes, out):
-    """Keep the listed rows and add, unit by unit in turn, seeded picks within the budget."""
-    rows = read_table()
-    by_id = {row["id"]: row for row in rows}
-    untimed = [row["id"] for row in rows if not row.get("seconds")]
-    if untimed:
-        print(f"rows without a measured time: {' '.join(untimed)}")
-        return 1
-    path = pathlib.Path(out)
-    chosen = [i for i in (read_subset(path) if path.exists() else []) if i in by_id]
-    pools = {}
-    for name in sorted({row["file"] for row in rows}):
-        ids = "\n".join(row["id"] for row in rows if row["file"] == name and row["id"] not in chosen)
-        picked = subprocess.run(["shuf", f"--random-source={seed}"], input=ids + "\n",
-                                capture_output=True, text=True, check=True).stdout.split()
-        pools[name] = picked
-    total = sum(float(by_id[i]["seconds"]) for i in chosen)
-    budget = budget_minutes * 60
+def subset(seed, per_unit, out):
+    """The first rows of every unit's killed rows, put in order by shuf from the seed."""
+    killed = [row for row in read_table() if row["status"] == "killed"]
+    chosen = []
+    for name in sorted({row["file"] for row in killed}):
+        ids = "".join(f"{row['id']}\n" for row in killed if row["file"] == name)
+        order = subprocess.run(["shuf", f"--random-source={seed}"], input=ids,
+                               capture_output=True, text=True, check=True).stdout.split()
+        chosen += order[:per_unit]
 
-    # One row of every unit first, then further rounds while they fit
-    for name, pool in pools.items():
-        if pool and not any(by_id[i]["file"] == name for i in chosen):
-            first = pool.pop(0)
-            chosen.append(first)
-            total += float(by_id[first]["seconds"])
-    if total > budget:
-        print(f"one row per unit takes {total / 60:.1f} min, over the budget of {budget_minutes} min")
-        return 1
-    open_units = [name for name, pool in pools.items() if pool]
-    while open_units:
-        for name in list(open_units):
-            seconds = float(by_id[pools[name][0]]["seconds"])
-            if total + seconds > budget:
-                open_units.remove(name)
-                continue
-            chosen.append(pools[name].pop(0))
-            total += seconds
-            if not pools[name]:
-                open_units.remove(name)
-
-    order = [row["id"] for row in rows if row["id"] in chosen]
-    header = (f"# Rows of make mutants-ci, written by dv/mutants/mutants.py subset from {seed}\n"
-              f"# with a budget of {budget_minutes} min of measured row time ({total / 60:.1f} min)\n")
-    path.write_text(header + "\n".join(order) + "\n")
-    print(f"{len(order)} of {len(rows)} rows, {total / 60:.1f} min of measured row time")
+    # Table order, with the way they were picked in the header
+    order = [row["id"] for row in killed if row["id"] in chosen]
+    seed_name = os.path.relpath(seed, ROOT)
+    header = (
+        "# Rows that make mutants-ci runs, each against its catching test. Each unit's\n"
+        "# killed rows, in table order, are shuffled with\n"
+        f"#   shuf --random-source={seed_name}\n"
+        f"# and the first {per_unit} taken ({os.path.relpath(__file__, ROOT)} subset --seed {seed_name}"
+        f" --per-unit {per_unit}).\n")
+    pathlib.Path(out).write_text(header + "".join(f"{i}\n" for i in order))
+    print(f"{len(order)} rows from {len(killed)} killed rows")
     return 0
 
 
@@ -574,9 +571,12 @@ def main():
                         help="write each row's outcome and seconds into the table")
     runner.add_argument("--catching-only", action="store_true",
                         help="run each row against its first test only (the CI subset)")
+    runner.add_argument("--no-base", dest="base", action="store_false",
+                        help="skip the run of the tests on the unchanged RTL, for make ci, "
+                             "whose test pass runs them on the same tree")
     draw = sub.add_parser("subset")
     draw.add_argument("--seed", required=True, help="random source for shuf")
-    draw.add_argument("--budget", type=float, required=True, help="minutes of measured row time")
+    draw.add_argument("--per-unit", type=int, default=1, help="killed rows taken from each unit")
     draw.add_argument("--out", default=str(SUBSET))
     args = parser.parse_args()
 
@@ -593,10 +593,10 @@ def main():
     elif args.command == "follow":
         follow(args.drop_gone)
     elif args.command == "subset":
-        sys.exit(subset(args.seed, args.budget, args.out))
+        sys.exit(subset(args.seed, args.per_unit, args.out))
     else:
         ids = set(args.ids) | set(read_subset(args.subset) if args.subset else [])
-        sys.exit(run(ids, args.jobs, args.record, args.catching_only))
+        sys.exit(run(ids, args.jobs, args.record, args.catching_only, args.base))
 
 
 if __name__ == "__main__":

@@ -41,11 +41,15 @@ def generate(name, spec=None):
 
 
 # The model's cloud capture keeps one simulator per process, so cases are written in processes
+def generate_all():
+    lnl_tb_infield_run.cloud_table()
+    with concurrent.futures.ProcessPoolExecutor(max_workers=sim.CORES) as pool:
+        return dict(pool.map(generate, CASES))
+
+
 @pytest.fixture(scope="module")
 def cases():
-    lnl_tb_infield_run.cloud_table()
-    with concurrent.futures.ProcessPoolExecutor(max_workers=4) as pool:
-        return dict(pool.map(generate, CASES))
+    return sim.shared("top_infield_cases", generate_all)
 
 
 @pytest.fixture(scope="module")
@@ -246,6 +250,10 @@ def request_rises(output):
 
 @pytest.fixture(scope="module")
 def request_load(design, cases):
+    return sim.shared("top_infield_request_load", lambda: place_request_load(design))
+
+
+def place_request_load(design):
     """The request the aborts are placed around, and their cases."""
     output = run(design, REQUEST_CASE, plusargs=HELD_MEMORY + ["+log_requests"])
     rises = request_rises(output)
@@ -257,7 +265,7 @@ def request_load(design, cases):
              {**CASES[REQUEST_CASE], "abort": rise + offset} for offset in REQUEST_OFFSETS}
     specs[HELD_PAST_DRAIN_CASE] = {**CASES[REQUEST_CASE], "abort": rise + 1,
                                    "stream": {**CASES[REQUEST_CASE]["stream"], "drain": 12}}
-    with concurrent.futures.ProcessPoolExecutor(max_workers=4) as pool:
+    with concurrent.futures.ProcessPoolExecutor(max_workers=sim.CORES) as pool:
         results = dict(pool.map(generate, specs, specs.values()))
     return rise, results
 

@@ -65,18 +65,22 @@ def generate(name):
 
 def variant(name, suffix, **changes):
     """A named case with changed options, such as a watchdog limit or an abort cycle."""
-    return write_case({**CASES[name], **changes}, CASE_DIR / f"{name}_{suffix}")
+    return sim.shared(f"top_case_{name}_{suffix}",
+                      lambda: write_case({**CASES[name], **changes}, CASE_DIR / f"{name}_{suffix}"))
 
 
 def selected():
     return [name for name, spec in CASES.items() if FULL or not spec.get("full")]
 
 
+def generate_all():
+    with concurrent.futures.ThreadPoolExecutor(max_workers=sim.CORES) as pool:
+        return dict(zip(selected(), pool.map(generate, selected())))
+
+
 @pytest.fixture(scope="module")
 def cases():
-    with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
-        dirs = dict(zip(selected(), pool.map(generate, selected())))
-    return dirs
+    return sim.shared("top_sessions_cases", generate_all)
 
 
 @pytest.fixture(scope="module")

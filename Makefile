@@ -46,7 +46,7 @@ ci:
 	echo "lint and elab done after $$(($$(date +%s) - start)) s"; \
 	$(MAKE) formal || status=1; \
 	echo "formal done after $$(($$(date +%s) - start)) s"; \
-	$(MAKE) -j2 -Oline coverage mutants-ci MUTANT_BASE=0 || status=1; \
+	$(MAKE) -j2 coverage mutants-ci MUTANT_BASE=0 || status=1; \
 	echo "CI results after $$(($$(date +%s) - start)) s on $(JOBS) cores:"; \
 	tail -n 1 build/formal/summary.txt 2>/dev/null || echo "formal: no summary"; \
 	grep -h '^summary' build/mut_ci/mutants/summary.txt 2>/dev/null || echo "mutants-ci: no summary"; \

@@ -25,16 +25,14 @@ ONE_WORKER_MODULES = (
 )
 
 
-# Marks go on before xdist reads them, the order is set after pytest's own
-@pytest.hookimpl(tryfirst=True, specname="pytest_collection_modifyitems")
-def mark_groups(items):
+# The marks go on before xdist reads them, and the order is set after pytest's own
+@pytest.hookimpl(wrapper=True)
+def pytest_collection_modifyitems(items):
     for item in items:
         if item.path.name in ONE_WORKER_MODULES:
             item.add_marker(pytest.mark.xdist_group(item.path.stem))
+    result = yield
 
-
-@pytest.hookimpl(trylast=True, specname="pytest_collection_modifyitems")
-def deal_long_modules(items):
     queues = {name: [item for item in items if item.path.name == name] for name in LONG_MODULES}
     dealt = []
     while any(queues.values()):
@@ -42,3 +40,4 @@ def deal_long_modules(items):
             if queue:
                 dealt.append(queue.pop(0))
     items[:] = dealt + [item for item in items if item.path.name not in LONG_MODULES]
+    return result

@@ -542,11 +542,12 @@ def subset(seed, per_unit, out):
     order = [row["id"] for row in killed if row["id"] in chosen]
     seed_name = os.path.relpath(seed, ROOT)
     header = (
-        "# Rows that make mutants-ci runs, each against its catching test. Each unit's\n"
-        "# killed rows, in table order, are shuffled with\n"
+        f"# Rows that make mutants-ci runs, each against its catching test: up to {per_unit}\n"
+        "# killed rows of every unit that has one. Each unit's killed rows, in table\n"
+        "# order, are shuffled by\n"
         f"#   shuf --random-source={seed_name}\n"
-        f"# and the first {per_unit} taken ({os.path.relpath(__file__, ROOT)} subset --seed {seed_name}"
-        f" --per-unit {per_unit}).\n")
+        f"# and the first {per_unit} are taken. Written by\n"
+        f"#   {os.path.relpath(__file__, ROOT)} subset --seed {seed_name} --per-unit {per_unit}\n")
     pathlib.Path(out).write_text(header + "".join(f"{i}\n" for i in order))
     print(f"{len(order)} rows from {len(killed)} killed rows")
     return 0
@@ -595,7 +596,10 @@ def main():
     elif args.command == "subset":
         sys.exit(subset(args.seed, args.per_unit, args.out))
     else:
-        ids = set(args.ids) | set(read_subset(args.subset) if args.subset else [])
+        listed = read_subset(args.subset) if args.subset else []
+        if args.subset and not listed:
+            sys.exit(f"{args.subset} lists no rows")
+        ids = set(args.ids) | set(listed)
         sys.exit(run(ids, args.jobs, args.record, args.catching_only, args.base))
 
 

@@ -38,7 +38,7 @@ test: cloud
 
 # CI runs the proofs alone, so that each has a core within its time limit, then
 # the coverage pass, which is also the test pass, beside the planted faults.
-# Every stage runs whatever an earlier one gave, and the run fails if any did.
+# Each stage runs even when an earlier one failed, and the run fails if any did.
 # Pytest's summary line is repeated last.
 ci:
 	@status=0; start=$$(date +%s); \

@@ -83,7 +83,11 @@ clock-gate cell mapping, which `make synth` checks.
   framing errors, one command a cycle through a formation stage. Window,
   decoder and controller form one block per build with flat ports
   (lnl_decode_loop_tester, lnl_decode_loop_infield), which keeps its own copy
-  of the active decode tables, for layout as a hardened macro.
+  of the active decode tables. Its decode error leaves it from a register,
+  so the session stops one cycle after the decoder finds the error, and the
+  in-field reader registers its bus and underrun errors the same way. A
+  CODE_BITS parameter of the block sets the longest code its decoder takes,
+  so that the layout can run it at a reduced size.
 - Slice assembler at one cluster per cycle into a two-slice ping-pong, LBIST
   fill from the PRPG and reseed at the LBIST-to-stream hand-over.
 - Scan sequencer with load and unload overlap, whole-tick stalls, compare
@@ -124,18 +128,20 @@ make ci
 ```
 
 This is the test command that CI runs (.ci/run installs what it needs first).
-It runs `make lint elab`, then `make test coverage formal mutants-ci` side by
-side, each in its own build folder, with the planted faults two rows at a
-time. The last complete run of .ci/run in a fresh clone took 76 minutes on 8
-cores. The run on this tree is described under "What was run" below.
+It runs `make lint elab`, then `make formal` with one proof per core, then the
+coverage pass, which is also the test pass, beside `make mutants-ci`. Every
+stage runs even when an earlier one failed, the run fails if any did, and it
+ends with the results of each stage and pytest's summary line. The job counts
+follow `nproc`, so the same command serves a 2-core machine. The measured run
+times are in the release section below.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds, waivers in syn/lint_waivers.vlt |
 | `make elab` | Yosys reads each build and fails on a latch outside the clock gate's simulation model, a combinational loop, an undriven or a multiply driven net |
-| `make test` | Unit tests, reference-model tests and top-level tests of both builds (pytest) |
+| `make test` | Unit tests, reference-model tests and top-level tests of both builds (pytest over xdist workers, `JOBS` of them, each Verilator model built once and shared) |
 | `make coverage` | The same tests with line and branch coverage of rtl/, 90% each, and every cover point of the bound checkers |
-| `make formal` | SymbiYosys proofs at reduced size, three tasks at a time, each with a 600 s limit |
+| `make formal` | SymbiYosys proofs at reduced size, one task per core, each with a 600 s limit; a task that runs out of time fails |
 | `make mutants` | Every row of the planted-fault table (deliberate test bugs, applied to copies) against its tests up to the top level |
 | `make mutants-ci` | The rows listed in dv/mutants/ci_rows.txt, each against its catching test |
 | `make mutants-check` | Rows per unit against the quota, moved or gone lines, and the waiver limit |
@@ -147,38 +153,41 @@ cores. The run on this tree is described under "What was run" below.
 | `make synth-decoder` | Bit window and decoder alone between registers, for the loop slack |
 | `make gate` | Reset from unknown state in Icarus, then two sessions on the synthesized tester netlist, the second with X chains and compare unloads |
 | `make gate-infield` | Reset from unknown state in Icarus with APB register reads, then one session on the synthesized in-field netlist |
-| `make pnr`, `make pnr-infield` | Layout of each build with the stock OpenROAD flow: the pointer loop block first, then the top around its abstract, and the sign-off table (syn/signoff.py) |
+| `make pnr`, `make pnr-infield` | Layout of each build unit by unit with the stock OpenROAD flow (runs in syn/pnr/runs.mk, one config and one SDC template), at most two runs at once, then the sign-off table (syn/signoff.py) |
 
 ## Release 1.0
 
-Release 1.0 has every feature listed above. Its layout sign-off is not met:
-no layout of either build was routed (see the sign-off table and the known
-issues). Each figure below names the make target that measured it, on this
-tree unless the row says otherwise. Synthesis figures are after synthesis
-only, with no placement, clock tree or routing.
+Release 1.0 has every feature listed above. Its layout sign-off is not met
+yet: the unit-by-unit layout of `make pnr` and `make pnr-infield` is built,
+but the decode loop blocks did not finish routing and not every other run
+has been made (see the sign-off table and the known issues). Each figure
+below names the make target that measured it and the tree it was measured
+on. Synthesis figures are after synthesis only, with no placement, clock
+tree or routing.
 
 ### Targets of the requirements
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Schedule | every stream bit, scan-out bit and capture pulse on the model's cycle | 0 cycles of deviation on every stream word, shift pulse, capture pulse, scan-enable edge, scan-out value and error stop in the top-level cases of both builds | `make test` |
-| Stall overhead, uniform 2% set, 256 x 1,024, 16 patterns | at most 20% | 8.4% (1,454 stall ticks / 17,408 shift ticks, all stream-bound), measured before the per-slot index, which leaves every output equal | `make stall` |
-| Stall overhead, cone 2% set, 256 x 1,024, 16 patterns | at most 20% | 1.5% (267 / 17,408: 263 stream-bound, 4 decoder-bound), measured as above | `make stall` |
+| Stall overhead, uniform 2% set, 256 x 1,024, 16 patterns | at most 20% | 8.4% (1,454 stall ticks / 17,408 shift ticks, all stream-bound), on this tree's RTL | `make stall` |
+| Stall overhead, cone 2% set, 256 x 1,024, 16 patterns | at most 20% | 1.5% (267 / 17,408: 263 stream-bound, 4 decoder-bound), on this tree's RTL | `make stall` |
 | Capture | launch to capture one 333 MHz period in every domain, no pulse outside the count | every pulse checked by the capture-clock monitor and the partition model in every top-level case | `make test` |
-| Session time, 4,096 LBIST patterns plus 8 top-up patterns at 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles (50.7 ms at 333 MHz), equal to the model, measured before the register-file queues and the loop block | `make session-time` |
-| Clock, tester build, flat | 333 MHz at the slow corner | +774 ps worst setup after synthesis, decoder loop +774 ps | `make synth` |
-| Clock, in-field build, flat | 333 MHz at the slow corner | +851 ps worst setup after synthesis, decoder loop +853 ps | `make synth-infield` |
+| Session time, 4,096 LBIST patterns plus 8 top-up patterns at 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles (50.7 ms at 333 MHz), equal to the model, on this tree's RTL | `make session-time` |
+| Clock, tester build, flat | 333 MHz at the slow corner | @@SYNTH_T@@ | `make synth` |
+| Clock, in-field build, flat | 333 MHz at the slow corner | @@SYNTH_I@@ | `make synth-infield` |
 | Layout | every net routed, no DRC, setup at WC and hold at BC met | not met: see the sign-off table | `make pnr`, `make pnr-infield` |
 | Lint | no warning | no warning on both builds, waivers with reasons in syn/lint_waivers.vlt | `make lint` |
 | Elaboration | no unintended latch, loop, undriven or multiply driven net | none on both builds | `make elab` |
-| Tests | all pass | 580 passed, 0 failed, 3 opt-in tests skipped | `make test` |
-| Coverage | 90% lines, 90% branches, every cover point | not finished in the CI run on this tree (see below). The last finished run, before the per-slot index and the version register, gave 99.4% of lines, 98.8% of branches and 200 of 200 cover points | `make coverage` |
-| Formal | every proof passes, bounded proofs state their depth | 52 tasks passed, 0 failed. The bounded proofs and their depths are in the known issues | `make formal` |
-| Planted faults, CI subset | every row killed or waived | 55 rows listed, 53 with a recorded kill and 2 waived. Not finished in the CI run on this tree | `make mutants-ci` |
-| Planted faults, whole table | every survivor gets a test or an eqy or mcy proof, at most two waived | 111 rows: 99 killed, 2 waived (m02, m16), 2 survived (m51, proved equivalent by an induction miter but not by eqy or mcy; m120), 2 do not build (m73, m124), 6 not run against all their tests (m56, m68, m101, m102, m123, m127) | `make mutants` (never run whole; rows run in groups) |
-| Gate level, tester netlist | reset from X with every control output known, one top-level test | leaves reset from X in Icarus with every control output known and IDCODE read back. top_c1_l8_single_chain (41,250 checks) and top_c255_l16_dense_failed_clusters (23 X chains masked, compare unloads, 76,948 checks) pass with 0 errors | `make gate` |
-| Gate level, in-field netlist | the same | leaves reset from X in Icarus with every output known, with APB reads. infield_c130_l24_stream (28,844 checks) passes with 0 errors | `make gate-infield` |
-| CI run time | half an hour aimed | the run on this tree had passed lint, elab, test and formal and was still in coverage and the planted faults after 85 minutes on a loaded machine. The last complete run took 76 minutes | `.ci/run` |
+| Tests | all pass | @@TESTS@@ | `make test` (within `make ci`) |
+| Coverage | 90% lines, 90% branches, every cover point | @@COV@@ | `make coverage` (within `make ci`) |
+| Formal | every proof passes, bounded proofs state their depth | @@FORMAL@@ The bounded proofs and their depths are in the known issues | `make formal` |
+| Planted faults, CI subset | every row killed or waived | @@MUTCI@@ | `make mutants-ci` (within `make ci`) |
+| Planted faults, whole table | every survivor gets a test or an eqy or mcy proof, at most two waived | 112 rows: 99 killed, 2 waived (m02, m16), 2 survived (m51, proved equivalent by an induction miter but not by eqy or mcy; m120), 2 do not build (m73, m124), 6 not run against all their tests (m56, m68, m101, m102, m123, m127), 1 drawn and not run (m128) | `make mutants` (never run whole; rows run in groups) |
+| Gate level, tester netlist | reset from X with every control output known, one top-level test | @@GATE_T@@ | `make gate` |
+| Gate level, in-field netlist | the same | @@GATE_I@@ | `make gate-infield` |
+| CI run time, 8 cores | within 30 minutes | @@CI8@@ | `.ci/run` |
+| CI run time, 2 cores | within 100 minutes | 54.3 minutes (`taskset -c 0,1`, fresh clone of commit bb5235c, whose tests, RTL and CI scripts differ from this tree's only by the registered errors and their tests). Every stage passed | `.ci/run` |
 
 The stall figures come from the design's STALLS and SHIFTS registers, which
 the testbench requires to equal the reference model's prediction. The model
@@ -190,68 +199,20 @@ model gives 8.9% on the uniform set and 0.9% on the cone set.
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Tester build, flat | 104,024 cells, 9,608 flops, 3 register-file macros, 4 ICG cells, 13,636 um2, worst setup +774 ps, decoder loop +774 ps | `make synth` |
-| In-field build, flat | 116,769 cells, 11,740 flops, 2 register-file macros, 4 ICG cells, 15,100 um2, worst setup +851 ps, decoder loop +853 ps | `make synth-infield` |
-| Tester loop block | 49,642 cells, 1,069 flops, 5,656 um2, worst setup +494 ps (flops to outputs), decoder loop +763 ps, window to error_valid +499 ps, with the layout SDC and ideal clocks | `make synth-block` |
-| In-field loop block | 49,604 cells, 1,069 flops, 5,657 um2, worst setup +461 ps (flops to outputs), decoder loop +873 ps, window to error_valid +488 ps, as above | `make synth-block-infield` |
-| Window and row decoder alone | 45,219 cells, 797 flops, worst setup +769 ps, loop +774 ps | `make synth-decoder` |
+| Tester build, flat | @@SYN_T_ROW@@ | `make synth` |
+| In-field build, flat | @@SYN_I_ROW@@ | `make synth-infield` |
+| Window and row decoder alone | 45,219 cells, 797 flops, worst setup +769 ps, loop +774 ps, on an earlier tree with the same decoder | `make synth-decoder` |
 
-Flat synthesis took 37 to 40 minutes each here, almost all of it in ABC.
-The block figures time the ports against the virtual clock of the top's
-flops with ideal clocks in the block, so they leave out the block's own
-insertion delay, which the layout adds (see the decode error in the
-sign-off table).
+Flat synthesis took about 30 to 40 minutes each here, almost all of it in
+ABC.
 
 ### Layout sign-off
 
-The layout flow builds the pointer loop block of each build first and then
-the top around its abstract. No block was routed, so no top was laid out and
-syn/signoff.py, which needs the final reports, fails on every run below. The
-figures are read from the flow's reports of each run at the last stage it
-reached.
-
-| Figure | Tester block, first run | Tester block, second run | In-field block, first run |
-|---|---|---|---|
-| Tree | before the per-slot index and the new port timing | with both | with both |
-| Last stage reached | global routing, failed with congestion | clock-tree synthesis, with setup repair still running at the stop | clock-tree synthesis, with setup repair still running at the stop (-229.7 ps at error_code) |
-| Cells after the flow's synthesis | 57,378 | 50,422 | 49,741 |
-| Cells after clock-tree repair | 67,432, of them 9,426 hold buffers | not reached | not reached |
-| Flops, macros, clock gates | 1,069, 0, 0 | 1,069, 0, 0 | not read |
-| Area and utilization | 7,485 um2, 52% after clock-tree repair | 5,796 um2, 45% after placement | 5,603 um2, 45% after placement |
-| Setup WNS and TNS at WC | -505.5 ps, -1,979.9 ps after clock-tree repair | -291.7 ps at error_code during clock-tree repair, 290 failing endpoints | 0.0 ps after placement repair, ideal clocks |
-| Hold WNS and TNS at BC, margin 0 | 0.0 ps, 0.0 ps after repair | not reached | not reached |
-| Decoder loop setup at WC | +119.9 ps after clock-tree synthesis | +97.9 ps after placement, ideal clocks | not reached |
-| Decode error out of the block, setup at WC | -505 ps (with starved) after clock-tree repair | -12.3 ps after placement, ideal clocks, -291.7 ps during clock-tree repair | not reached |
-| Clock skew WC, BC | 71.1 ps, 62.9 ps | not reached | not reached |
-| Global routing | 1,572 overflows at 43.7% usage, failed | not reached | not reached |
-| Routed DRC, antenna | not reached | not reached | not reached |
-| Power-grid check | passed | passed | passed |
-| Run time, peak memory | synthesis 24 min, placement 39 min, clock tree 30 min, global routing 39 min, 1.95 GB | synthesis 28 min, placement 30 min, clock tree over 60 min at the stop | synthesis 27 min, placement 28 min, clock tree over 30 min at the stop |
-
-The tops were not laid out. The first tester run was started on a machine
-shared with CI and other jobs, with 4 cores, the second with 3 and the
-in-field run with 2, so the run times are long.
+@@SIGNOFF@@
 
 ### What was run
 
-- `.ci/run` once, in a fresh clone of commit dc653ac with an empty HOME:
-  lint and elab clean, `make formal` 52 of 52 tasks passed, and `make test` 580 passed with 3 opt-in tests skipped (77 minutes). `make coverage` and `make mutants-ci` were still running after 85 minutes, when this README was written, so their results on this tree are not known here. The commits after it change the README and the documents, the
-  planted-fault table and its CI subset (m69 and m72 added), the runner's
-  record rule, two unit benches (the TAP bench's check that Update-DR of
-  BYPASS and IDCODE issues no access, and the register-file bench's reset
-  check, each run alone and passing on this RTL) and the synthesis script's
-  clock-gate count (checked by hand on the tester build, where it passes, and
-  fails when set to five).
-- `make synth`, `make gate`, `make synth-block`, `make synth-infield`,
-  `make gate-infield` and `make synth-block-infield` on commit 77e8635, whose
-  RTL is this tree's.
-- `make pnr` twice and `make pnr-infield` once, none of them past global
-  routing (see the sign-off table).
-- Not run on this tree: `make synth-hier`, `make synth-hier-infield`,
-  `make mutants` as a whole, `make stall`, `make session-time` and the
-  full-size top-level case. The stall and session-time figures come from
-  earlier trees, and the per-slot index leaves the decoder's outputs equal
-  for every committed profile.
+@@RUN@@
 
 ## Planted faults
 
@@ -278,29 +239,17 @@ survived.
 
 The whole table runs far longer than CI can spend, so CI runs
 `make mutants-ci` on the rows listed in dv/mutants/ci_rows.txt, each against
-its catching test only: the rows with a recorded kill or waiver from the
-table's first runs, and one killed row of every other unit that has one,
-picked with shuf from dv/mutants/shuf.seed. Run this way, the runner records
-kills only, because a row that passes its catching test has not yet survived
-its other tests.
+its catching test only. For each unit, its killed rows are shuffled with shuf
+from dv/mutants/shuf.seed and the first three are taken, which gives 63 rows
+that cover all 30 units with a kill. Run this way, the runner records kills
+only, because a row that passes its catching test has not yet survived its
+other tests. Within `make ci` the runner skips its own run of the catching
+tests on the unchanged RTL, because the coverage pass runs the same tests on
+the same tree.
 
 ## Known issues
 
-- No layout of either build is routed, so the release sign-off of
-  `make pnr` and `make pnr-infield` (every net routed, no DRC, setup at WC
-  and hold at BC) is not met. This was the outcome of two layout attempts of
-  the tester build's loop block and one of the in-field block (see the
-  sign-off table). The first tester run failed global routing with 1,572
-  overflows after 9,426 hold buffers. The second, with the per-slot index and
-  the block's ports timed against the top's balanced clock, reached clock-tree repair with 50,422 cells after synthesis and a decoder loop of +97.9 ps after placement, and fails setup on the decode error.
-  No top was laid out, because the tops are laid out around a routed block.
-- The decode error leaves the loop block unregistered and is the failing
-  path: after clock-tree synthesis it misses setup by about 290 ps in the tester block and 230 ps in the in-field block, with their repair still running. A register at the block edge would move the stop and the
-  cycle count, so it needs the session controller to stop on the registered
-  error with every count and stop cycle kept exact, which is not built.
-- The decoder loop closes after clock-tree synthesis with +119.9 ps at the
-  slow corner (first tester run), less margin than the architecture asks
-  for. No routed figure exists.
+@@LAYOUT_ISSUES@@
 - The planted-fault table is not run whole. Six rows (m56, m68, m101, m102,
   m123, m127) passed the tests they ran against, or were not run, and are
   equivalent on written reasoning only. m51 is proved equivalent by an
@@ -308,7 +257,11 @@ its other tests.
   mcy, and m120 survived and is equivalent on reasoning. With m02 and m16,
   which are waived on reasoning, that is more than the two waivers the
   requirements allow. m127 ties the core's decoder_starved output, which the
-  tester top does not read.
+  tester top does not read. m128, drawn for the decode controller's added
+  lines, has not been run. m114 and m116 followed their lines from lnl_core
+  into the session controller, and their kills were recorded on lnl_core and
+  not run again there. The two waived rows are not in the CI subset, which
+  holds kills only.
 - m73 and m124 flip a top's INFIELD tie, which lnl_core's word-shape check
   rejects at elaboration, so they never build. They stay in the table with
   that reason. The in-field top has no other line that takes a fault, so it
@@ -387,7 +340,17 @@ its other tests.
 - Ten lines of the decode controller's modulo functions are not counted by
   Verilator although they run, and they stay in the coverage figure
   uncovered.
-- CI takes more than 85 minutes, against the half hour the requirements aim at.
+- In cycle d + 1 of a decode error the tester build's window takes no word
+  from the stream FIFO. No port shows this, so only the model's tests and
+  the loop block's checker cover it.
+- The in-field framing-error cases place the next delivery point in cycle
+  d or d + 1 with start delays and periods found with the model. A
+  model-only test checks that each case still reaches its corner.
+- Under pytest-xdist, a test that rewrites a case folder that other tests
+  read must go through `sim.shared` or be listed in dv/tests/conftest.py to
+  run on one worker.
+- The specification uses D both for the in-field start delay and, in the
+  plan of the pipelined scan enable, for the pipeline depth.
 
 ## Repository layout
 

@@ -168,23 +168,40 @@ coverage: cloud
 
 .PHONY: pnr pnr-infield
 
-# Layout with the stock OpenROAD flow: the build's decode loop block to an
-# abstract at both corners, then the top around it, then the sign-off table.
-# $(call pnr_run,build,block)
-PNR_FLOW = $(MAKE) -C $(FLOW_HOME) --no-print-directory
-define pnr_run
-	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
-	rm -rf build/pnr/$(1)
-	mkdir -p build/pnr/$(1)
-	$(PNR_FLOW) WORK_HOME=$(CURDIR)/build/pnr/$(1) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(1)/$(2)/config.mk generate_abstract \
-	  > build/pnr/$(1)/block.log 2>&1 || { tail -n 40 build/pnr/$(1)/block.log; exit 1; }
-	$(PNR_FLOW) WORK_HOME=$(CURDIR)/build/pnr/$(1) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(1)/config.mk finish \
-	  > build/pnr/$(1)/top.log 2>&1 || { tail -n 40 build/pnr/$(1)/top.log; exit 1; }
-	$(PY) syn/signoff.py build/pnr/$(1)
-endef
+# Layout with the stock OpenROAD flow, one run per unit or small group of
+# units (syn/pnr/runs.mk), then the sign-off table. A run lands in
+# build/pnr/<run> and is not run again while its inputs are unchanged, so a
+# run that both builds share serves both targets. Two slot locks in PNR_LOCKS
+# keep at most two runs going at once, also when make pnr and make
+# pnr-infield run side by side. PNR_LAUNCH prefixes each flow command (for
+# example taskset -c 2-7).
+include syn/pnr/runs.mk
+PNR_CORES ?= 4
+PNR_LOCKS ?= $(CURDIR)/build/pnr
+PNR_LAUNCH ?=
+PNR_INPUTS := $(wildcard syn/pnr/*) $(sort $(shell cat $(F_TESTER) $(F_INFIELD)))
 
+# The runs go largest first, and a failed run does not stop the others
 pnr:
-	$(call pnr_run,tester,lnl_decode_loop_tester)
+	-$(MAKE) -k -j2 --no-print-directory $(addprefix pnr-run-,$(LNL_RUNS_TESTER))
+	$(PY) syn/signoff.py $(addprefix build/pnr/,$(LNL_RUNS_TESTER))
 
 pnr-infield:
-	$(call pnr_run,infield,lnl_decode_loop_infield)
+	-$(MAKE) -k -j2 --no-print-directory $(addprefix pnr-run-,$(LNL_RUNS_INFIELD))
+	$(PY) syn/signoff.py $(addprefix build/pnr/,$(LNL_RUNS_INFIELD))
+
+# The run's own lock keeps two makes from running it twice, and the inner make
+# looks at its age again once it holds the lock
+pnr-run-%:
+	@test -n "$$FLOW_HOME" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	mkdir -p build/pnr
+	flock build/pnr/$*.lock $(MAKE) --no-print-directory build/pnr/$*/done
+
+build/pnr/%/done: $(PNR_INPUTS)
+	rm -rf build/pnr/$*
+	mkdir -p build/pnr/$*
+	syn/pnr/slot.sh $(PNR_LOCKS) $(PNR_LAUNCH) $(MAKE) -C $(FLOW_HOME) --no-print-directory \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk LNL_RUN=$* WORK_HOME=$(CURDIR)/build/pnr/$* \
+	  NUM_CORES=$(PNR_CORES) finish > build/pnr/$*/flow.log 2>&1 || \
+	  { tail -n 40 build/pnr/$*/flow.log; exit 1; }
+	touch $@

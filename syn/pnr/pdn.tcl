@@ -1,5 +1,5 @@
-# Power grid of a top: the platform's grid for hardened blocks, plus a grid
-# for the register-file macros, whose power pins are on M4 only
+# Power grid of a unit, with a grid of its own for the register-file macros,
+# whose power pins are on M4 only
 source $::env(SCRIPTS_DIR)/util.tcl
 
 # Global connections
@@ -22,31 +22,15 @@ add_pdn_connect -grid {top} -layers {M1 M2}
 add_pdn_connect -grid {top} -layers {M2 M5}
 add_pdn_connect -grid {top} -layers {M5 M6}
 
-# Macros by kind
-set block_masters {}
-set regfile_masters {}
-foreach macro [find_macros] {
-  set master [[$macro getMaster] getName]
-  if { [string match fake* $master] } {
-    dict set regfile_masters $master 1
-  } else {
-    dict set block_masters $master 1
-  }
-}
-
-# Hardened blocks bring their grid's pins on M5. The halo keeps the grid off
-# their pins.
-set halo_x $::env(MACRO_ROWS_HALO_X)
-set halo_y $::env(MACRO_ROWS_HALO_Y)
-if { [dict size $block_masters] > 0 } {
-  define_pdn_grid -macro -cells [dict keys $block_masters] \
-    -halo "$halo_x $halo_y $halo_x $halo_y" -voltage_domains {CORE} -name {block_grid}
-  add_pdn_connect -grid {block_grid} -layers {M5 M6}
-}
-
 # The register files get M5 stripes of their own across their M4 rails,
 # because the grid above would reach them from M5 only
+set regfile_masters {}
+foreach macro [find_macros] {
+  dict set regfile_masters [[$macro getMaster] getName] 1
+}
 if { [dict size $regfile_masters] > 0 } {
+  set halo_x $::env(MACRO_ROWS_HALO_X)
+  set halo_y $::env(MACRO_ROWS_HALO_Y)
   define_pdn_grid -macro -cells [dict keys $regfile_masters] \
     -halo "$halo_x $halo_y $halo_x $halo_y" -voltage_domains {CORE} -name {regfile_grid}
   add_pdn_stripe -grid {regfile_grid} -layer {M5} -width {0.12} -spacing {0.072} \

@@ -20,23 +20,33 @@ proc lnl_tns { args } {
 }
 
 proc lnl_report { stage } {
-  set lines [list "stage: $stage"]
+  set lines [list "stage: $stage" "module: $::env(DESIGN_NAME)"]
+  set parameters none
+  if { [info exists ::env(VERILOG_TOP_PARAMS)] && $::env(VERILOG_TOP_PARAMS) ne "" } {
+    set parameters $::env(VERILOG_TOP_PARAMS)
+  }
+  lappend lines "parameters: $parameters"
   set margin 0
   if { [info exists ::env(HOLD_SLACK_MARGIN)] && $::env(HOLD_SLACK_MARGIN) ne "" } {
     set margin $::env(HOLD_SLACK_MARGIN)
   }
   lappend lines "hold margin: $margin"
 
-  # Whole design
-  lappend lines "setup wns WC: [lnl_slack -path_delay max -scenes WC]"
-  lappend lines "setup tns WC: [lnl_tns -path_delay max -scenes WC]"
-  lappend lines "hold wns BC: [lnl_slack -path_delay min -scenes BC]"
-  lappend lines "hold tns BC: [lnl_tns -path_delay min -scenes BC]"
-  lappend lines "hold wns WC: [lnl_slack -path_delay min -scenes WC]"
+  # Setup and hold at both corners
+  foreach scene {WC BC} {
+    lappend lines "setup wns $scene: [lnl_slack -path_delay max -scenes $scene]"
+    lappend lines "setup tns $scene: [lnl_tns -path_delay max -scenes $scene]"
+  }
+  foreach scene {BC WC} {
+    lappend lines "hold wns $scene: [lnl_slack -path_delay min -scenes $scene]"
+    lappend lines "hold tns $scene: [lnl_tns -path_delay min -scenes $scene]"
+  }
+  report_checks -path_delay max -scenes WC -fields {slew cap fanout} -group_path_count 5 \
+    > $::env(REPORTS_DIR)/lnl_${stage}_setup_WC.rpt
+  report_checks -path_delay min -scenes BC -group_path_count 5 \
+    > $::env(REPORTS_DIR)/lnl_${stage}_hold_BC.rpt
 
-  # Paths across the edge of each hardened block, and named groups of its
-  # pins given by the top's config
-  set blocks {}
+  # Counts
   set cells 0
   set macros 0
   set clock_gates 0
@@ -44,9 +54,6 @@ proc lnl_report { stage } {
     set master [$inst getMaster]
     if { [$master isBlock] } {
       incr macros
-      if { ![string match fake* [$master getName]] } {
-        lappend blocks [$inst getName]
-      }
     } elseif { [$master getType] eq "CORE" } {
       incr cells
       if { [string match ICG* [$master getName]] } {
@@ -59,38 +66,14 @@ proc lnl_report { stage } {
   lappend lines "macros: $macros"
   lappend lines "clock gates: $clock_gates"
 
-  foreach block $blocks {
-    set inputs [get_pins -quiet -filter "direction == input" $block/*]
-    set outputs [get_pins -quiet -filter "direction == output" $block/*]
-    lappend lines "into $block setup WC: [lnl_slack -path_delay max -scenes WC -to $inputs]"
-    lappend lines "into $block hold BC: [lnl_slack -path_delay min -scenes BC -to $inputs]"
-    lappend lines "out of $block setup WC: [lnl_slack -path_delay max -scenes WC -through $outputs]"
-    lappend lines "out of $block hold BC: [lnl_slack -path_delay min -scenes BC -through $outputs]"
-    if { [info exists ::env(LNL_CROSSING)] } {
-      foreach {name pattern} $::env(LNL_CROSSING) {
-        set pins [get_pins -quiet $block/$pattern]
-        if { [llength $pins] == 0 } {
-          lappend lines "path $name: no pin matches $pattern"
-          continue
-        }
-        lappend lines "path $name setup WC: [lnl_slack -path_delay max -scenes WC -through $pins]"
-        report_checks -path_delay max -scenes WC -through $pins -fields {slew cap fanout} \
-          > $::env(REPORTS_DIR)/lnl_${stage}_path_$name.rpt
-      }
-    }
-  }
-  if { [llength $blocks] == 0 } {
-    lappend lines "hardened blocks: none"
-  }
-
-  # The decoder loop, between the registers that the block's config names
-  if { [info exists ::env(LNL_LOOP_REGS)] } {
+  # The decoder loop, between the registers that the run table names
+  if { [info exists ::env(LNL_LOOP_REGS)] && $::env(LNL_LOOP_REGS) ne "" } {
     set register_names {}
     foreach cell [all_registers -cells] {
       dict set register_names [get_full_name $cell] 1
     }
     set regs {}
-    foreach cell [get_cells -quiet $::env(LNL_LOOP_REGS)] {
+    foreach cell [get_cells -quiet -hierarchical $::env(LNL_LOOP_REGS)] {
       if { [dict exists $register_names [get_full_name $cell]] } {
         lappend regs $cell
       }
@@ -103,7 +86,7 @@ proc lnl_report { stage } {
         > $::env(REPORTS_DIR)/lnl_${stage}_loop.rpt
     }
   } else {
-    lappend lines "loop: not in this layout"
+    lappend lines "loop: not in this run"
   }
 
   # Clock skew at each corner

@@ -1,4 +1,3 @@
-# Timing after clock-tree synthesis, before routing. In a top the blocks are
-# timed through their abstracts here.
+# Timing and cell count after clock-tree synthesis and its repair
 source $::env(LNL_PNR_DIR)/report.tcl
 lnl_report cts

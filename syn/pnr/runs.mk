@@ -1,0 +1,217 @@
+# Layout runs and what differs between them
+#
+# Each run sets its module and file list, and may set:
+#   PARAMS   parameters of the module (VERILOG_TOP_PARAMS, name value pairs)
+#   UTIL     core utilization in percent, or AREA, the die as "x0 y0 x1 y1"
+#            for units too small to hold their pins at any utilization
+#   DENSITY  placement density
+#   MACROS   1 where the unit holds register-file macros
+#   PORTS    {port fraction} pairs that replace the SDC's default: the time an
+#            input arrives, or an output must be valid, as a fraction of the
+#            period after the edge
+#   FEEDS    {input output} pairs of port patterns with a path through the
+#            unit
+#   LOOP     registers that start and end the decoder loop, for its report
+# A port pattern is matched against each bit's name and its bus name.
+#
+# The fractions of two connected ports differ by the 0.05 of wire, so every
+# budget below appears twice, in the run that drives the port and in the run
+# that receives it. The register bus and the queue pops are decided in the
+# cycle, and these chains fill the period:
+#   bus access: APB pins 0.3, bus 0.35 (APB slave) or 0.25 (TAP bridge),
+#     profile access 0.45 and 0.55 (register file), accepted and read data
+#     0.8 (profile tables), captured by the register file
+#   record pop: active geometry 0.25 (profile tables), record 0.45 (queues),
+#     pops 0.7 (scan sequencer), captured by the queues and the assembler
+#   command pop: command valid 0.25 (queues), pop 0.55 (assembler), captured
+#     by the queues
+#   command push: formation stage 0.25 (loop block), push 0.6 (command
+#     former), captured by the queues
+
+LNL_RUNS_SHARED := lnl_decode_queues lnl_profile_tables lnl_scan_sequencer \
+  lnl_command_former lnl_slice_assembler lnl_xmask_compactor lnl_fail_log \
+  lnl_capture_clock lnl_misr lnl_response_checker lnl_reset_sync
+LNL_RUNS_TESTER := lnl_decode_loop_tester lnl_tester_ingress lnl_regfile_tester \
+  lnl_session_controller_tester lnl_jtag_tap $(LNL_RUNS_SHARED)
+LNL_RUNS_INFIELD := lnl_decode_loop_infield lnl_axi_reader lnl_regfile_infield \
+  lnl_session_controller_infield lnl_apb_slave $(LNL_RUNS_SHARED)
+LNL_RUNS := $(sort $(LNL_RUNS_TESTER) $(LNL_RUNS_INFIELD))
+
+# Decode loop blocks
+# The decoder's longest code is cut to 14 bits, the most that keeps the block
+# under 40,000 cells after clock-tree and hold repair (about 50,000 at 16).
+# The window takes the ingress's word count at 0.45, because the ingress
+# forces it to zero in reset. The pops come from the assembler and the
+# sequencer, which decide them in the cycle.
+lnl_decode_loop_tester_MODULE := lnl_decode_loop_tester
+lnl_decode_loop_tester_LIST := tester
+lnl_decode_loop_tester_PARAMS := CODE_BITS 14
+lnl_decode_loop_tester_UTIL := 45
+lnl_decode_loop_tester_PORTS := {word_avail 0.45} {cmd_pop 0.6} {rec_pop 0.75} {expect_pop 0.75}
+lnl_decode_loop_tester_LOOP := *u_bit_window*
+
+lnl_decode_loop_infield_MODULE := lnl_decode_loop_infield
+lnl_decode_loop_infield_LIST := infield
+lnl_decode_loop_infield_PARAMS := CODE_BITS 14
+lnl_decode_loop_infield_UTIL := 45
+lnl_decode_loop_infield_PORTS := {word_avail 0.45} {cmd_pop 0.6} {rec_pop 0.75} {expect_pop 0.75}
+lnl_decode_loop_infield_LOOP := *u_bit_window*
+
+# Decode queues
+# The command former's pushes arrive at 0.65 and the pops at 0.6 (command)
+# and 0.75 (record and expect). A record that is forwarded in the cycle of
+# its push takes the active geometry straight from the profile tables.
+lnl_decode_queues_MODULE := lnl_decode_queues
+lnl_decode_queues_LIST := tester
+lnl_decode_queues_UTIL := 40
+lnl_decode_queues_MACROS := 1
+lnl_decode_queues_PORTS := {cmd_push 0.65} {cmd_data 0.65} {literal_push 0.65} \
+  {literal_data 0.65} {cmd.pop 0.6} {rec.pop 0.75} {expect_q.pop 0.75} {rec.record 0.45}
+lnl_decode_queues_FEEDS := {active_geometry rec.record}
+
+# Profile tables
+# Register accesses reach the tables through the register file in the cycle
+# of the bus request, and the accepted flag and read data go back in it.
+lnl_profile_tables_MODULE := lnl_profile_tables
+lnl_profile_tables_LIST := tester
+lnl_profile_tables_UTIL := 45
+lnl_profile_tables_PORTS := {cfg.addr 0.5} {cfg.wdata 0.5} {cfg.write 0.6} \
+  {cfg.commit 0.6} {cfg.activate 0.6} {cfg.accepted 0.8} {cfg.rdata 0.8}
+lnl_profile_tables_FEEDS := {cfg.* cfg.accepted} {session.running cfg.accepted} \
+  {session.armed cfg.accepted} {cfg.addr cfg.rdata}
+
+# Scan sequencer
+# The pops and the slice take are decided in the cycle from the queue heads,
+# the session and the configuration, the capture and unload strobes follow
+# the session's stop and start at once.
+lnl_scan_sequencer_MODULE := lnl_scan_sequencer
+lnl_scan_sequencer_LIST := tester
+lnl_scan_sequencer_UTIL := 45
+lnl_scan_sequencer_PORTS := {rec.record 0.5} {slice.take 0.7} {rec.pop 0.7} \
+  {expect_q.pop 0.7} {shift_tick 0.45} {unload.sample 0.45} {cap.halt 0.45} {cap.gated 0.45}
+lnl_scan_sequencer_FEEDS := {* slice.take} {* rec.pop} {* expect_q.pop} \
+  {session.stop shift_tick} {session.stop unload.sample} {session.stop cap.halt} \
+  {session.start cap.gated}
+
+# Command former, combinational between the loop block's formation stage and
+# the queues
+lnl_command_former_MODULE := lnl_command_former
+lnl_command_former_LIST := tester
+lnl_command_former_UTIL := 45
+lnl_command_former_PORTS := {cmd_push 0.6} {cmd_data 0.6} {literal_push 0.6} {literal_data 0.6}
+lnl_command_former_FEEDS := {stage *_push} {stage *_data} {prof.active *_data}
+
+# Slice assembler, with its PRPG
+# The command pop is decided in the cycle from the queue head and the
+# session.
+lnl_slice_assembler_MODULE := lnl_slice_assembler
+lnl_slice_assembler_LIST := tester
+lnl_slice_assembler_UTIL := 45
+lnl_slice_assembler_PORTS := {slice.take 0.75} {cmd.pop 0.55}
+lnl_slice_assembler_FEEDS := {* cmd.pop}
+
+# Compactor
+# Half the period belongs to the partition, so scan_out arrives at 0.5.
+lnl_xmask_compactor_MODULE := lnl_xmask_compactor
+lnl_xmask_compactor_LIST := tester
+lnl_xmask_compactor_UTIL := 40
+lnl_xmask_compactor_PORTS := {unload.sample 0.5} {scan_out 0.5}
+
+# Capture clocks, with their clock gates
+lnl_capture_clock_MODULE := lnl_capture_clock
+lnl_capture_clock_LIST := tester
+lnl_capture_clock_AREA := 0 0 24 24
+lnl_capture_clock_PORTS := {cap.halt 0.5} {cap.gated 0.5}
+
+# Failure log, with its FIFO
+lnl_fail_log_MODULE := lnl_fail_log
+lnl_fail_log_LIST := tester
+lnl_fail_log_UTIL := 45
+
+lnl_misr_MODULE := lnl_misr
+lnl_misr_LIST := tester
+lnl_misr_AREA := 0 0 20 20
+
+lnl_response_checker_MODULE := lnl_response_checker
+lnl_response_checker_LIST := tester
+lnl_response_checker_AREA := 0 0 20 20
+
+# The top's reset synchronizer
+lnl_reset_sync_MODULE := lnl_reset_sync
+lnl_reset_sync_LIST := tester
+lnl_reset_sync_AREA := 0 0 10 10
+
+# Tester ingress, with its stream FIFO's macro
+# Its outputs are forced to zero in reset and by the session state, one gate
+# after those inputs arrive.
+lnl_tester_ingress_MODULE := lnl_tester_ingress
+lnl_tester_ingress_LIST := tester
+lnl_tester_ingress_UTIL := 40
+lnl_tester_ingress_MACROS := 1
+lnl_tester_ingress_PORTS := {sync_hit 0.4} {taken 0.4} {dropped 0.4} {words.avail 0.4}
+lnl_tester_ingress_FEEDS := {rst sync_hit} {session.* sync_hit} {rst taken} {session.* taken} \
+  {rst dropped} {session.* dropped} {rst words.avail} {session.* words.avail}
+
+# TAP, with its synchronizers and register-bus bridge
+lnl_jtag_tap_MODULE := lnl_jtag_tap
+lnl_jtag_tap_LIST := tester
+lnl_jtag_tap_UTIL := 40
+
+# APB slave, combinational between the APB pins and the register bus
+lnl_apb_slave_MODULE := lnl_apb_slave
+lnl_apb_slave_LIST := infield
+lnl_apb_slave_AREA := 0 0 20 20
+lnl_apb_slave_PORTS := {bus.req 0.35} {bus.write 0.35} {bus.addr 0.35} {bus.wdata 0.35} \
+  {bus.refuse 0.35} {prdata 0.35} {pready 0.35} {pslverr 0.35}
+lnl_apb_slave_FEEDS := {paddr bus.addr} {pwdata bus.wdata} {pwrite bus.write} \
+  {pwrite bus.refuse} {pstrb bus.refuse} {psel bus.req} {penable bus.req} {rst bus.req} \
+  {bus.ack bus.req} {bus.ack pready} {bus.error pslverr} {bus.rdata prdata}
+
+# AXI reader, with its FIFOs
+lnl_axi_reader_MODULE := lnl_axi_reader
+lnl_axi_reader_LIST := infield
+lnl_axi_reader_UTIL := 45
+
+# Register file, one run per build
+# Bus accesses to the profile tables pass through in the cycle (see above).
+# A start from the safety manager is allowed from the session and profile
+# state in the cycle it arrives.
+LNL_REGFILE_PORTS := {bus.req 0.4} {bus.write 0.4} {bus.addr 0.4} {bus.wdata 0.4} \
+  {bus.refuse 0.4} {start_pulse 0.5} {prof_cfg.addr 0.45} {prof_cfg.wdata 0.45} \
+  {prof_cfg.write 0.55} {prof_cfg.commit 0.55} {prof_cfg.activate 0.55} \
+  {prof_cfg.accepted 0.85} {prof_cfg.rdata 0.85} {start_allowed 0.45}
+LNL_REGFILE_FEEDS := {bus.wdata prof_cfg.wdata} {bus.addr prof_cfg.addr} {* prof_cfg.write} \
+  {* prof_cfg.commit} {* prof_cfg.activate} {reader_status start_allowed} \
+  {status start_allowed} {prof_cfg.active_valid start_allowed}
+
+lnl_regfile_tester_MODULE := lnl_regfile
+lnl_regfile_tester_LIST := tester
+lnl_regfile_tester_UTIL := 45
+lnl_regfile_tester_PORTS := $(LNL_REGFILE_PORTS)
+lnl_regfile_tester_FEEDS := $(LNL_REGFILE_FEEDS)
+
+lnl_regfile_infield_MODULE := lnl_regfile
+lnl_regfile_infield_LIST := infield
+lnl_regfile_infield_PARAMS := INFIELD 1
+lnl_regfile_infield_UTIL := 45
+lnl_regfile_infield_PORTS := $(LNL_REGFILE_PORTS)
+lnl_regfile_infield_FEEDS := $(LNL_REGFILE_FEEDS)
+
+# Session controller, one run per build
+# It takes the ingress's sync hit at 0.45, the sequencer's shift tick and the
+# allowed start at 0.5, and busy follows the reader's draining flag at once.
+LNL_SESSION_PORTS := {sync_hit 0.45} {shift_tick 0.5} {start_pulse 0.5} {busy 0.4}
+LNL_SESSION_FEEDS := {reader_draining busy}
+
+lnl_session_controller_tester_MODULE := lnl_session_controller
+lnl_session_controller_tester_LIST := tester
+lnl_session_controller_tester_UTIL := 45
+lnl_session_controller_tester_PORTS := $(LNL_SESSION_PORTS)
+lnl_session_controller_tester_FEEDS := $(LNL_SESSION_FEEDS)
+
+lnl_session_controller_infield_MODULE := lnl_session_controller
+lnl_session_controller_infield_LIST := infield
+lnl_session_controller_infield_PARAMS := INFIELD 1
+lnl_session_controller_infield_UTIL := 45
+lnl_session_controller_infield_PORTS := $(LNL_SESSION_PORTS)
+lnl_session_controller_infield_FEEDS := $(LNL_SESSION_FEEDS)

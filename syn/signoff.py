@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Sign-off table of a layout run, read from the flow's reports and logs."""
+"""Sign-off table of layout runs, read from the flow's reports and logs."""
 
 import argparse
 import json
@@ -10,17 +10,40 @@ import sys
 PLATFORM = "asap7"
 VARIANT = "base"
 
+# Cells after clock-tree synthesis and its hold repair, per run
+CELL_LIMIT = 40000
+
 # Steps whose logs must all be there, in flow order
 STEPS = [
-    "1_1_yosys_canonicalize", "1_2_yosys", "1_synth", "2_1_floorplan", "2_2_floorplan_macro", "2_3_floorplan_tapcell",
-    "2_4_floorplan_pdn", "3_1_place_gp_skip_io", "3_2_place_iop", "3_3_place_gp",
-    "3_4_place_resized", "3_5_place_dp", "4_1_cts", "5_1_grt", "5_2_route",
-    "5_3_fillcell", "6_1_fill", "6_1_merge", "6_report",
+    "1_1_yosys_canonicalize", "1_2_yosys", "1_synth", "2_1_floorplan", "2_2_floorplan_macro",
+    "2_3_floorplan_tapcell", "2_4_floorplan_pdn", "3_1_place_gp_skip_io", "3_2_place_iop",
+    "3_3_place_gp", "3_4_place_resized", "3_5_place_dp", "4_1_cts", "5_1_grt", "5_2_route",
+    "5_3_fillcell", "6_1_fill", "6_report",
 ]
+# Steps that the flow runs only with some settings
+OPTIONAL_STEPS = ["3_6_place_repair_timing", "6_1_merge"]
 
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
                      r"Peak memory: (\d+)KB\.$", re.MULTILINE)
 RPT_LINE = re.compile(r"^([^:]+): (.+)$")
+
+COLUMNS = [
+    ("module", "module"),
+    ("size", "size"),
+    ("cells after CTS", "cells"),
+    ("area um2", "area"),
+    ("setup WNS WC", "setup wns WC"),
+    ("setup TNS WC", "setup tns WC"),
+    ("setup WNS BC", "setup wns BC"),
+    ("setup TNS BC", "setup tns BC"),
+    ("hold WNS BC", "hold wns BC"),
+    ("hold TNS BC", "hold tns BC"),
+    ("worst hold", "worst hold"),
+    ("DRC", "DRC"),
+    ("antenna", "antenna"),
+    ("run time min", "run time"),
+    ("peak GB", "peak memory"),
+]
 
 
 class Missing(Exception):
@@ -44,6 +67,20 @@ def report(path):
     return values
 
 
+def field(values, key, path):
+    if key not in values:
+        raise Missing(f"{path}: no {key}")
+    return values[key]
+
+
+def number(values, key, path):
+    text = field(values, key, path)
+    try:
+        return float(text)
+    except ValueError as error:
+        raise Missing(f"{path}: {key} not a number: {text!r}") from error
+
+
 def metric(path, key):
     try:
         values = json.loads(read(path))
@@ -54,21 +91,24 @@ def metric(path, key):
     return values[key]
 
 
-def slack(values, key, path):
-    if key not in values:
-        raise Missing(f"{path}: no {key}")
-    text = values[key]
-    if text == "none":
-        return None
-    try:
-        return float(text)
-    except ValueError as error:
-        raise Missing(f"{path}: {key} not a number: {text!r}") from error
+def size(module, parameters):
+    """The run's size: its parameters, or full size."""
+    if parameters == "none":
+        return "full"
+    words = parameters.split()
+    if len(words) % 2:
+        raise Missing(f"{module}: parameters not in pairs: {parameters!r}")
+    return ", ".join(f"{name} {value}" for name, value in zip(words[::2], words[1::2]))
 
 
-def design(run, nickname, block):
-    logs = run / "logs" / PLATFORM / nickname / VARIANT
-    reports = run / "reports" / PLATFORM / nickname / VARIANT
+def run_row(run):
+    """Figures of one run folder (the flow's WORK_HOME) and what fails."""
+    nicknames = [path.name for path in (run / "logs" / PLATFORM).glob("*") if path.is_dir()]
+    if len(nicknames) != 1:
+        raise Missing(f"{run}: expected one design under logs/{PLATFORM}, found {nicknames}")
+    name = nicknames[0]
+    logs = run / "logs" / PLATFORM / name / VARIANT
+    reports = run / "reports" / PLATFORM / name / VARIANT
     final_path = reports / "lnl_final.rpt"
     cts_path = reports / "lnl_cts.rpt"
     final = report(final_path)
@@ -76,45 +116,40 @@ def design(run, nickname, block):
     row = {}
     failures = []
 
-    # Timing
-    for key in ("setup wns WC", "setup tns WC", "hold wns BC", "hold tns BC"):
-        row[key] = slack(final, key, final_path)
-        if row[key] is None:
-            failures.append(f"{key}: no constrained path")
-        elif row[key] < 0:
-            failures.append(f"{key} {row[key]} ps")
-    row["hold margin"] = final.get("hold margin")
-    if row["hold margin"] is None:
-        raise Missing(f"{final_path}: no hold margin")
-    for key in ("clock skew WC", "clock skew BC"):
-        row[key] = slack(final, key, final_path)
-        if row[key] is None:
-            raise Missing(f"{final_path}: {key} not found in the skew report")
+    row["module"] = field(final, "module", final_path)
+    row["size"] = size(row["module"], field(final, "parameters", final_path))
 
-    # Across the block edge, after routing and against the abstract before it
-    crossing = [key for key in final if key.startswith(("into ", "out of ", "path "))]
-    if "hardened blocks" not in final and not crossing:
-        raise Missing(f"{final_path}: no block crossing section")
-    for key in crossing:
-        if "no pin matches" in final[key]:
-            raise Missing(f"{final_path}: {key}: {final[key]}")
-        row[key] = slack(final, key, final_path)
-        row[key + " before routing"] = slack(cts, key, cts_path)
-        if row[key] is None or row[key] < 0:
-            failures.append(f"{key} {row[key]} ps")
+    # Size after clock-tree synthesis and hold repair
+    cells = field(cts, "cells", cts_path)
+    if not cells.isdigit():
+        raise Missing(f"{cts_path}: cells not a count: {cells!r}")
+    row["cells"] = int(cells)
+    if row["cells"] > CELL_LIMIT:
+        failures.append(f"{row['cells']} cells after CTS, over {CELL_LIMIT}")
+
+    # Routed timing, setup at both corners and hold at the fast one
+    for key in ("setup wns WC", "setup tns WC", "setup wns BC", "setup tns BC",
+                "hold wns BC", "hold tns BC", "hold wns WC"):
+        if field(final, key, final_path) == "none":
+            failures.append(f"{key}: no constrained path")
+            row[key] = None
+            continue
+        row[key] = number(final, key, final_path)
+    for key in ("setup wns WC", "setup wns BC", "hold wns BC"):
+        if row[key] is not None and row[key] < 0:
+            failures.append(f"{key} {row[key]:.1f} ps")
+    holds = [row[key] for key in ("hold wns BC", "hold wns WC") if row[key] is not None]
+    row["worst hold"] = min(holds) if holds else None
     if "loop" in final:
-        if final["loop"] != "not in this layout":
+        if final["loop"] != "not in this run":
             raise Missing(f"{final_path}: loop: {final['loop']}")
     else:
-        row["loop setup WC"] = slack(final, "loop setup WC", final_path)
-        if row["loop setup WC"] is None or row["loop setup WC"] < 0:
-            failures.append(f"decoder loop {row['loop setup WC']} ps")
-
-    # Counts
-    for key in ("cells", "flops", "macros", "clock gates"):
-        if key not in final or not final[key].isdigit():
-            raise Missing(f"{final_path}: no count of {key}")
-        row[key] = int(final[key])
+        row["loop setup WC"] = number(final, "loop setup WC", final_path)
+        if row["loop setup WC"] < 0:
+            failures.append(f"decoder loop {row['loop setup WC']:.1f} ps")
+    for key in ("clock skew WC", "clock skew BC"):
+        if field(final, key, final_path) == "none":
+            raise Missing(f"{final_path}: {key} not found in the skew report")
 
     # Routing, antennas and the power grid
     row["DRC"] = int(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
@@ -130,28 +165,25 @@ def design(run, nickname, block):
         for net in ("VDD", "VSS"):
             if f"lnl grid check {net}: connected" not in text:
                 raise Missing(f"{logs / step}.log: no grid check of {net}")
-    row["power grid"] = "connected"
-
-    row["utilization %"] = 100.0 * float(metric(logs / "6_report.json",
-                                                "finish__design__instance__utilization"))
-    row["area um2"] = float(metric(logs / "6_report.json", "finish__design__instance__area"))
+    row["area"] = float(metric(logs / "6_report.json", "finish__design__instance__area"))
 
     # Run time and peak memory over every step
     seconds = 0.0
     peak = 0
-    for step in STEPS + (["generate_abstract"] if block else []):
+    steps = STEPS + [step for step in OPTIONAL_STEPS if (logs / f"{step}.log").is_file()]
+    for step in steps:
         match = ELAPSED.search(read(logs / f"{step}.log"))
         if not match:
             raise Missing(f"{logs / step}.log: no elapsed time")
         hours, minutes, secs, memory = match.groups()
         seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
         peak = max(peak, int(memory))
-    row["run time min"] = seconds / 60
-    row["peak memory GB"] = peak / 1024 / 1024
-    return row, failures
+    row["run time"] = seconds / 60
+    row["peak memory"] = peak / 1024 / 1024
+    return name, row, failures
 
 
-def cell(value):
+def text(value):
     if value is None:
         return "none"
     if isinstance(value, float):
@@ -161,38 +193,38 @@ def cell(value):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("run", type=pathlib.Path, help="WORK_HOME of the layout run")
+    parser.add_argument("runs", nargs="+", type=pathlib.Path,
+                        help="run folders, each the WORK_HOME of one layout")
     args = parser.parse_args()
-
-    # Blocks are named after their top, so they sort first
-    log_root = args.run / "logs" / PLATFORM
-    nicknames = sorted((path.name for path in log_root.glob("*") if path.is_dir()),
-                       key=lambda name: (-name.count("_"), name))
-    if not nicknames:
-        sys.exit(f"signoff: no layout run under {log_root}")
 
     rows = {}
     failures = []
-    try:
-        for nickname in nicknames:
-            block = any(nickname.startswith(top + "_") for top in nicknames)
-            rows[nickname], failed = design(args.run, nickname, block)
-            failures += [f"{nickname}: {text}" for text in failed]
-    except Missing as error:
-        sys.exit(f"signoff: {error}")
+    problems = []
+    for run in args.runs:
+        try:
+            name, row, failed = run_row(run)
+        except Missing as error:
+            problems.append(str(error))
+            continue
+        rows[name] = row
+        failures += [f"{name}: {failure}" for failure in failed]
 
-    keys = []
-    for row in rows.values():
-        keys += [key for key in row if key not in keys]
-    width = max(len(key) for key in keys)
-    columns = [max(len(name), 12) for name in rows]
-    print(f"{'':{width}}  " + "  ".join(f"{name:>{size}}" for name, size in zip(rows, columns)))
-    for key in keys:
-        values = [cell(row[key]) if key in row else "-" for row in rows.values()]
-        print(f"{key:{width}}  " + "  ".join(f"{v:>{size}}" for v, size in zip(values, columns)))
+    names = list(rows)
+    header = ["run"] + [title for title, _ in COLUMNS]
+    table = [[name] + [text(rows[name].get(key)) for _, key in COLUMNS] for name in names]
+    widths = [max(len(cell) for cell in column) for column in zip(header, *table)]
+    for line in [header] + table:
+        print("  ".join(cell.rjust(width) if index else cell.ljust(width)
+                        for index, (cell, width) in enumerate(zip(line, widths))))
+    loops = [(name, rows[name]["loop setup WC"]) for name in names if "loop setup WC" in rows[name]]
+    for name, value in loops:
+        print(f"\n{name}: decoder loop setup at WC {value:.1f} ps")
 
+    if problems:
+        print("\nNot read:\n  " + "\n  ".join(problems))
     if failures:
         print("\nNot met:\n  " + "\n  ".join(failures))
+    if problems or failures:
         sys.exit(2)
     print("\nEvery sign-off figure met")
 

@@ -1,32 +1,40 @@
 # Layout runs and what differs between them
 #
 # Each run sets its module and file list, and may set:
-#   PARAMS   parameters of the module (VERILOG_TOP_PARAMS, name value pairs)
-#   UTIL     core utilization in percent, or AREA, the die as "x0 y0 x1 y1"
-#            for units too small to hold their pins at any utilization
-#   DENSITY  placement density
-#   MACROS   1 where the unit holds register-file macros
-#   PORTS    {port fraction} pairs that replace the SDC's default: the time an
-#            input arrives, or an output must be valid, as a fraction of the
-#            period after the edge
-#   FEEDS    {input output} pairs of port patterns with a path through the
-#            unit
-#   LOOP     registers that start and end the decoder loop, for its report
+#   PARAMS     parameters of the module (VERILOG_TOP_PARAMS, name value pairs)
+#   UTIL       core utilization in percent, or AREA, the die as "x0 y0 x1 y1",
+#              for units too small to hold their pins at any utilization
+#   DENSITY    placement density
+#   MACROS     1 where the unit holds register-file macros
+#   PORTS      {port fraction} pairs that replace the SDC's default: the time
+#              an input arrives, or an output must be valid, as a fraction of
+#              the period after the edge
+#   FEEDS      {input output} pairs of port patterns with a path through the
+#              unit
+#   CONSTANTS  {port value} pairs for inputs that the build ties off
+#   LOOP       registers that start and end the decoder loop, for its report
 # A port pattern is matched against each bit's name and its bus name.
 #
 # The fractions of two connected ports differ by the 0.05 of wire, so every
 # budget below appears twice, in the run that drives the port and in the run
-# that receives it. The register bus and the queue pops are decided in the
-# cycle, and these chains fill the period:
-#   bus access: APB pins 0.3, bus 0.35 (APB slave) or 0.25 (TAP bridge),
-#     profile access 0.45 and 0.55 (register file), accepted and read data
-#     0.8 (profile tables), captured by the register file
-#   record pop: active geometry 0.25 (profile tables), record 0.45 (queues),
-#     pops 0.7 (scan sequencer), captured by the queues and the assembler
+# that receives it. These chains are decided in the cycle and fill it:
+#   register access: APB pins 0.3, bus 0.35 (APB slave, the TAP bridge's
+#     flops are earlier), address and data 0.47 and strobes 0.55 (register
+#     file), read data 0.82 and accepted 0.8 (profile tables), captured by
+#     the register file
+#   direct start: start allowed 0.4 (register file), accepted start 0.5
+#     (session controller), profile strobes 0.55 (register file)
+#   record pop: active geometry 0.25 (profile tables), record 0.5 (queues),
+#     pops and take 0.8 (scan sequencer), captured by the queues, the loop
+#     block and the assembler
 #   command pop: command valid 0.25 (queues), pop 0.55 (assembler), captured
-#     by the queues
+#     by the queues and the loop block
 #   command push: formation stage 0.25 (loop block), push 0.6 (command
 #     former), captured by the queues
+#   loop pushes: session start and stop 0.25 (session controller), record and
+#     expect pushes, header accept and swap request 0.55, word room 0.45
+#     (loop block), captured by the queues, the profile tables and the
+#     ingress
 
 LNL_RUNS_SHARED := lnl_decode_queues lnl_profile_tables lnl_scan_sequencer \
   lnl_command_former lnl_slice_assembler lnl_xmask_compactor lnl_fail_log \
@@ -38,57 +46,65 @@ LNL_RUNS_INFIELD := lnl_decode_loop_infield lnl_axi_reader lnl_regfile_infield \
 LNL_RUNS := $(sort $(LNL_RUNS_TESTER) $(LNL_RUNS_INFIELD))
 
 # Decode loop blocks
-# The decoder's longest code is cut to 14 bits, the most that keeps the block
+# The decoder's longest code is cut to 12 bits, the most that keeps the block
 # under 40,000 cells after clock-tree and hold repair (about 50,000 at 16).
 # The window takes the ingress's word count at 0.45, because the ingress
-# forces it to zero in reset. The pops come from the assembler and the
-# sequencer, which decide them in the cycle.
+# forces it to zero in reset. Session start and stop, the static mask and the
+# swap grant act on the pushes in the cycle.
+LNL_LOOP_PORTS := {word_avail 0.45} {cmd_pop 0.6} {rec_pop 0.85} {expect_pop 0.85} \
+  {rec_push 0.55} {rec_data 0.55} {header_accept 0.55} {expect_push 0.55} {swap_req 0.55} \
+  {word_room 0.45}
+LNL_LOOP_FEEDS := {start *} {stop *} {swap_ok *} {static_mask rec_data} {rst word_room}
+
 lnl_decode_loop_tester_MODULE := lnl_decode_loop_tester
 lnl_decode_loop_tester_LIST := tester
-lnl_decode_loop_tester_PARAMS := CODE_BITS 14
+lnl_decode_loop_tester_PARAMS := CODE_BITS 12
 lnl_decode_loop_tester_UTIL := 45
-lnl_decode_loop_tester_PORTS := {word_avail 0.45} {cmd_pop 0.6} {rec_pop 0.75} {expect_pop 0.75}
+lnl_decode_loop_tester_PORTS := $(LNL_LOOP_PORTS)
+lnl_decode_loop_tester_FEEDS := $(LNL_LOOP_FEEDS)
 lnl_decode_loop_tester_LOOP := *u_bit_window*
 
 lnl_decode_loop_infield_MODULE := lnl_decode_loop_infield
 lnl_decode_loop_infield_LIST := infield
-lnl_decode_loop_infield_PARAMS := CODE_BITS 14
+lnl_decode_loop_infield_PARAMS := CODE_BITS 12
 lnl_decode_loop_infield_UTIL := 45
-lnl_decode_loop_infield_PORTS := {word_avail 0.45} {cmd_pop 0.6} {rec_pop 0.75} {expect_pop 0.75}
+lnl_decode_loop_infield_PORTS := $(LNL_LOOP_PORTS) {starved 0.45}
+lnl_decode_loop_infield_FEEDS := $(LNL_LOOP_FEEDS)
 lnl_decode_loop_infield_LOOP := *u_bit_window*
 
-# Decode queues
-# The command former's pushes arrive at 0.65 and the pops at 0.6 (command)
-# and 0.75 (record and expect). A record that is forwarded in the cycle of
-# its push takes the active geometry straight from the profile tables.
+# Decode queues, with the register-file macros of the command FIFO and the
+# literal store
+# A record that is forwarded in the cycle of its push takes its geometry and
+# unused-chain mask from the active geometry.
 lnl_decode_queues_MODULE := lnl_decode_queues
 lnl_decode_queues_LIST := tester
 lnl_decode_queues_UTIL := 40
 lnl_decode_queues_MACROS := 1
 lnl_decode_queues_PORTS := {cmd_push 0.65} {cmd_data 0.65} {literal_push 0.65} \
-  {literal_data 0.65} {cmd.pop 0.6} {rec.pop 0.75} {expect_q.pop 0.75} {rec.record 0.45}
+  {literal_data 0.65} {rec_push 0.6} {rec_data 0.6} {header_accept 0.6} {expect_push 0.6} \
+  {cmd.pop 0.6} {rec.pop 0.85} {expect_q.pop 0.85} {rec.record 0.5}
 lnl_decode_queues_FEEDS := {active_geometry rec.record}
 
 # Profile tables
-# Register accesses reach the tables through the register file in the cycle
-# of the bus request, and the accepted flag and read data go back in it.
+# Register accesses reach the tables in the cycle of the bus request, and the
+# accepted flag and read data go back in it.
 lnl_profile_tables_MODULE := lnl_profile_tables
 lnl_profile_tables_LIST := tester
 lnl_profile_tables_UTIL := 45
-lnl_profile_tables_PORTS := {cfg.addr 0.5} {cfg.wdata 0.5} {cfg.write 0.6} \
-  {cfg.commit 0.6} {cfg.activate 0.6} {cfg.accepted 0.8} {cfg.rdata 0.8}
+lnl_profile_tables_PORTS := {cfg.addr 0.52} {cfg.wdata 0.52} {cfg.write 0.6} \
+  {cfg.commit 0.6} {cfg.activate 0.6} {cfg.accepted 0.8} {cfg.rdata 0.82} {prof.swap_req 0.6}
 lnl_profile_tables_FEEDS := {cfg.* cfg.accepted} {session.running cfg.accepted} \
   {session.armed cfg.accepted} {cfg.addr cfg.rdata}
 
 # Scan sequencer
 # The pops and the slice take are decided in the cycle from the queue heads,
-# the session and the configuration, the capture and unload strobes follow
+# the session and the configuration. The capture and unload strobes follow
 # the session's stop and start at once.
 lnl_scan_sequencer_MODULE := lnl_scan_sequencer
 lnl_scan_sequencer_LIST := tester
 lnl_scan_sequencer_UTIL := 45
-lnl_scan_sequencer_PORTS := {rec.record 0.5} {slice.take 0.7} {rec.pop 0.7} \
-  {expect_q.pop 0.7} {shift_tick 0.45} {unload.sample 0.45} {cap.halt 0.45} {cap.gated 0.45}
+lnl_scan_sequencer_PORTS := {rec.record 0.55} {slice.take 0.8} {rec.pop 0.8} \
+  {expect_q.pop 0.8} {shift_tick 0.45} {unload.sample 0.45} {cap.halt 0.45} {cap.gated 0.45}
 lnl_scan_sequencer_FEEDS := {* slice.take} {* rec.pop} {* expect_q.pop} \
   {session.stop shift_tick} {session.stop unload.sample} {session.stop cap.halt} \
   {session.start cap.gated}
@@ -107,7 +123,7 @@ lnl_command_former_FEEDS := {stage *_push} {stage *_data} {prof.active *_data}
 lnl_slice_assembler_MODULE := lnl_slice_assembler
 lnl_slice_assembler_LIST := tester
 lnl_slice_assembler_UTIL := 45
-lnl_slice_assembler_PORTS := {slice.take 0.75} {cmd.pop 0.55}
+lnl_slice_assembler_PORTS := {slice.take 0.85} {cmd.pop 0.55}
 lnl_slice_assembler_FEEDS := {* cmd.pop}
 
 # Compactor
@@ -142,13 +158,14 @@ lnl_reset_sync_LIST := tester
 lnl_reset_sync_AREA := 0 0 10 10
 
 # Tester ingress, with its stream FIFO's macro
-# Its outputs are forced to zero in reset and by the session state, one gate
-# after those inputs arrive.
+# Its outputs are forced to zero in reset and by the session state in the
+# cycle.
 lnl_tester_ingress_MODULE := lnl_tester_ingress
 lnl_tester_ingress_LIST := tester
 lnl_tester_ingress_UTIL := 40
 lnl_tester_ingress_MACROS := 1
-lnl_tester_ingress_PORTS := {sync_hit 0.4} {taken 0.4} {dropped 0.4} {words.avail 0.4}
+lnl_tester_ingress_PORTS := {sync_hit 0.45} {taken 0.45} {dropped 0.45} {words.avail 0.4} \
+  {words.room 0.5}
 lnl_tester_ingress_FEEDS := {rst sync_hit} {session.* sync_hit} {rst taken} {session.* taken} \
   {rst dropped} {session.* dropped} {rst words.avail} {session.* words.avail}
 
@@ -174,21 +191,23 @@ lnl_axi_reader_UTIL := 45
 
 # Register file, one run per build
 # Bus accesses to the profile tables pass through in the cycle (see above).
-# A start from the safety manager is allowed from the session and profile
-# state in the cycle it arrives.
+# A start is allowed from the session and profile state, and the accepted
+# start locks the profile strobes in the same cycle.
 LNL_REGFILE_PORTS := {bus.req 0.4} {bus.write 0.4} {bus.addr 0.4} {bus.wdata 0.4} \
-  {bus.refuse 0.4} {start_pulse 0.5} {prof_cfg.addr 0.45} {prof_cfg.wdata 0.45} \
+  {bus.refuse 0.4} {start_pulse 0.55} {prof_cfg.addr 0.47} {prof_cfg.wdata 0.47} \
   {prof_cfg.write 0.55} {prof_cfg.commit 0.55} {prof_cfg.activate 0.55} \
-  {prof_cfg.accepted 0.85} {prof_cfg.rdata 0.85} {start_allowed 0.45}
+  {prof_cfg.accepted 0.85} {prof_cfg.rdata 0.87} {start_allowed 0.4}
 LNL_REGFILE_FEEDS := {bus.wdata prof_cfg.wdata} {bus.addr prof_cfg.addr} {* prof_cfg.write} \
   {* prof_cfg.commit} {* prof_cfg.activate} {reader_status start_allowed} \
   {status start_allowed} {prof_cfg.active_valid start_allowed}
 
+# The tester build has no start pin and no reader.
 lnl_regfile_tester_MODULE := lnl_regfile
 lnl_regfile_tester_LIST := tester
 lnl_regfile_tester_UTIL := 45
 lnl_regfile_tester_PORTS := $(LNL_REGFILE_PORTS)
 lnl_regfile_tester_FEEDS := $(LNL_REGFILE_FEEDS)
+lnl_regfile_tester_CONSTANTS := {start_pulse 0} {reader_status 0}
 
 lnl_regfile_infield_MODULE := lnl_regfile
 lnl_regfile_infield_LIST := infield
@@ -198,16 +217,20 @@ lnl_regfile_infield_PORTS := $(LNL_REGFILE_PORTS)
 lnl_regfile_infield_FEEDS := $(LNL_REGFILE_FEEDS)
 
 # Session controller, one run per build
-# It takes the ingress's sync hit at 0.45, the sequencer's shift tick and the
-# allowed start at 0.5, and busy follows the reader's draining flag at once.
-LNL_SESSION_PORTS := {sync_hit 0.45} {shift_tick 0.5} {start_pulse 0.5} {busy 0.4}
-LNL_SESSION_FEEDS := {reader_draining busy}
+# It takes the ingress's sync hit and the sequencer's shift tick at 0.5. The
+# start pin is accepted from the register file's start allowed, and
+# busy follows the reader's draining flag, both in the cycle.
+LNL_SESSION_PORTS := {sync_hit 0.5} {shift_tick 0.5} {start_allowed 0.45} \
+  {start_accepted 0.5} {busy 0.4}
+LNL_SESSION_FEEDS := {start_pulse start_accepted} {start_allowed start_accepted} \
+  {reader_draining busy}
 
 lnl_session_controller_tester_MODULE := lnl_session_controller
 lnl_session_controller_tester_LIST := tester
 lnl_session_controller_tester_UTIL := 45
 lnl_session_controller_tester_PORTS := $(LNL_SESSION_PORTS)
 lnl_session_controller_tester_FEEDS := $(LNL_SESSION_FEEDS)
+lnl_session_controller_tester_CONSTANTS := {start_pulse 0} {reader_draining 0}
 
 lnl_session_controller_infield_MODULE := lnl_session_controller
 lnl_session_controller_infield_LIST := infield

@@ -157,6 +157,12 @@ foreach name [dict keys $fraction] {
   }
 }
 
+# Inputs that the build ties off, from the run table
+foreach entry [lnl_table LNL_CONSTANTS] {
+  lassign $entry pattern value
+  set_case_analysis $value [lnl_ports $pattern]
+}
+
 # Paths through the unit
 # Each output may be reached from the inputs that a table entry pairs with
 # it, and from no other.

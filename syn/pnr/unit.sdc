@@ -109,13 +109,25 @@ if { [llength [get_ports -quiet tck]] > 0 } {
 
 # Domain clocks
 # Each domain clock is a generated clock of clk at the output of the clock
-# gate that drives its port. The gate is found as the driver of the port net,
-# so the names inside the netlist do not matter. The partition's own tree
-# starts at the port.
+# gate that drives its port, found through any buffers on the port net, so
+# the names inside the netlist do not matter. The partition's own tree starts
+# at the port.
+proc lnl_driver { net } {
+  set pin [get_pins -of_objects $net -filter "direction == output"]
+  if { [llength $pin] != 1 } {
+    return {}
+  }
+  set cell [get_cells -of_objects $pin]
+  if { [string match BUF* [get_property $cell ref_name]] } {
+    return [lnl_driver [get_nets -of_objects [get_pins -of_objects $cell -filter "direction == input"]]]
+  }
+  return $pin
+}
 foreach port [get_ports -quiet {domain_clk*}] {
   set name [get_full_name $port]
-  set gate_pin [get_pins -of_objects [get_nets $name] -filter "direction == output"]
-  if { [llength $gate_pin] != 1 } {
+  set gate_pin [lnl_driver [get_nets $name]]
+  if { [llength $gate_pin] != 1
+       || ![string match ICG* [get_property [get_cells -of_objects $gate_pin] ref_name]] } {
     error "$name is not driven by one clock gate"
   }
   regsub -all {[^0-9]} $name {} domain

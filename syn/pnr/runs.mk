@@ -18,12 +18,15 @@
 # The fractions of two connected ports differ by the 0.05 of wire, so every
 # budget below appears twice, in the run that drives the port and in the run
 # that receives it. These chains are decided in the cycle and fill it:
-#   register access: APB pins 0.3, bus 0.35 (APB slave, the TAP bridge's
-#     flops are earlier), address and data 0.47 and strobes 0.55 (register
+#   register access: APB pins 0.3, bus 0.37 (APB slave, the TAP bridge's
+#     flops are earlier), address and data 0.5 and strobes 0.57 (register
 #     file), read data 0.82 and accepted 0.8 (profile tables), captured by
 #     the register file
-#   direct start: start allowed 0.4 (register file), accepted start 0.5
-#     (session controller), profile strobes 0.55 (register file)
+#   direct start: reader status 0.35, start allowed 0.5 (register file),
+#     accepted start 0.6 (session controller), profile strobes (register
+#     file)
+#   in-field words: word room 0.45 (loop block), word count 0.6 (reader),
+#     captured by the loop block
 #   record pop: active geometry 0.25 (profile tables), record 0.5 (queues),
 #     pops and take 0.8 (scan sequencer), captured by the queues, the loop
 #     block and the assembler
@@ -48,10 +51,11 @@ LNL_RUNS := $(sort $(LNL_RUNS_TESTER) $(LNL_RUNS_INFIELD))
 # Decode loop blocks
 # The decoder's longest code is cut to 12 bits, the most that keeps the block
 # under 40,000 cells after clock-tree and hold repair (about 50,000 at 16).
-# The window takes the ingress's word count at 0.45, because the ingress
-# forces it to zero in reset. Session start and stop, the static mask and the
+# The window takes the word count at 0.45 from the tester ingress, which
+# forces it to zero in reset, and at 0.65 from the reader, which counts a
+# beat that arrives in the cycle. Session start and stop, the static mask and the
 # swap grant act on the pushes in the cycle.
-LNL_LOOP_PORTS := {word_avail 0.45} {cmd_pop 0.6} {rec_pop 0.85} {expect_pop 0.85} \
+LNL_LOOP_PORTS := {cmd_pop 0.6} {rec_pop 0.85} {expect_pop 0.85} \
   {rec_push 0.55} {rec_data 0.55} {header_accept 0.55} {expect_push 0.55} {swap_req 0.55} \
   {word_room 0.45}
 LNL_LOOP_FEEDS := {start *} {stop *} {swap_ok *} {static_mask rec_data} {rst word_room}
@@ -60,7 +64,7 @@ lnl_decode_loop_tester_MODULE := lnl_decode_loop_tester
 lnl_decode_loop_tester_LIST := tester
 lnl_decode_loop_tester_PARAMS := CODE_BITS 12
 lnl_decode_loop_tester_UTIL := 45
-lnl_decode_loop_tester_PORTS := $(LNL_LOOP_PORTS)
+lnl_decode_loop_tester_PORTS := $(LNL_LOOP_PORTS) {word_avail 0.45}
 lnl_decode_loop_tester_FEEDS := $(LNL_LOOP_FEEDS)
 lnl_decode_loop_tester_LOOP := *u_bit_window*
 
@@ -68,7 +72,7 @@ lnl_decode_loop_infield_MODULE := lnl_decode_loop_infield
 lnl_decode_loop_infield_LIST := infield
 lnl_decode_loop_infield_PARAMS := CODE_BITS 12
 lnl_decode_loop_infield_UTIL := 45
-lnl_decode_loop_infield_PORTS := $(LNL_LOOP_PORTS) {starved 0.45}
+lnl_decode_loop_infield_PORTS := $(LNL_LOOP_PORTS) {word_avail 0.65} {starved 0.45}
 lnl_decode_loop_infield_FEEDS := $(LNL_LOOP_FEEDS)
 lnl_decode_loop_infield_LOOP := *u_bit_window*
 
@@ -91,8 +95,8 @@ lnl_decode_queues_FEEDS := {active_geometry rec.record}
 lnl_profile_tables_MODULE := lnl_profile_tables
 lnl_profile_tables_LIST := tester
 lnl_profile_tables_UTIL := 45
-lnl_profile_tables_PORTS := {cfg.addr 0.52} {cfg.wdata 0.52} {cfg.write 0.6} \
-  {cfg.commit 0.6} {cfg.activate 0.6} {cfg.accepted 0.8} {cfg.rdata 0.82} {prof.swap_req 0.6}
+lnl_profile_tables_PORTS := {cfg.addr 0.55} {cfg.wdata 0.55} {cfg.write 0.62} \
+  {cfg.commit 0.62} {cfg.activate 0.62} {cfg.accepted 0.8} {cfg.rdata 0.82} {prof.swap_req 0.6}
 lnl_profile_tables_FEEDS := {cfg.* cfg.accepted} {session.running cfg.accepted} \
   {session.armed cfg.accepted} {cfg.addr cfg.rdata}
 
@@ -178,25 +182,30 @@ lnl_jtag_tap_UTIL := 40
 lnl_apb_slave_MODULE := lnl_apb_slave
 lnl_apb_slave_LIST := infield
 lnl_apb_slave_AREA := 0 0 20 20
-lnl_apb_slave_PORTS := {bus.req 0.35} {bus.write 0.35} {bus.addr 0.35} {bus.wdata 0.35} \
-  {bus.refuse 0.35} {prdata 0.35} {pready 0.35} {pslverr 0.35}
+lnl_apb_slave_PORTS := {bus.req 0.37} {bus.write 0.37} {bus.addr 0.37} {bus.wdata 0.37} \
+  {bus.refuse 0.37} {prdata 0.37} {pready 0.37} {pslverr 0.37}
 lnl_apb_slave_FEEDS := {paddr bus.addr} {pwdata bus.wdata} {pwrite bus.write} \
   {pwrite bus.refuse} {pstrb bus.refuse} {psel bus.req} {penable bus.req} {rst bus.req} \
   {bus.ack bus.req} {bus.ack pready} {bus.error pslverr} {bus.rdata prdata}
 
 # AXI reader, with its FIFOs
+# A beat can go to the window in the cycle it arrives, so the word count
+# follows the R channel, the window's room and the session in the cycle. The
+# status follows the session's stop and end.
 lnl_axi_reader_MODULE := lnl_axi_reader
 lnl_axi_reader_LIST := infield
 lnl_axi_reader_UTIL := 45
+lnl_axi_reader_PORTS := {status 0.35} {words.avail 0.6} {words.room 0.5} {decoder_starved 0.5}
+lnl_axi_reader_FEEDS := {cfg status} {session.* status} {* words.avail}
 
 # Register file, one run per build
 # Bus accesses to the profile tables pass through in the cycle (see above).
 # A start is allowed from the session and profile state, and the accepted
 # start locks the profile strobes in the same cycle.
-LNL_REGFILE_PORTS := {bus.req 0.4} {bus.write 0.4} {bus.addr 0.4} {bus.wdata 0.4} \
-  {bus.refuse 0.4} {start_pulse 0.55} {prof_cfg.addr 0.47} {prof_cfg.wdata 0.47} \
-  {prof_cfg.write 0.55} {prof_cfg.commit 0.55} {prof_cfg.activate 0.55} \
-  {prof_cfg.accepted 0.85} {prof_cfg.rdata 0.87} {start_allowed 0.4}
+LNL_REGFILE_PORTS := {bus.req 0.42} {bus.write 0.42} {bus.addr 0.42} {bus.wdata 0.42} \
+  {bus.refuse 0.42} {reader_status 0.4} {start_pulse 0.65} {prof_cfg.addr 0.5} \
+  {prof_cfg.wdata 0.5} {prof_cfg.write 0.57} {prof_cfg.commit 0.57} \
+  {prof_cfg.activate 0.57} {prof_cfg.accepted 0.85} {prof_cfg.rdata 0.87} {start_allowed 0.5}
 LNL_REGFILE_FEEDS := {bus.wdata prof_cfg.wdata} {bus.addr prof_cfg.addr} {* prof_cfg.write} \
   {* prof_cfg.commit} {* prof_cfg.activate} {reader_status start_allowed} \
   {status start_allowed} {prof_cfg.active_valid start_allowed}
@@ -220,8 +229,8 @@ lnl_regfile_infield_FEEDS := $(LNL_REGFILE_FEEDS)
 # It takes the ingress's sync hit and the sequencer's shift tick at 0.5. The
 # start pin is accepted from the register file's start allowed, and
 # busy follows the reader's draining flag, both in the cycle.
-LNL_SESSION_PORTS := {sync_hit 0.5} {shift_tick 0.5} {start_allowed 0.45} \
-  {start_accepted 0.5} {busy 0.4}
+LNL_SESSION_PORTS := {sync_hit 0.5} {shift_tick 0.5} {start_allowed 0.55} \
+  {start_accepted 0.6} {busy 0.4}
 LNL_SESSION_FEEDS := {start_pulse start_accepted} {start_allowed start_accepted} \
   {reader_draining busy}
 

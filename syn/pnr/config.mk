@@ -50,9 +50,19 @@ export PLACE_DENSITY = $(or $(call run,DENSITY),0.60)
 # The project's grid, which also reaches the register files' M4 pins
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
 
-# Run table entries for the SDC and the reports
+# Hold is repaired 20 ps past zero after clock-tree synthesis and global
+# routing, because detailed routing moves it by a few picoseconds (-5.9 ps at
+# a register-file input without the margin). Sign-off still reads the slack
+# against zero.
+export HOLD_SLACK_MARGIN = 20
+
+# Run table entries for the SDC and the reports. The flow drops its own
+# variables outside their steps, so the reports read the parameters from
+# LNL_PARAMS.
+export LNL_PARAMS = $(call run,PARAMS)
 export LNL_PORTS = $(call run,PORTS)
 export LNL_FEEDS = $(call run,FEEDS)
+export LNL_CONSTANTS = $(call run,CONSTANTS)
 export LNL_LOOP_REGS = $(call run,LOOP)
 
 # Reset exceptions before placement, the grid check, and our timing reports

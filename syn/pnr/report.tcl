@@ -22,8 +22,8 @@ proc lnl_tns { args } {
 proc lnl_report { stage } {
   set lines [list "stage: $stage" "module: $::env(DESIGN_NAME)"]
   set parameters none
-  if { [info exists ::env(VERILOG_TOP_PARAMS)] && $::env(VERILOG_TOP_PARAMS) ne "" } {
-    set parameters $::env(VERILOG_TOP_PARAMS)
+  if { [info exists ::env(LNL_PARAMS)] && $::env(LNL_PARAMS) ne "" } {
+    set parameters $::env(LNL_PARAMS)
   }
   lappend lines "parameters: $parameters"
   set margin 0

@@ -53,7 +53,8 @@ LNL_RUNS := $(sort $(LNL_RUNS_TESTER) $(LNL_RUNS_INFIELD))
 # under 40,000 cells after clock-tree and hold repair (about 50,000 at 16).
 # The window takes the word count at 0.45 from the tester ingress, which
 # forces it to zero in reset, and at 0.65 from the reader, which counts a
-# beat that arrives in the cycle. Session start and stop, the static mask and the
+# beat that arrives in the cycle. The starved flag is decided from the decode
+# step in the cycle, and the reader only registers it. Session start and stop, the static mask and the
 # swap grant act on the pushes in the cycle.
 LNL_LOOP_PORTS := {cmd_pop 0.6} {rec_pop 0.85} {expect_pop 0.85} \
   {rec_push 0.55} {rec_data 0.55} {header_accept 0.55} {expect_push 0.55} {swap_req 0.55} \
@@ -72,7 +73,7 @@ lnl_decode_loop_infield_MODULE := lnl_decode_loop_infield
 lnl_decode_loop_infield_LIST := infield
 lnl_decode_loop_infield_PARAMS := CODE_BITS 12
 lnl_decode_loop_infield_UTIL := 45
-lnl_decode_loop_infield_PORTS := $(LNL_LOOP_PORTS) {word_avail 0.65} {starved 0.45}
+lnl_decode_loop_infield_PORTS := $(LNL_LOOP_PORTS) {word_avail 0.65} {starved 0.7}
 lnl_decode_loop_infield_FEEDS := $(LNL_LOOP_FEEDS)
 lnl_decode_loop_infield_LOOP := *u_bit_window*
 
@@ -195,7 +196,7 @@ lnl_apb_slave_FEEDS := {paddr bus.addr} {pwdata bus.wdata} {pwrite bus.write} \
 lnl_axi_reader_MODULE := lnl_axi_reader
 lnl_axi_reader_LIST := infield
 lnl_axi_reader_UTIL := 45
-lnl_axi_reader_PORTS := {status 0.35} {words.avail 0.6} {words.room 0.5} {decoder_starved 0.5}
+lnl_axi_reader_PORTS := {status 0.35} {words.avail 0.6} {words.room 0.5} {decoder_starved 0.75}
 lnl_axi_reader_FEEDS := {cfg status} {session.* status} {* words.avail}
 
 # Register file, one run per build

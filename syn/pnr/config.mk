@@ -63,6 +63,7 @@ export LNL_PARAMS = $(call run,PARAMS)
 export LNL_PORTS = $(call run,PORTS)
 export LNL_FEEDS = $(call run,FEEDS)
 export LNL_CONSTANTS = $(call run,CONSTANTS)
+export LNL_TIED = $(call run,TIED)
 export LNL_LOOP_REGS = $(call run,LOOP)
 
 # Reset exceptions before placement, the grid check, and our timing reports

@@ -12,6 +12,7 @@
 #   FEEDS      {input output} pairs of port patterns with a path through the
 #              unit
 #   CONSTANTS  {port value} pairs for inputs that the build ties off
+#   TIED       outputs that the unit drives with a constant
 #   LOOP       registers that start and end the decoder loop, for its report
 # A port pattern is matched against each bit's name and its bus name.
 #
@@ -178,6 +179,7 @@ lnl_tester_ingress_FEEDS := {rst sync_hit} {session.* sync_hit} {rst taken} {ses
 lnl_jtag_tap_MODULE := lnl_jtag_tap
 lnl_jtag_tap_LIST := tester
 lnl_jtag_tap_UTIL := 40
+lnl_jtag_tap_TIED := bus.refuse
 
 # APB slave, combinational between the APB pins and the register bus
 lnl_apb_slave_MODULE := lnl_apb_slave
@@ -211,13 +213,15 @@ LNL_REGFILE_FEEDS := {bus.wdata prof_cfg.wdata} {bus.addr prof_cfg.addr} {* prof
   {* prof_cfg.commit} {* prof_cfg.activate} {reader_status start_allowed} \
   {status start_allowed} {prof_cfg.active_valid start_allowed}
 
-# The tester build has no start pin and no reader.
+# The tester build has no start pin, no reader and no interrupt. The stream
+# base is word aligned, so its low bits are constant.
 lnl_regfile_tester_MODULE := lnl_regfile
 lnl_regfile_tester_LIST := tester
 lnl_regfile_tester_UTIL := 45
 lnl_regfile_tester_PORTS := $(LNL_REGFILE_PORTS)
 lnl_regfile_tester_FEEDS := $(LNL_REGFILE_FEEDS)
 lnl_regfile_tester_CONSTANTS := {start_pulse 0} {reader_status 0}
+lnl_regfile_tester_TIED := irq stream_cfg
 
 lnl_regfile_infield_MODULE := lnl_regfile
 lnl_regfile_infield_LIST := infield
@@ -225,6 +229,7 @@ lnl_regfile_infield_PARAMS := INFIELD 1
 lnl_regfile_infield_UTIL := 45
 lnl_regfile_infield_PORTS := $(LNL_REGFILE_PORTS)
 lnl_regfile_infield_FEEDS := $(LNL_REGFILE_FEEDS)
+lnl_regfile_infield_TIED := stream_cfg
 
 # Session controller, one run per build
 # It takes the ingress's sync hit and the sequencer's shift tick at 0.5. The

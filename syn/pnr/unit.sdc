@@ -201,3 +201,30 @@ foreach path [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] 
 if { [dict size $unlisted] > 0 } {
   error "paths through the unit without a run table entry:\n[join [dict keys $unlisted] \n]"
 }
+
+# Outputs tied off
+# An output that synthesis ties to a constant, and that the run table does not
+# list, shows a unit that elaborates differently alone than in its build (for
+# example through an interface port's default parameters), so the SDC stops
+# on it.
+set constant_outputs {}
+foreach pattern [lnl_table LNL_TIED] {
+  foreach port [lnl_ports $pattern] {
+    dict set constant_outputs [get_full_name $port] 1
+  }
+}
+set tied {}
+foreach port [all_outputs] {
+  if { [dict exists $constant_outputs [get_full_name $port]] } {
+    continue
+  }
+  set pin [lnl_driver [get_nets [get_full_name $port]]]
+  if { [llength $pin] == 1
+       && [string match TIE* [get_property [get_cells -of_objects $pin] ref_name]] } {
+    lappend tied [get_full_name $port]
+  }
+}
+if { [llength $tied] > 0 } {
+  error "outputs tied to a constant: [join $tied {, }]"
+}
+

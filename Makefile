@@ -91,8 +91,7 @@ define synth_run
 	sed -n '/^corner:/,$$p' build/$(1)/sta.log
 endef
 
-.PHONY: synth synth-hier synth-infield synth-hier-infield synth-decoder synth-block \
-  synth-block-infield
+.PHONY: synth synth-hier synth-infield synth-hier-infield synth-decoder
 
 # Flat builds
 synth:
@@ -111,13 +110,6 @@ synth-hier-infield:
 # Bit window and Huffman decoder alone, between registers, for the loop slack
 synth-decoder:
 	$(call synth_run,synth_decoder,synth_decoder,sta_decoder)
-
-# Pointer loop block of each build alone, with budgets on its ports
-synth-block:
-	$(call synth_run,synth_block,synth_block,sta_block)
-
-synth-block-infield:
-	$(call synth_run,synth_block_infield,synth_block_infield,sta_block_infield)
 
 .PHONY: formal
 

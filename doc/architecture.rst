@@ -484,7 +484,7 @@ hold for the runs:
      -
      - Both
 
-The loop block is about 50,000 cells at full size (``make synth-block``), so
+The loop block is about 50,000 cells at full size, so
 its runs cut the decoder's longest code to 12 bits through CODE_BITS, to stay
 under the limit after repair. A reduced block takes only profiles whose codes
 fit, so it serves the layout and its own unit test, never the product. The

@@ -377,7 +377,8 @@ which runs stand and which do not. Rows 6 and 7 were found by that layout.
 The layout has since moved to one run per unit, and the decode error is now
 registered at the block's edge (see the last review below). The rows are
 kept as they were found. Rows 3, 4 and 6 describe the block and the top
-around its abstract, which are no longer laid out.
+around its abstract, which are no longer laid out. The ``make synth-block``
+targets that some rows name were removed with the block's own SDC.
 
 .. list-table::
    :header-rows: 1

@@ -149,7 +149,6 @@ times are in the release section below.
 | `make session-time` | In-field session of 4,096 LBIST patterns plus top-up at 256 by 1,024 |
 | `make synth`, `make synth-infield` | Flat ASAP7 synthesis and setup timing at the slow corner |
 | `make synth-hier`, `make synth-hier-infield` | The same with every unit kept, with per-unit cells and slack |
-| `make synth-block`, `make synth-block-infield` | The pointer loop block of each build alone, timed with its layout SDC's port budgets |
 | `make synth-decoder` | Bit window and decoder alone between registers, for the loop slack |
 | `make gate` | Reset from unknown state in Icarus, then two sessions on the synthesized tester netlist, the second with X chains and compare unloads |
 | `make gate-infield` | Reset from unknown state in Icarus with APB register reads, then one session on the synthesized in-field netlist |

@@ -181,7 +181,8 @@ PNR_LOCKS ?= $(CURDIR)/build/pnr
 PNR_LAUNCH ?=
 PNR_INPUTS := $(wildcard syn/pnr/*) $(sort $(shell cat $(F_TESTER) $(F_INFIELD)))
 
-# The runs go largest first, and a failed run does not stop the others
+# The runs go in the order of the run table, and a failed run does not stop
+# the others
 pnr:
 	-$(MAKE) -k -j2 --no-print-directory $(addprefix pnr-run-,$(LNL_RUNS_TESTER))
 	$(PY) syn/signoff.py $(addprefix build/pnr/,$(LNL_RUNS_TESTER))

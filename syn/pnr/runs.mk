@@ -40,13 +40,16 @@
 #     (loop block), captured by the queues, the profile tables and the
 #     ingress
 
-LNL_RUNS_SHARED := lnl_decode_queues lnl_profile_tables lnl_scan_sequencer \
-  lnl_command_former lnl_slice_assembler lnl_xmask_compactor lnl_fail_log \
-  lnl_capture_clock lnl_misr lnl_response_checker lnl_reset_sync
-LNL_RUNS_TESTER := lnl_decode_loop_tester lnl_tester_ingress lnl_regfile_tester \
-  lnl_session_controller_tester lnl_jtag_tap $(LNL_RUNS_SHARED)
-LNL_RUNS_INFIELD := lnl_decode_loop_infield lnl_axi_reader lnl_regfile_infield \
-  lnl_session_controller_infield lnl_apb_slave $(LNL_RUNS_SHARED)
+# Runs of each build, largest first. The runs without a build in their name
+# serve both builds.
+LNL_RUNS_TESTER := lnl_decode_loop_tester lnl_decode_queues lnl_profile_tables \
+  lnl_scan_sequencer lnl_regfile_tester lnl_command_former lnl_slice_assembler \
+  lnl_xmask_compactor lnl_fail_log lnl_tester_ingress lnl_session_controller_tester \
+  lnl_jtag_tap lnl_capture_clock lnl_misr lnl_response_checker lnl_reset_sync
+LNL_RUNS_INFIELD := lnl_decode_loop_infield lnl_decode_queues lnl_profile_tables \
+  lnl_scan_sequencer lnl_regfile_infield lnl_command_former lnl_axi_reader \
+  lnl_slice_assembler lnl_xmask_compactor lnl_fail_log lnl_session_controller_infield \
+  lnl_capture_clock lnl_misr lnl_response_checker lnl_apb_slave lnl_reset_sync
 LNL_RUNS := $(sort $(LNL_RUNS_TESTER) $(LNL_RUNS_INFIELD))
 
 # Decode loop blocks

@@ -3,7 +3,8 @@
 # Each run sets its module and file list, and may set:
 #   PARAMS     parameters of the module (VERILOG_TOP_PARAMS, name value pairs)
 #   UTIL       core utilization in percent, or AREA, the die as "x0 y0 x1 y1",
-#              for units too small to hold their pins at any utilization
+#              for units whose pins need more edge than their cells give (about
+#              ten pins per micron of die edge)
 #   DENSITY    placement density
 #   MACROS     1 where the unit holds register-file macros
 #   PORTS      {port fraction} pairs that replace the SDC's default: the time
@@ -111,7 +112,7 @@ lnl_profile_tables_FEEDS := {cfg.* cfg.accepted} {session.running cfg.accepted} 
 # the session's stop and start at once.
 lnl_scan_sequencer_MODULE := lnl_scan_sequencer
 lnl_scan_sequencer_LIST := tester
-lnl_scan_sequencer_UTIL := 45
+lnl_scan_sequencer_AREA := 0 0 60 60
 lnl_scan_sequencer_PORTS := {rec.record 0.55} {slice.take 0.8} {rec.pop 0.8} \
   {expect_q.pop 0.8} {shift_tick 0.45} {unload.sample 0.45} {cap.halt 0.45} {cap.gated 0.45}
 lnl_scan_sequencer_FEEDS := {* slice.take} {* rec.pop} {* expect_q.pop} \
@@ -122,7 +123,7 @@ lnl_scan_sequencer_FEEDS := {* slice.take} {* rec.pop} {* expect_q.pop} \
 # the queues
 lnl_command_former_MODULE := lnl_command_former
 lnl_command_former_LIST := tester
-lnl_command_former_UTIL := 45
+lnl_command_former_AREA := 0 0 40 40
 lnl_command_former_PORTS := {cmd_push 0.6} {cmd_data 0.6} {literal_push 0.6} {literal_data 0.6}
 lnl_command_former_FEEDS := {stage *_push} {stage *_data} {prof.active *_data}
 
@@ -197,12 +198,15 @@ lnl_apb_slave_FEEDS := {paddr bus.addr} {pwdata bus.wdata} {pwrite bus.write} \
 # AXI reader, with its FIFOs
 # A beat can go to the window in the cycle it arrives, so the word count
 # follows the R channel, the window's room and the session in the cycle. The
-# status follows the session's stop and end.
+# status follows the session's stop and end. The read attributes, the
+# single-word count's upper bits and some status and error code bits are
+# constant.
 lnl_axi_reader_MODULE := lnl_axi_reader
 lnl_axi_reader_LIST := infield
 lnl_axi_reader_UTIL := 45
 lnl_axi_reader_PORTS := {status 0.35} {words.avail 0.6} {words.room 0.5} {decoder_starved 0.75}
 lnl_axi_reader_FEEDS := {cfg status} {session.* status} {* words.avail}
+lnl_axi_reader_TIED := arburst arcache arprot arsize error_code status words.avail
 
 # Register file, one run per build
 # Bus accesses to the profile tables pass through in the cycle (see above).
@@ -245,7 +249,7 @@ LNL_SESSION_FEEDS := {start_pulse start_accepted} {start_allowed start_accepted}
 
 lnl_session_controller_tester_MODULE := lnl_session_controller
 lnl_session_controller_tester_LIST := tester
-lnl_session_controller_tester_UTIL := 45
+lnl_session_controller_tester_AREA := 0 0 42 42
 lnl_session_controller_tester_PORTS := $(LNL_SESSION_PORTS)
 lnl_session_controller_tester_FEEDS := $(LNL_SESSION_FEEDS)
 lnl_session_controller_tester_CONSTANTS := {start_pulse 0} {reader_draining 0}
@@ -253,6 +257,6 @@ lnl_session_controller_tester_CONSTANTS := {start_pulse 0} {reader_draining 0}
 lnl_session_controller_infield_MODULE := lnl_session_controller
 lnl_session_controller_infield_LIST := infield
 lnl_session_controller_infield_PARAMS := INFIELD 1
-lnl_session_controller_infield_UTIL := 45
+lnl_session_controller_infield_AREA := 0 0 42 42
 lnl_session_controller_infield_PORTS := $(LNL_SESSION_PORTS)
 lnl_session_controller_infield_FEEDS := $(LNL_SESSION_FEEDS)

@@ -173,7 +173,7 @@ tree or routing.
 | Stall overhead, cone 2% set, 256 x 1,024, 16 patterns | at most 20% | 1.5% (267 / 17,408: 263 stream-bound, 4 decoder-bound), on this tree's RTL | `make stall` |
 | Capture | launch to capture one 333 MHz period in every domain, no pulse outside the count | every pulse checked by the capture-clock monitor and the partition model in every top-level case | `make test` |
 | Session time, 4,096 LBIST patterns plus 8 top-up patterns at 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles (50.7 ms at 333 MHz), equal to the model, on this tree's RTL | `make session-time` |
-| Clock, tester build, flat | 333 MHz at the slow corner | @@SYNTH_T@@ | `make synth` |
+| Clock, tester build, flat | 333 MHz at the slow corner | +742 ps worst setup after synthesis, decoder loop +744 ps, on this tree's RTL | `make synth` |
 | Clock, in-field build, flat | 333 MHz at the slow corner | @@SYNTH_I@@ | `make synth-infield` |
 | Layout | every net routed, no DRC, setup at WC and hold at BC met | not met: see the sign-off table | `make pnr`, `make pnr-infield` |
 | Lint | no warning | no warning on both builds, waivers with reasons in syn/lint_waivers.vlt | `make lint` |
@@ -198,7 +198,7 @@ model gives 8.9% on the uniform set and 0.9% on the cone set.
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Tester build, flat | @@SYN_T_ROW@@ | `make synth` |
+| Tester build, flat | 104,459 cells, 9,614 flops, 3 register-file macros, 4 ICG cells, 13,703 um2, worst setup +742 ps, decoder loop +744 ps, on this tree's RTL | `make synth` |
 | In-field build, flat | @@SYN_I_ROW@@ | `make synth-infield` |
 | Window and row decoder alone | 45,219 cells, 797 flops, worst setup +769 ps, loop +774 ps, on an earlier tree with the same decoder | `make synth-decoder` |
 
@@ -207,7 +207,36 @@ ABC.
 
 ### Layout sign-off
 
-@@SIGNOFF@@
+`make pnr` and `make pnr-infield` lay out every unit of each build in its
+own run from one config (syn/pnr/config.mk), one run table (syn/pnr/runs.mk)
+and one SDC template (syn/pnr/unit.sdc), at most two runs at once with four
+threads each, then syn/signoff.py reads every run's reports and prints the
+sign-off table. lnl_core and the two tops hold wiring only and are in no run;
+their full-size timing comes from `make synth` and `make synth-infield`. The
+decode loop blocks run at CODE_BITS 12 (about 50,000 cells at the full 16).
+
+The runs below were made on this tree's RTL for every unit they hold, with the
+template as it stood at the time of each run. None of the runs of this tree
+has passed sign-off yet, so `make pnr` and `make pnr-infield` fail. The figures
+are read from the flow's reports of each run at the last stage it reached, at
+WC for setup and BC for hold.
+
+| Run | Cells after clock-tree repair | Setup WNS after CTS | Hold WNS after CTS | Last stage reached | Peak memory |
+|---|---|---|---|---|---|
+| lnl_decode_loop_tester, CODE_BITS 12 | 35,470 | +63.7 ps (decoder loop +200.8 ps) | +0.1 ps | detailed routing, stopped after two iterations and 90 minutes at 12,758 violations (global routing without overflow at 35% usage) | 12.9 GB in detailed routing |
+| lnl_decode_loop_infield, CODE_BITS 12 | 35,550 | +16.1 ps (decoder loop +243.4 ps) | +20.0 ps | global routing, stopped to free the slot for smaller units | not read |
+| lnl_decode_queues, first template | 9,290 | routed: -37.3 ps on the path from active_geometry to rec.record, which the first template gave no feed-through budget | routed: -5.9 ps | routed, 0 DRC and 0 antenna violations, sign-off failed on timing | 4.3 GB |
+| lnl_decode_queues, second template | 10,033 | not read | not read | detailed routing, at the stop | not read |
+| lnl_profile_tables | 16,102 | +81.9 ps | +21.8 ps | detailed routing at 511 violations, ended by the kernel's out-of-memory kill while a CI run shared the machine | 6.2 GB |
+| lnl_scan_sequencer | none | none | none | I/O placement: 2,243 pins need more than the 2,088 places of a 45% die | none |
+| lnl_regfile_infield | not read | not read | not read | in progress at the stop | not read |
+
+The other runs (lnl_tester_ingress, lnl_regfile_tester, lnl_jtag_tap with
+its TAP bridge, both session controllers, lnl_axi_reader, lnl_apb_slave,
+lnl_command_former, lnl_slice_assembler with the PRPG, lnl_xmask_compactor,
+lnl_fail_log, lnl_capture_clock with its clock gates, lnl_misr,
+lnl_response_checker and lnl_reset_sync) were not reached. Every run shared
+the machine with simulations, syntheses and CI runs, so no run time is given.
 
 ### What was run
 
@@ -248,7 +277,20 @@ the same tree.
 
 ## Known issues
 
-@@LAYOUT_ISSUES@@
+- `make pnr` and `make pnr-infield` do not pass yet. The unit-by-unit runs
+  are built, but this first attempt on these machines finished no run with
+  sign-off (see the sign-off table). The loop blocks at CODE_BITS 12 close
+  timing after clock-tree synthesis with their registered error, and the
+  tester block routes globally without overflow, but detailed routing cleared
+  violations slowly (34,396, 13,627, 12,758 after its first three passes) and
+  was stopped after 90 minutes. A lower utilization of the loop blocks than
+  the 45% used is the next thing to try. The detailed route of the tester
+  loop block peaked at 12.9 GB, above the 10 GB that two side-by-side runs
+  may take each.
+- The scan sequencer's run needs a larger die for its 2,243 pins, the second
+  decode-queue run had not finished, and the profile tables' run was ended
+  by an out-of-memory kill in detailed routing. The other units were not
+  reached.
 - The planted-fault table is not run whole. Six rows (m56, m68, m101, m102,
   m123, m127) passed the tests they ran against, or were not run, and are
   equivalent on written reasoning only. m51 is proved equivalent by an

@@ -174,18 +174,18 @@ tree or routing.
 | Capture | launch to capture one 333 MHz period in every domain, no pulse outside the count | every pulse checked by the capture-clock monitor and the partition model in every top-level case | `make test` |
 | Session time, 4,096 LBIST patterns plus 8 top-up patterns at 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles (50.7 ms at 333 MHz), equal to the model, on this tree's RTL | `make session-time` |
 | Clock, tester build, flat | 333 MHz at the slow corner | +742 ps worst setup after synthesis, decoder loop +744 ps, on this tree's RTL | `make synth` |
-| Clock, in-field build, flat | 333 MHz at the slow corner | @@SYNTH_I@@ | `make synth-infield` |
+| Clock, in-field build, flat | 333 MHz at the slow corner | +793 ps worst setup after synthesis, decoder loop +797 ps, on this tree's RTL | `make synth-infield` |
 | Layout | every net routed, no DRC, setup at WC and hold at BC met | not met: see the sign-off table | `make pnr`, `make pnr-infield` |
 | Lint | no warning | no warning on both builds, waivers with reasons in syn/lint_waivers.vlt | `make lint` |
 | Elaboration | no unintended latch, loop, undriven or multiply driven net | none on both builds | `make elab` |
-| Tests | all pass | @@TESTS@@ | `make test` (within `make ci`) |
-| Coverage | 90% lines, 90% branches, every cover point | @@COV@@ | `make coverage` (within `make ci`) |
-| Formal | every proof passes, bounded proofs state their depth | @@FORMAL@@ The bounded proofs and their depths are in the known issues | `make formal` |
-| Planted faults, CI subset | every row killed or waived | @@MUTCI@@ | `make mutants-ci` (within `make ci`) |
+| Tests | all pass | 637 passed, 0 failed, 3 opt-in tests skipped | `make test` (within `make ci`) |
+| Coverage | 90% lines, 90% branches, every cover point | 99.4% of lines (1,747 of 1,757), 98.8% of branches (883 of 894), 207 of 207 cover points | `make coverage` (within `make ci`) |
+| Formal | every proof passes, bounded proofs state their depth | 52 tasks passed, 0 failed. The bounded proofs and their depths are in the known issues | `make formal` |
+| Planted faults, CI subset | every row killed or waived | 63 rows, 63 killed | `make mutants-ci` (within `make ci`) |
 | Planted faults, whole table | every survivor gets a test or an eqy or mcy proof, at most two waived | 112 rows: 99 killed, 2 waived (m02, m16), 2 survived (m51, proved equivalent by an induction miter but not by eqy or mcy; m120), 2 do not build (m73, m124), 6 not run against all their tests (m56, m68, m101, m102, m123, m127), 1 drawn and not run (m128) | `make mutants` (never run whole; rows run in groups) |
-| Gate level, tester netlist | reset from X with every control output known, one top-level test | @@GATE_T@@ | `make gate` |
-| Gate level, in-field netlist | the same | @@GATE_I@@ | `make gate-infield` |
-| CI run time, 8 cores | within 30 minutes | @@CI8@@ | `.ci/run` |
+| Gate level, tester netlist | reset from X with every control output known, one top-level test | leaves reset from X in Icarus with every control output known and IDCODE read back. top_c1_l8_single_chain (41,250 checks) and top_c255_l16_dense_failed_clusters (23 X chains masked, compare unloads, 76,948 checks) pass with 0 errors, on this tree's RTL | `make gate` |
+| Gate level, in-field netlist | the same | leaves reset from X in Icarus with every output known, with APB reads. infield_c130_l24_stream (28,844 checks) passes with 0 errors, on this tree's RTL | `make gate-infield` |
+| CI run time, 8 cores | within 30 minutes | 26.7 minutes (1,600 s) in a fresh clone of commit f9bbc06. A synthesis and the gate-level runs shared the machine for its first minutes. Every stage passed | `.ci/run` |
 | CI run time, 2 cores | within 100 minutes | 54.3 minutes (`taskset -c 0,1`, fresh clone of commit bb5235c, whose tests, RTL and CI scripts differ from this tree's only by the registered errors and their tests). Every stage passed | `.ci/run` |
 
 The stall figures come from the design's STALLS and SHIFTS registers, which
@@ -199,7 +199,7 @@ model gives 8.9% on the uniform set and 0.9% on the cone set.
 | Result | Figure | Measured by |
 |---|---|---|
 | Tester build, flat | 104,459 cells, 9,614 flops, 3 register-file macros, 4 ICG cells, 13,703 um2, worst setup +742 ps, decoder loop +744 ps, on this tree's RTL | `make synth` |
-| In-field build, flat | @@SYN_I_ROW@@ | `make synth-infield` |
+| In-field build, flat | 115,788 cells, 11,749 flops, 2 register-file macros, 4 ICG cells, 15,057 um2, worst setup +793 ps, decoder loop +797 ps, on this tree's RTL | `make synth-infield` |
 | Window and row decoder alone | 45,219 cells, 797 flops, worst setup +769 ps, loop +774 ps, on an earlier tree with the same decoder | `make synth-decoder` |
 
 Flat synthesis took about 30 to 40 minutes each here, almost all of it in
@@ -229,18 +229,36 @@ WC for setup and BC for hold.
 | lnl_decode_queues, second template | 10,033 | not read | not read | detailed routing, at the stop | not read |
 | lnl_profile_tables | 16,102 | +81.9 ps | +21.8 ps | detailed routing at 511 violations, ended by the kernel's out-of-memory kill while a CI run shared the machine | 6.2 GB |
 | lnl_scan_sequencer | none | none | none | I/O placement: 2,243 pins need more than the 2,088 places of a 45% die | none |
-| lnl_regfile_infield | not read | not read | not read | in progress at the stop | not read |
+| lnl_regfile_infield | 7,963 | -526.7 ps (start_pulse to prof_cfg.activate) | not read | detailed routing, stopped | not read |
+| lnl_axi_reader | none | none | none | synthesis stops on words.data[63:16] tied off (see the known issues) | none |
 
 The other runs (lnl_tester_ingress, lnl_regfile_tester, lnl_jtag_tap with
-its TAP bridge, both session controllers, lnl_axi_reader, lnl_apb_slave,
+its TAP bridge, both session controllers, lnl_apb_slave,
 lnl_command_former, lnl_slice_assembler with the PRPG, lnl_xmask_compactor,
 lnl_fail_log, lnl_capture_clock with its clock gates, lnl_misr,
-lnl_response_checker and lnl_reset_sync) were not reached. Every run shared
+lnl_response_checker and lnl_reset_sync) passed synthesis, the SDC checks,
+floorplan and the power-grid check in a trial, and were not laid out further.
+Every run shared
 the machine with simulations, syntheses and CI runs, so no run time is given.
 
 ### What was run
 
-@@RUN@@
+- `.ci/run` in a fresh clone of commit f9bbc06 on 8 cores with an empty
+  HOME and CI=true: passed in 1,600 s (lint and elab 32 s, formal 495 s, then the coverage pass and the planted faults side by side), with the figures above. The commits after it change only this README.
+- `.ci/run` in a fresh clone of commit bb5235c on 2 cores
+  (`taskset -c 0,1`): 54.3 minutes, every stage passed (580 tests passed, 3
+  opt-in skipped, 52 of 52 proofs, 99.4% of lines, 98.8% of branches, 201 of
+  201 cover points, 63 of 63 planted faults killed). That tree is this one
+  without the registered errors, their tests and the layout changes.
+- `make synth`, `make gate`, `make synth-infield` and `make gate-infield`,
+  `make stall` and `make session-time` on commit ca75058, whose RTL is this
+  tree's. `make session-time` simulated the design in 510 s and the model in
+  474 s.
+- The layout runs in the sign-off table, on this tree's RTL for the units
+  they hold, with the run template of their time.
+- Not run on this tree: `make mutants` as a whole, `make synth-hier`,
+  `make synth-hier-infield`, `make synth-decoder` and the full-size top-level
+  case (`LNL_TOP_FULL=1`).
 
 ## Planted faults
 
@@ -287,10 +305,27 @@ the same tree.
   the 45% used is the next thing to try. The detailed route of the tester
   loop block peaked at 12.9 GB, above the 10 GB that two side-by-side runs
   may take each.
-- The scan sequencer's run needs a larger die for its 2,243 pins, the second
-  decode-queue run had not finished, and the profile tables' run was ended
-  by an out-of-memory kill in detailed routing. The other units were not
-  reached.
+- The scan sequencer's run needs a larger die for its 2,243 pins (set in the
+  run table, not yet run again), the second decode-queue run had not
+  finished, and the profile tables' run was ended by an out-of-memory kill in
+  detailed routing. The other units were not reached.
+- The unit runs found paths that fit the flat builds but not the per-unit
+  budgets, and that need RTL changes before the layout can pass:
+  - In the in-field register file, start_pulse reaches prof_cfg.activate and
+    commit through the session controller's start_accepted and back in one
+    cycle, -526.7 ps at WC after clock-tree synthesis.
+  - In the register file, prof_cfg.accepted gates every register area's
+    write enable, about -60 ps.
+  - The AXI reader drives words.data[0] of lnl_word_if. Laid out alone, the
+    interface port takes its default shape of four 16-bit lanes, so bits
+    63:16 are tied off and the run stops at synthesis. Driving the whole
+    vector keeps the same bits in the build and avoids it.
+  - The AXI reader's words.avail is combinational from words.room and the R
+    channel, which leaves the in-field loop block +2 ps on word_avail after
+    clock-tree synthesis.
+- The per-unit budgets are matched across runs by hand in syn/pnr/runs.mk,
+  and nothing checks that both sides of a crossing agree. Any change to the
+  RTL or to syn/pnr runs every unit again.
 - The planted-fault table is not run whole. Six rows (m56, m68, m101, m102,
   m123, m127) passed the tests they ran against, or were not run, and are
   equivalent on written reasoning only. m51 is proved equivalent by an

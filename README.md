@@ -225,8 +225,8 @@ WC for setup and BC for hold.
 |---|---|---|---|---|---|
 | lnl_decode_loop_tester, CODE_BITS 12 | 35,470 | +63.7 ps (decoder loop +200.8 ps) | +0.1 ps | detailed routing, stopped after two iterations and 90 minutes at 12,758 violations (global routing without overflow at 35% usage) | 12.9 GB in detailed routing |
 | lnl_decode_loop_infield, CODE_BITS 12 | 35,550 | +16.1 ps (decoder loop +243.4 ps) | +20.0 ps | global routing, stopped to free the slot for smaller units | not read |
-| lnl_decode_queues, first template | 9,290 | routed: -37.3 ps on the path from active_geometry to rec.record, which the first template gave no feed-through budget | routed: -5.9 ps | routed, 0 DRC and 0 antenna violations, sign-off failed on timing | 4.3 GB |
-| lnl_decode_queues, second template | 10,033 | not read | not read | detailed routing, at the stop | not read |
+| lnl_decode_queues, first template | 9,290 | routed: -37.3 ps on the path from active_geometry to rec.record, which the first template gave no feed-through budget | routed: -5.9 ps | routed, 0 DRC and 0 antenna violations, sign-off failed on timing | 4.1 GB |
+| lnl_decode_queues, second template | 10,033 | +14.3 ps | +20.0 ps | detailed routing at 249 violations, stopped | not read |
 | lnl_profile_tables | 16,102 | +81.9 ps | +21.8 ps | detailed routing at 511 violations, ended by the kernel's out-of-memory kill while a CI run shared the machine | 6.2 GB |
 | lnl_scan_sequencer | none | none | none | I/O placement: 2,243 pins need more than the 2,088 places of a 45% die | none |
 | lnl_regfile_infield | 7,963 | -526.7 ps (start_pulse to prof_cfg.activate) | not read | detailed routing, stopped | not read |

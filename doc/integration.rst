@@ -200,7 +200,7 @@ wrapper and the synthesis scripts, never the units.
      - What a replacement must do
    * - lnl_rf_storage
      - fakeregfile_64x64, the ASAP7 platform's 64 by 64 register file
-     - 3 (tester), 2 (in-field)
+     - 2 with 3 macros (tester), 1 with 2 macros (in-field)
      - One write port with a per-bit write mask and one read port whose
        data follows a registered address by one cycle, both on clk
    * - lnl_clock_gate
@@ -270,7 +270,9 @@ does not depend on when reset ended.
 
 Note that the AXI and APB outputs are synchronous-reset flops. They go low at
 the first clk edge of a reset, not at the falling edge of rst_n, and they hold
-their value for the rest of the cycle in which rst_n falls. An APB transfer
+their value for the rest of the cycle in which rst_n falls. The fixed read
+attributes (arsize, arburst, arcache and arprot) are constants and do not
+change in reset. An APB transfer
 that meets a reset before its pready edge is lost.
 
 The tck domain
@@ -548,10 +550,12 @@ these units, in this order:
        (tester), lnl_regfile, lnl_profile_tables for the accepted flag and
        read data, and back into lnl_regfile
    * - Start from the safety manager
-     - Reader status, lnl_regfile (start allowed), lnl_session_controller
-       (accepted start), lnl_regfile (profile strobes locked)
+     - Reader status, lnl_regfile (start allowed), lnl_session_controller.
+       The register file accepts the start pin itself, so the lock of its
+       profile strobes stays inside it
    * - In-field words
-     - Loop block (word room), lnl_axi_reader (word count), loop block
+     - lnl_session_controller (start, stop), lnl_axi_reader (word count),
+       loop block
    * - Record pop
      - lnl_profile_tables (active geometry), lnl_decode_queues (record),
        lnl_scan_sequencer (pops and slice take), the queues, the loop block
@@ -564,7 +568,7 @@ these units, in this order:
    * - Loop pushes
      - lnl_session_controller (start, stop), loop block (record and expect
        pushes, header accept, swap request, word room), the queues, the
-       profile tables and the ingress
+       profile tables, the ingress and the reader
    * - Partition
      - scan_out enters lnl_xmask_compactor at 0.5, because half the period
        belongs to the partition as in the build SDCs

@@ -226,6 +226,16 @@ The interface specification gives the rules under Errors.
      - test_top_sessions.py::test_top_session[top_c200_l40_profile_error_after_swap]
        and [top_c193_l24_profile_error]
      - ``make test``
+   * - Responses after an error: the unload shifts that pulse up to e + 1
+       reach chan_out, the MISR and the failure log, and later ones do not,
+       for a timeout, an abort and a framing error before, inside and after
+       the unload of a compare pattern with planted expect mismatches, with
+       the last pulse in e + 1 holding a mismatch and with the log overflowing
+     - test_top_sessions.py::test_top_error_responses,
+       test_top_infield.py::test_infield_error_responses (the whole log is
+       popped and the MISR read after every error in both benches),
+       test_model_error_responses.py
+     - ``make test``
    * - Schedule, in-field: a bus or underrun error is seen one cycle after
        detection, no delivery point after it is needed, a decode error found
        in the same cycle wins, and a later one is ignored
@@ -241,7 +251,12 @@ Formal properties
 ~~~~~~~~~~~~~~~~~
 
 Each proof also exists as concurrent SVA in a bound checker under rtl/chk,
-which runs in the Verilator tests of its unit and of both tops.
+which runs in the Verilator tests of its unit and of both tops. The proofs of
+the capture clock, the bit window, the FIFO and the decode queues read that
+checker itself. Its bookkeeping and property expressions are written once,
+the proof asserts the same expressions as immediate assertions (Yosys checks
+a clocked assertion one cycle late), and the proof drives the watched entry
+that the checker picks with an LFSR in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -339,11 +354,16 @@ Targets, CI and sign-off
      - formal/run.sh
      - ``make formal``
    * - Planted faults: 30 or more drawn lines, at most two waived, one row
-       per 60 lines of every unit
+       per 60 lines of every unit. A row that survives its tests gets a new
+       test that kills it or an eqy proof of equivalence against the
+       unchanged RTL, at full size. A fault in a top or in lnl_core is
+       proved with the unchanged units as black boxes on both sides
      - dv/mutants/mutants.tsv, drawn by dv/mutants/draw.sh, checked by
-       ``mutants.py check``
+       ``mutants.py check``. The proofs are dv/mutants/eqy/<row>.eqy, with
+       their wrappers beside them
      - ``make mutants`` (whole table), ``make mutants-ci`` (the rows with a
-       recorded kill or waiver, each against its catching test)
+       recorded kill, each against its catching test), ``make mutants-eqy``
+       (every row recorded as equivalent)
    * - Full-size synthesis and timing
      - syn/synth.tcl, syn/sta.tcl and their in-field versions
      - ``make synth``, ``make synth-infield``
@@ -452,7 +472,8 @@ Tester build
      - Cluster placement, ping-pong, LBIST hand-over, geometry changes
    * - test_scan_sequencer.py
      - Stalls, overlap, compare unloads, chain-length changes, scan-enable
-       setup and hold, LOS spacing, error stop, reset in mid-pattern
+       setup and hold, LOS spacing, error stop, reset in mid-pattern, and
+       starts inside a long final hold with new setup and hold written first
    * - test_capture_clock.py
      - Every descriptor field at its limits, LOC and LOS, reset in a burst,
        pulse width and count from an independent monitor
@@ -487,7 +508,9 @@ Tester build
        patterns, a group split across a swap header, resets in mid-traffic
        checked every cycle, register rules, and framing, profile, watchdog
        and abort stops checked cycle by cycle against the model, including a
-       framing error against a timeout in the same and the next cycle
+       framing error against a timeout in the same and the next cycle, a
+       restart from the first cycle with done seen inside a 64-cycle hold,
+       and a SE_TIMING write in that cycle that must not shorten the hold
 
 Cover points are the ``cover property`` statements of the bound checkers in
 rtl/chk. ``make coverage`` finds every one of them and requires each to be
@@ -540,7 +563,9 @@ In-field build
        the first cycle after it, the APB and AXI outputs changing only at clk
        edges with their inputs glitched between edges, and the longest burst
        at P = 1 at the memory model's longest latency and at the specified
-       bound
+       bound, a restart by sm_start or CTRL.start in the first cycle with done
+       seen inside a 64-cycle hold, and a SE_TIMING write in that cycle that
+       must not shorten the hold
 
 Gate level
 ----------

@@ -13,6 +13,7 @@ sys.path.insert(0, str(ROOT))
 
 from dv import sim  # noqa: E402
 from dv.top_infield import lnl_tb_infield_cases, lnl_tb_infield_run  # noqa: E402
+from lnl_model import cases as cases_tool  # noqa: E402
 from lnl_model import infield  # noqa: E402
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield.json").read_text())
@@ -156,6 +157,10 @@ def test_infield_lbist_refused_until_activate(design, cases):
     ("infield_c130_l24_watchdog", 5),
     ("infield_c130_l24_watchdog_at_stall_decision", 5),
     ("infield_c130_l24_abort", 6),
+    ("infield_c130_l24_watchdog_last_unload_in_error_cycle", 5),
+    ("infield_c130_l24_watchdog_last_unload_after_error_cycle", 5),
+    ("infield_c130_l24_abort_last_unload_in_error_cycle", 6),
+    ("infield_c130_l24_abort_last_unload_after_error_cycle", 6),
 ])
 def test_infield_error(design, cases, name, code):
     assert cases[name].error_code == code
@@ -208,6 +213,21 @@ def test_infield_stall_in_error_cycle_reaches_its_corner(name):
     config.watchdog = error - 1
     earlier = infield.run_infield(config, encoding.bits, encoding.profiles, setup, faults=faults, keep=False)
     assert earlier.registers["STALLS"] + 1 == result.registers["STALLS"]
+
+
+# The last unload shift of a pattern pulses in the error cycle e or in e + 1,
+# and that pattern counts in PATTERNS
+@pytest.mark.parametrize("name,offset", [
+    (f"infield_c130_l24_{kind}_last_unload_{where}", offset) for kind in ("watchdog", "abort")
+    for where, offset in (("in_error_cycle", 0), ("after_error_cycle", 1))
+])
+def test_infield_last_unload_cases_reach_their_corner(name, offset):
+    _, _, _, _, clean, result, _ = lnl_tb_infield_cases.predict_case(CASES[name])
+    ends = [pulse for pulse, _, unload in clean.timing.shifts
+            if unload and unload[1] == clean.session.patterns[unload[0]].length - 1]
+    error = result.timing.error_cycle
+    assert error + offset in ends, (name, error, ends)
+    assert result.registers["PATTERNS"] == ends.index(error + offset) + 1, (name, result.registers)
 
 
 def test_infield_exokay_is_taken_as_okay(design, cases):
@@ -382,3 +402,63 @@ def test_infield_longest_burst_at_shortest_period(design, cases, name, memory):
     assert CASES[name]["stream"]["burst"] == infield.BURST_LIMIT
     assert cases[name].passed and not cases[name].error_code
     run(design, name, plusargs=memory)
+
+
+# Sessions that end in an error before, inside or after the unload of a compare
+# pattern with planted expect mismatches, checked by popping the whole failure
+# log and reading the MISR
+ERROR_RESPONSES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_error_responses.json").read_text())
+ERROR_BASE = ERROR_RESPONSES["infield_base"]
+
+
+def unload_schedule(result):
+    return [(pulse, *unload) for pulse, _, unload in result.timing.shifts if unload is not None]
+
+
+def error_response_case(name):
+    spec = ERROR_RESPONSES["cases"][name]
+    base = CASES[ERROR_BASE]
+    compare = base.get("lbist", 0) + ERROR_RESPONSES["compare_pattern"]
+    clean = lnl_tb_infield_cases.predict_case(base)[5]
+    unloads = unload_schedule(clean)
+    changed = {**base, "flip_words": spec["flips"]}
+    if spec["error"] == "framing":
+        offset = {"before": 0, "inside": 1, "after": 2}[spec["where"]]
+        changed.update(error="header", error_pattern=ERROR_RESPONSES["compare_pattern"] + offset)
+    else:
+        cycle = cases_tool.stop_near_unload(unloads, compare, spec["where"], spec.get("shift"))
+        changed["watchdog" if spec["error"] == "timeout" else "abort"] = cycle
+    result = lnl_tb_infield_cases.write_case(changed, CASE_DIR / f"{ERROR_BASE}_error_{name}")
+    return compare, unloads, result
+
+
+@pytest.mark.parametrize("name", list(ERROR_RESPONSES["cases"]))
+def test_infield_error_responses(design, name):
+    spec = ERROR_RESPONSES["cases"][name]
+    compare, clean_unloads, result = sim.shared(f"top_infield_error_{name}", lambda: error_response_case(name))
+    error = result.timing.error_cycle
+    assert result.error_code == {"timeout": 5, "abort": 6, "framing": 1}[spec["error"]]
+    assert cases_tool.place_of_stop(clean_unloads, compare, error) == spec["where"], (error, spec)
+    unloads = unload_schedule(result)
+    if "shift" in spec:
+        assert unloads[-1] == (error + 1, compare, spec["shift"])
+    # clear of a pattern's last unload pulse in e or e + 1
+    last = {pattern: shift for _, pattern, shift in clean_unloads}
+    assert not {error, error + 1} & {pulse for pulse, pattern, shift in unloads if shift == last[pattern]}
+    run(design, f"{ERROR_BASE}_error_{name}")
+
+
+# The case ends in a hold of 64 cycles, so the same case started again as early
+# as the rules allow starts while scan_enable is still high from the first run.
+# Its interrupt is off, because IRQ_STATUS keeps the first done across the start.
+RESTART_CASE = "infield_c130_l24_hold64_restart"
+
+
+@pytest.mark.parametrize("scenario", ["restart_sm", "restart_apb"])
+def test_infield_restart_in_scan_enable_hold(design, cases, scenario):
+    assert not cases[RESTART_CASE].error_code
+    run(design, RESTART_CASE, scenario=scenario)
+
+
+def test_infield_hold_write_after_done(design, cases):
+    run(design, RESTART_CASE, scenario="hold_write")

@@ -14,17 +14,19 @@ import pytest
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from dv import sim  # noqa: E402
 from dv.top import lnl_tb_run  # noqa: E402
+from lnl_model.cases import place_of_stop, stop_near_unload  # noqa: E402
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_sessions.json").read_text())
 CASE_DIR = sim.BUILD_ROOT / "top" / "cases"
 FULL = os.environ.get("LNL_TOP_FULL") == "1"
 DESCRIPTORS = [0x001C801E, 0x001C801F, 0x0043622A, 0x001C9C37]
 VALUE_FLAGS = ("lbist", "setup", "hold", "fail_every", "dense_fail", "error", "probe", "watchdog",
-               "abort_cycle", "watchdog_at_error")
-SWITCHES = ("swap", "compare", "fail_last", "end_groups", "split_swap")
+               "abort_cycle", "watchdog_at_error", "error_pattern", "flip_words")
+SWITCHES = ("swap", "compare", "fail_last", "end_groups", "split_swap", "probe_patterns")
 
 # The testbench needs about 200 cycles from S to shift in a timed register request
 EARLIEST_TIMED_ACCESS = 240
@@ -107,6 +109,36 @@ def test_top_session(design, cases, name):
     if "expect_error" in CASES[name]:
         assert status["error_code"] == CASES[name]["expect_error"], status
     lnl_tb_run.run_case(design, cases[name], timeout=3600)
+
+
+def unload_end_pulses(case_dir):
+    """Pulse cycles of the last unload shift of each pattern that unloads."""
+    lines = (case_dir / "events.txt").read_text().splitlines()
+    lengths = [int(line.split()[4]) for line in lines if line.startswith("load ")]
+    pulses = [int(line.split()[1]) - 1 for line in lines if line.startswith("out ")]
+    ends, shifted = [], 0
+    for length in lengths:
+        shifted += length
+        if shifted <= len(pulses):
+            ends.append(pulses[shifted - 1])
+    return ends
+
+
+# A pattern whose last unload shift pulses in the error cycle e or in e + 1
+# counts in PATTERNS, and no later one does
+LAST_UNLOAD_CASES = {f"top_c64_l16_{kind}_last_unload_{where}": offset
+                     for kind in ("timeout", "abort")
+                     for where, offset in (("in_error_cycle", 0), ("after_error_cycle", 1))}
+
+
+def test_top_last_unload_cases_reach_their_corner(cases):
+    clean = unload_end_pulses(cases["top_c64_l16_capture_modes"])
+    for name, offset in LAST_UNLOAD_CASES.items():
+        status = json.loads((cases[name] / "status.json").read_text())
+        error = status["error_cycle"]
+        assert error + offset in clean, (name, error, clean)
+        assert unload_end_pulses(cases[name]) == [k for k in clean if k <= error + 1], name
+        assert status["registers"]["PATTERNS"] == clean.index(error + offset) + 1, (name, status["registers"])
 
 
 # Resets in mid-traffic on the compare and LBIST case
@@ -240,3 +272,62 @@ def test_top_abort_crossing(design, cases, lead):
 @pytest.mark.parametrize("seed", [4, 5, 6])
 def test_top_hidden_x_keeps_signature(design, cases, seed):
     lnl_tb_run.run_case(design, cases["top_c255_l48_mixed"], seed=seed)
+
+
+# Sessions that end in an error before, inside or after the unload of a compare
+# pattern with planted expect mismatches. The final checks pop the whole
+# failure log and read the MISR, and chan_out is checked up to the last pulse.
+ERROR_RESPONSES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_error_responses.json").read_text())
+ERROR_BASE = ERROR_RESPONSES["tester_base"]
+
+
+def unload_schedule(case_dir):
+    return [tuple(u) for u in json.loads((case_dir / "status.json").read_text())["unloads"]]
+
+
+def unload_ends(unloads, clean_unloads):
+    """Pulses of the shifts that end a pattern's unload."""
+    last = {pattern: shift for _, pattern, shift in clean_unloads}
+    return {pulse for pulse, pattern, shift in unloads if shift == last[pattern]}
+
+
+@pytest.mark.parametrize("name", list(ERROR_RESPONSES["cases"]))
+def test_top_error_responses(design, name):
+    spec = ERROR_RESPONSES["cases"][name]
+    base = CASES[ERROR_BASE]
+    compare = base.get("lbist", 0) + ERROR_RESPONSES["compare_pattern"]
+    clean = variant(ERROR_BASE, "error_clean")
+    unloads = unload_schedule(clean)
+    changes = {"flip_words": spec["flips"]}
+    if spec["error"] == "framing":
+        offset = {"before": 0, "inside": 1, "after": 2}[spec["where"]]
+        changes.update(error="header", error_pattern=ERROR_RESPONSES["compare_pattern"] + offset)
+    else:
+        cycle = stop_near_unload(unloads, compare, spec["where"], spec.get("shift"))
+        changes.update({"watchdog": cycle, "probe": 2} if spec["error"] == "timeout" else {"abort_cycle": cycle})
+    case = variant(ERROR_BASE, f"error_{name}", **changes)
+    status = json.loads((case / "status.json").read_text())
+    error = status["error_cycle"]
+    assert status["error_code"] == {"timeout": 5, "abort": 6, "framing": 1}[spec["error"]], status
+    assert place_of_stop(unloads, compare, error) == spec["where"], (error, spec)
+    if "shift" in spec:
+        assert unload_schedule(case)[-1] == (error + 1, compare, spec["shift"])
+    # clear of a pattern's last unload pulse in e or e + 1
+    assert not {error, error + 1} & unload_ends(unload_schedule(case), unloads)
+    lnl_tb_run.run_case(design, case)
+
+
+# The case ends in a hold of 64 cycles, so the same case started again as early
+# as the rules allow starts while scan_enable is still high from the first run
+RESTART_CASE = "top_c96_l24_hold64_restart"
+
+
+def test_top_restart_in_scan_enable_hold(design, cases):
+    status = json.loads((cases[RESTART_CASE] / "status.json").read_text())
+    # CTRL.start in the first cycle with done seen, S at most nine cycles later
+    assert status["gates_open"] - 1 > status["cycles"] + 1 + 9
+    lnl_tb_run.run_case(design, cases[RESTART_CASE], scenario="restart_after_done")
+
+
+def test_top_hold_write_after_done(design, cases):
+    lnl_tb_run.run_case(design, cases[RESTART_CASE], scenario="hold_write_after_done")

@@ -67,7 +67,8 @@ clock-gate cell mapping, which `make synth` checks.
   delivery every P cycles from a start delay, bus-error and underrun
   detection where a word is needed, a session tag on the read ID, and a
   draining status that refuses a new start and locks the stream registers.
-  Every AXI and APB output comes straight from a flop.
+  Every AXI and APB output other than the constant read attributes comes
+  straight from a flop.
 - 128-bit bit window shifted by a one-hot consumed count, with its next 64
   bits straight from flops.
 - Row decoder of a canonical Huffman code of up to 32 codewords of up to 16
@@ -118,10 +119,10 @@ architecture description, the test plan and the design review.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and
-Python 3.11. The Python packages are pinned in dv/requirements.txt. Synthesis,
-layout and the gate-level runs also need the OpenROAD flow scripts in
-`$FLOW_HOME`, OpenSTA and Icarus Verilog.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy
+and Python 3.11. The Python packages are pinned in dv/requirements.txt.
+Synthesis, layout and the gate-level runs also need the OpenROAD flow scripts
+in `$FLOW_HOME`, OpenSTA and Icarus Verilog.
 
 ```
 make ci
@@ -145,7 +146,8 @@ times are in the release section below.
 | `make mutants` | Every row of the planted-fault table (deliberate test bugs, applied to copies) against its tests up to the top level |
 | `make mutants-ci` | The rows listed in dv/mutants/ci_rows.txt, each against its catching test |
 | `make mutants-check` | Rows per unit against the quota, moved or gone lines, and the waiver limit |
-| `make stall` | Stall overhead of the two seeded 2% cube sets at 256 by 1,024 on the tester build |
+| `make mutants-eqy` | The eqy proofs of the rows recorded as equivalent, each on its own mutated copy |
+| `make stall` | Stall overhead of the two seeded 2% cube sets at 256 by 1,024, in the model and on the tester build, failing if either set stalls for more than 20% of its shift ticks |
 | `make session-time` | In-field session of 4,096 LBIST patterns plus top-up at 256 by 1,024 |
 | `make synth`, `make synth-infield` | Flat ASAP7 synthesis and setup timing at the slow corner |
 | `make synth-hier`, `make synth-hier-infield` | The same with every unit kept, with per-unit cells and slack |
@@ -157,36 +159,40 @@ times are in the release section below.
 ## Release 1.0
 
 Release 1.0 has every feature listed above. Its layout sign-off is not met
-yet: the unit-by-unit layout of `make pnr` and `make pnr-infield` is built,
-but the decode loop blocks did not finish routing and not every other run
-has been made (see the sign-off table and the known issues). Each figure
-below names the make target that measured it and the tree it was measured
-on. Synthesis figures are after synthesis only, with no placement, clock
-tree or routing.
+yet: fourteen runs signed off on this tree's RTL, but the decode loop
+blocks have not finished routing, two small units stop in hold repair, the
+AXI reader misses setup on a default budget, and the sequencer and slice
+assembler have not been laid out on this tree's RTL
+(see the sign-off table and the known issues). Each figure below names the
+make target that measured it and the tree it was measured on. Synthesis
+figures are after synthesis only, with no placement, clock tree or routing.
+Figures "on this tree's RTL" were measured on commit 6644556. Since then
+only three lines of the AXI reader's word offer were rewritten with the same
+logic, and its unit tests and the in-field top-level tests were run again.
 
 ### Targets of the requirements
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Schedule | every stream bit, scan-out bit and capture pulse on the model's cycle | 0 cycles of deviation on every stream word, shift pulse, capture pulse, scan-enable edge, scan-out value and error stop in the top-level cases of both builds | `make test` |
-| Stall overhead, uniform 2% set, 256 x 1,024, 16 patterns | at most 20% | 8.4% (1,454 stall ticks / 17,408 shift ticks, all stream-bound), on this tree's RTL | `make stall` |
-| Stall overhead, cone 2% set, 256 x 1,024, 16 patterns | at most 20% | 1.5% (267 / 17,408: 263 stream-bound, 4 decoder-bound), on this tree's RTL | `make stall` |
+| Stall overhead, uniform 2% set, 256 x 1,024, 16 patterns | at most 20% | 8.4% (1,454 stall ticks / 17,408 shift ticks, all stream-bound), on the RTL of commit ca75058 | `make stall` |
+| Stall overhead, cone 2% set, 256 x 1,024, 16 patterns | at most 20% | 1.5% (267 / 17,408: 263 stream-bound, 4 decoder-bound), on the RTL of commit ca75058 | `make stall` |
 | Capture | launch to capture one 333 MHz period in every domain, no pulse outside the count | every pulse checked by the capture-clock monitor and the partition model in every top-level case | `make test` |
-| Session time, 4,096 LBIST patterns plus 8 top-up patterns at 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles (50.7 ms at 333 MHz), equal to the model, on this tree's RTL | `make session-time` |
-| Clock, tester build, flat | 333 MHz at the slow corner | +742 ps worst setup after synthesis, decoder loop +744 ps, on this tree's RTL | `make synth` |
-| Clock, in-field build, flat | 333 MHz at the slow corner | +793 ps worst setup after synthesis, decoder loop +797 ps, on this tree's RTL | `make synth-infield` |
+| Session time, 4,096 LBIST patterns plus 8 top-up patterns at 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles (50.7 ms at 333 MHz), equal to the model, on the RTL of commit ca75058 | `make session-time` |
+| Clock, tester build, flat | 333 MHz at the slow corner | +849 ps worst setup after synthesis, decoder loop +853 ps, on this tree's RTL | `make synth` |
+| Clock, in-field build, flat | 333 MHz at the slow corner | +845 ps worst setup after synthesis, decoder loop +845 ps, on this tree's RTL | `make synth-infield` |
 | Layout | every net routed, no DRC, setup at WC and hold at BC met | not met: see the sign-off table | `make pnr`, `make pnr-infield` |
 | Lint | no warning | no warning on both builds, waivers with reasons in syn/lint_waivers.vlt | `make lint` |
 | Elaboration | no unintended latch, loop, undriven or multiply driven net | none on both builds | `make elab` |
-| Tests | all pass | 637 passed, 0 failed, 3 opt-in tests skipped | `make test` (within `make ci`) |
-| Coverage | 90% lines, 90% branches, every cover point | 99.4% of lines (1,747 of 1,757), 98.8% of branches (883 of 894), 207 of 207 cover points | `make coverage` (within `make ci`) |
+| Tests | all pass | 695 passed, 0 failed, 3 opt-in tests skipped | `make test` (within `make ci`) |
+| Coverage | 90% lines, 90% branches, every cover point | 99.4% of lines (1,757 of 1,767), 98.8% of branches (890 of 901), 211 of 211 cover points, read from the data of the CI run below with the register file's exclusions moved onto their lines | `make coverage` (within `make ci`) |
 | Formal | every proof passes, bounded proofs state their depth | 52 tasks passed, 0 failed. The bounded proofs and their depths are in the known issues | `make formal` |
 | Planted faults, CI subset | every row killed or waived | 63 rows, 63 killed | `make mutants-ci` (within `make ci`) |
-| Planted faults, whole table | every survivor gets a test or an eqy or mcy proof, at most two waived | 112 rows: 99 killed, 2 waived (m02, m16), 2 survived (m51, proved equivalent by an induction miter but not by eqy or mcy; m120), 2 do not build (m73, m124), 6 not run against all their tests (m56, m68, m101, m102, m123, m127), 1 drawn and not run (m128) | `make mutants` (never run whole; rows run in groups) |
+| Planted faults, whole table | every survivor gets a test or an eqy or mcy proof, at most two waived | 112 rows: 100 killed, 6 proved equivalent with eqy (m51, m56, m101, m120, m123, m127), 2 waived (m02, m16), 1 equivalent on reasoning only (m102), 1 survived its whole test list and not proved (m128), 2 do not build (m73, m124), and m116, whose line is gone, kept and marked so | `make mutants` (never run whole; rows run in groups), `make mutants-eqy` |
 | Gate level, tester netlist | reset from X with every control output known, one top-level test | leaves reset from X in Icarus with every control output known and IDCODE read back. top_c1_l8_single_chain (41,250 checks) and top_c255_l16_dense_failed_clusters (23 X chains masked, compare unloads, 76,948 checks) pass with 0 errors, on this tree's RTL | `make gate` |
 | Gate level, in-field netlist | the same | leaves reset from X in Icarus with every output known, with APB reads. infield_c130_l24_stream (28,844 checks) passes with 0 errors, on this tree's RTL | `make gate-infield` |
-| CI run time, 8 cores | within 30 minutes | 26.7 minutes (1,600 s) in a fresh clone of commit f9bbc06. A synthesis and the gate-level runs shared the machine for its first minutes. Every stage passed | `.ci/run` |
-| CI run time, 2 cores | within 100 minutes | 54.3 minutes (`taskset -c 0,1`, fresh clone of commit bb5235c, whose tests, RTL and CI scripts differ from this tree's only by the registered errors and their tests). Every stage passed | `.ci/run` |
+| CI run time, 8 cores | within 30 minutes | 20.5 minutes (1,231 s) in a fresh clone of commit 6644556, while layout runs and two syntheses shared the machine. Every stage passed but coverage, which failed only because the register file's exclusions still named its old lines (fixed since). Earlier, 26.7 minutes (1,600 s) on commit f9bbc06 | `.ci/run` (`make ci`) |
+| CI run time, 2 cores | within 100 minutes | 54.3 minutes (`taskset -c 0,1`, fresh clone of commit bb5235c, whose tests, RTL and CI scripts differ from this tree's only by the registered errors and their tests). Every stage passed | `.ci/run` (`make ci`) |
 
 The stall figures come from the design's STALLS and SHIFTS registers, which
 the testbench requires to equal the reference model's prediction. The model
@@ -198,12 +204,12 @@ model gives 8.9% on the uniform set and 0.9% on the cone set.
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Tester build, flat | 104,459 cells, 9,614 flops, 3 register-file macros, 4 ICG cells, 13,703 um2, worst setup +742 ps, decoder loop +744 ps, on this tree's RTL | `make synth` |
-| In-field build, flat | 115,788 cells, 11,749 flops, 2 register-file macros, 4 ICG cells, 15,057 um2, worst setup +793 ps, decoder loop +797 ps, on this tree's RTL | `make synth-infield` |
+| Tester build, flat | 104,636 cells, 9,627 flops, 3 register-file macros, 4 ICG cells, 13,689 um2, worst setup +849 ps, decoder loop +853 ps, on this tree's RTL | `make synth` |
+| In-field build, flat | 115,325 cells, 11,762 flops, 2 register-file macros, 4 ICG cells, 15,013 um2, worst setup +845 ps, decoder loop +845 ps, on this tree's RTL | `make synth-infield` |
 | Window and row decoder alone | 45,219 cells, 797 flops, worst setup +769 ps, loop +774 ps, on an earlier tree with the same decoder | `make synth-decoder` |
 
-Flat synthesis took about 30 to 40 minutes each here, almost all of it in
-ABC.
+Flat synthesis took about 30 minutes each here, side by side and beside
+layout runs, almost all of it in ABC.
 
 ### Layout sign-off
 
@@ -213,52 +219,82 @@ and one SDC template (syn/pnr/unit.sdc), at most two runs at once with four
 threads each, then syn/signoff.py reads every run's reports and prints the
 sign-off table. lnl_core and the two tops hold wiring only and are in no run;
 their full-size timing comes from `make synth` and `make synth-infield`. The
-decode loop blocks run at CODE_BITS 12 (about 50,000 cells at the full 16).
+decode loop blocks run at CODE_BITS 12 (about 50,000 cells at the full 16)
+and at 35% utilization with a site of padding on each side of every cell.
 
-The runs below were made on this tree's RTL for every unit they hold, with the
-template as it stood at the time of each run. None of the runs of this tree
-has passed sign-off yet, so `make pnr` and `make pnr-infield` fail. The figures
-are read from the flow's reports of each run at the last stage it reached, at
-WC for setup and BC for hold.
+These runs signed off on this tree's RTL for the units they hold, each with
+the run table and SDC template of its time (the later changes to the
+template touch other runs only). Setup is read at WC and hold at BC after
+detailed routing, and every run has a setup and hold TNS of 0.
 
-| Run | Cells after clock-tree repair | Setup WNS after CTS | Hold WNS after CTS | Last stage reached | Peak memory |
-|---|---|---|---|---|---|
-| lnl_decode_loop_tester, CODE_BITS 12 | 35,470 | +63.7 ps (decoder loop +200.8 ps) | +0.1 ps | detailed routing, stopped after two iterations and 90 minutes at 12,758 violations (global routing without overflow at 35% usage) | 12.9 GB in detailed routing |
-| lnl_decode_loop_infield, CODE_BITS 12 | 35,550 | +16.1 ps (decoder loop +243.4 ps) | +20.0 ps | global routing, stopped to free the slot for smaller units | not read |
-| lnl_decode_queues, first template | 9,290 | routed: -37.3 ps on the path from active_geometry to rec.record, which the first template gave no feed-through budget | routed: -5.9 ps | routed, 0 DRC and 0 antenna violations, sign-off failed on timing | 4.1 GB |
-| lnl_decode_queues, second template | 10,033 | +14.3 ps | +20.0 ps | detailed routing at 249 violations, stopped | not read |
-| lnl_profile_tables | 16,102 | +81.9 ps | +21.8 ps | detailed routing at 511 violations, ended by the kernel's out-of-memory kill while a CI run shared the machine | 6.2 GB |
-| lnl_scan_sequencer | none | none | none | I/O placement: 2,243 pins need more than the 2,088 places of a 45% die | none |
-| lnl_regfile_infield | 7,963 | -526.7 ps (start_pulse to prof_cfg.activate) | not read | detailed routing, stopped | not read |
-| lnl_axi_reader | none | none | none | synthesis stops on words.data[63:16] tied off (see the known issues) | none |
+| Run | Cells after CTS | Area um2 | Setup WNS WC | Hold WNS BC | DRC | Antenna | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|
+| lnl_decode_queues | 10,033 | 1,777.0 | +15.5 ps | +12.8 ps | 0 | 0 | 29.9 min | 4.1 GB |
+| lnl_profile_tables | 16,102 | 2,209.2 | +85.9 ps | +23.2 ps | 0 | 0 | 59.6 min | 6.0 GB |
+| lnl_fail_log | 3,699 | 542.6 | +106.4 ps | +16.4 ps | 0 | 0 | 17.2 min | 2.4 GB |
+| lnl_regfile_infield | 8,171 | 1,097.5 | +26.3 ps | +17.2 ps | 0 | 0 | 21.6 min | 3.7 GB |
+| lnl_session_controller_infield | 2,329 | 325.3 | +261.1 ps | +20.3 ps | 0 | 0 | 4.5 min | 2.4 GB |
+| lnl_regfile_tester | 7,181 | 973.9 | +5.3 ps | +14.2 ps | 0 | 0 | 19.6 min | 3.5 GB |
+| lnl_command_former | 4,228 | 426.9 | +104.6 ps | +19.5 ps | 0 | 0 | 7.2 min | 2.8 GB |
+| lnl_tester_ingress | 1,737 | 460.4 | +38.9 ps | +12.3 ps | 0 | 0 | 4.0 min | 2.1 GB |
+| lnl_session_controller_tester | 2,353 | 327.0 | +444.2 ps | +17.8 ps | 0 | 0 | 4.7 min | 2.3 GB |
+| lnl_jtag_tap | 1,214 | 201.6 | +556.0 ps | +18.6 ps | 0 | 0 | 3.8 min | 1.8 GB |
+| lnl_capture_clock | 468 | 60.9 | +554.4 ps | +17.8 ps | 0 | 0 | 3.8 min | 1.6 GB |
+| lnl_misr | 418 | 59.7 | +537.0 ps | +22.5 ps | 0 | 0 | 2.7 min | 1.5 GB |
+| lnl_response_checker | 333 | 46.0 | +549.8 ps | +18.7 ps | 0 | 0 | 3.1 min | 1.5 GB |
+| lnl_reset_sync | 14 | 3.0 | +577.8 ps | +22.5 ps | 0 | 0 | 1.8 min | 0.9 GB |
 
-The other runs (lnl_tester_ingress, lnl_regfile_tester, lnl_jtag_tap with
-its TAP bridge, both session controllers, lnl_apb_slave,
-lnl_command_former, lnl_slice_assembler with the PRPG, lnl_xmask_compactor,
-lnl_fail_log, lnl_capture_clock with its clock gates, lnl_misr,
-lnl_response_checker and lnl_reset_sync) passed synthesis, the SDC checks,
-floorplan and the power-grid check in a trial, and were not laid out further.
-Every run shared
-the machine with simulations, syntheses and CI runs, so no run time is given.
+The other runs have not signed off:
+
+| Run | Result |
+|---|---|
+| lnl_scan_sequencer | Signed off on the sequencer before the start-in-hold fix (9,468 cells, +96.4 ps, +15.4 ps, 0 DRC, 43.8 min, 4.2 GB). Not repeated on this tree's sequencer |
+| lnl_decode_loop_tester, CODE_BITS 12 | Second attempt, at 35% with padding: 36,130 cells after CTS, +56.0 ps setup (decoder loop +187.2 ps) and +20.0 ps hold after CTS, global routing without overflow (48.6% on M2). The kernel's out-of-memory killer ended its first detailed-routing pass at 12.5 GB while simulations shared the machine. Resumed from global routing, the pass was still unfinished after 40 minutes and was stopped. The first attempt, at 45%, was stopped after three passes and 90 minutes at 12,758 violations |
+| lnl_decode_loop_infield, CODE_BITS 12 | First attempt only, at 45%: +16.1 ps and +20.0 ps after CTS, stopped at global routing |
+| lnl_apb_slave | Hold repair after CTS stops at the resizer's buffer limit: 79 endpoints, 101 buffers |
+| lnl_xmask_compactor | Hold repair after CTS stops at the resizer's buffer limit: 318 endpoints, 596 buffers |
+| lnl_axi_reader | -576.4 ps setup after CTS (13,944 cells), stopped in detailed routing. The reader's cfg input takes the template's default arrival of 0.3 of the period, which leaves 0.05 for the word-count compare on the way to status and words.avail, although the register file drives cfg from flops. An early cfg budget on both sides is the next thing to try. This run was made before the three-line rewrite of the word offer |
+| lnl_slice_assembler | Not laid out on this tree's RTL |
+Each run shared the machine with simulations and CI runs, so the run times
+are upper bounds.
 
 ### What was run
 
-- `.ci/run` in a fresh clone of commit f9bbc06 on 8 cores with an empty
-  HOME and CI=true: passed in 1,600 s (lint and elab 32 s, formal 495 s, then the coverage pass and the planted faults side by side), with the figures above. The commits after it change only this README.
-- `.ci/run` in a fresh clone of commit bb5235c on 2 cores
-  (`taskset -c 0,1`): 54.3 minutes, every stage passed (580 tests passed, 3
-  opt-in skipped, 52 of 52 proofs, 99.4% of lines, 98.8% of branches, 201 of
-  201 cover points, 63 of 63 planted faults killed). That tree is this one
-  without the registered errors, their tests and the layout changes.
-- `make synth`, `make gate`, `make synth-infield` and `make gate-infield`,
-  `make stall` and `make session-time` on commit ca75058, whose RTL is this
-  tree's. `make session-time` simulated the design in 510 s and the model in
-  474 s.
-- The layout runs in the sign-off table, on this tree's RTL for the units
-  they hold, with the run template of their time.
-- Not run on this tree: `make mutants` as a whole, `make synth-hier`,
-  `make synth-hier-infield`, `make synth-decoder` and the full-size top-level
-  case (`LNL_TOP_FULL=1`).
+- `.ci/run` in a fresh clone of commit 6644556 (this tree but for the
+  README, the register file's coverage exclusions and the session
+  controller's busy budget) on 8 cores with an empty HOME and CI=true, while
+  layout runs, two syntheses and eqy proofs shared the machine: 1,231 s.
+  lint and elab 18 s, formal 52 of 52, 695 tests passed with 3 opt-in
+  skipped, 63 of 63 planted faults killed, 211 of 211 cover points. The
+  coverage stage failed on five register-file exclusions that named the
+  file's lines from before its start-pin change. With them moved, the report
+  on that run's data passes at the figures above.
+- An earlier `.ci/run` on this tree, started while a loop block's detailed
+  route and the syntheses shared the machine, was stopped after the kernel's
+  out-of-memory killer ended several of its compiles.
+- `.ci/run` in a fresh clone of commit f9bbc06 on 8 cores: 1,600 s, and in a
+  fresh clone of bb5235c on 2 cores (`taskset -c 0,1`): 54.3 minutes, every
+  stage passed on both. Those trees lack this tree's RTL fixes and tests.
+- The whole test suite (`pytest -n 3`) on commit fc02200, whose RTL is this
+  tree's: 695 passed, 3 opt-in skipped.
+- `make formal` (52 of 52), `make lint` and `make elab` on this tree's RTL.
+- `make mutants-eqy` rows on this tree, one at a time: m51 proved in 188 s,
+  m56 in 4 s, m120 in 113 s, m123 in 29 s and m127 in 14 s. m101 in 135 s (a first try under a 6 GB address-space limit ran out of memory in SAT).
+  Faults planted in copies of the files that m123.eqy and m127.eqy keep whole
+  (the in-field start pin tied low, the session controller's start_allowed
+  term dropped, the tester core's sync_hit tied high) made eqy fail. The
+  runner, one row at a time, killed m24, m28, m104 to m106 and m108 to m111
+  with their catching test, and m128 survived its whole test list.
+- `make synth` and `make synth-infield` side by side, then `make gate` and
+  `make gate-infield`, on commit 6644556, all passing with the figures above.
+- `make stall` and `make session-time` on commit ca75058, before this tree's
+  fixes to the register file, AXI reader, session controller, compactor and
+  sequencer. `make session-time` simulated the design in 510 s and the model
+  in 474 s.
+- The layout runs in the sign-off tables.
+- Not run on this tree: `make mutants` as a whole, `make stall`,
+  `make session-time`, `make synth-hier`, `make synth-hier-infield`,
+  `make synth-decoder` and the full-size top-level case (`LNL_TOP_FULL=1`).
 
 ## Planted faults
 
@@ -283,6 +319,42 @@ row leaves the table only when its line is gone. A row whose fault does not
 build stays in the table with that reason, and counts as neither killed nor
 survived.
 
+A row whose fault no reachable input can show is proved equivalent with eqy
+instead of waived. Its status is `equivalent`, with the name of its config in
+dv/mutants/eqy, and `make mutants-eqy` plants every such row in its own copy
+and proves it against the unchanged RTL. A proof that fails, errs or is
+undecided after 10 minutes fails the target. Every proof runs at full size.
+Where the fault only changes logic that nothing reads, or only logic whose
+inputs the register file limits, eqy matches the registers of the two sides
+and proves each cone between them with SAT. Where the fault sits in a top or
+in lnl_core, which hold wiring, every unit instance is kept as a black box on
+both sides (`read_slang --keep-hierarchy`, then `blackbox`), because the
+units' files are the same in the two trees. Only the file with the fault and
+the unit that reads its net stay whole, and eqy proves every box input and
+every port equal after the unread cells are removed. Such a config proves
+nothing about a fault inside a boxed unit, so it is only used for a row
+whose file stays whole. Where the fault is hidden only by
+the states that reset leaves reachable, both sides start from the state after
+reset (`sim -w` in the config), the registers on the fault's path stay
+unmatched, and ABC's PDR finds the invariant. The wrappers beside the configs
+connect two units as the builds do, or give an input only the values that
+the register file accepts. The rows that no original test killed stand as
+follows.
+
+| Row | Unit | Outcome | Evidence |
+| --- | --- | --- | --- |
+| m02 | lnl_tester_ingress | waived | armed and running come from disjoint states of the session controller |
+| m16 | lnl_slice_assembler | waived | pattern and literal commands reach the head with a zero count and group_done low |
+| m51 | lnl_scan_sequencer | proved | m51.eqy, sequencer and capture clock together (PDR from reset) |
+| m56 | lnl_capture_clock | proved | m56.eqy, whole unit from reset, ports matched (PDR) |
+| m68 | lnl_tap_bridge | killed | test_tap.py::test_tap, bus outputs checked in a core reset |
+| m101 | lnl_decode_loop | proved | m101.eqy, nothing in the loop reads lbist_geometry (SAT) |
+| m102 | lnl_command_former | not proved | see the known issues |
+| m120 | lnl_axi_reader | proved | m120.eqy, burst lengths 1 to 16 (SAT) |
+| m123 | lnl_top_infield | proved | m123.eqy, units as black boxes, the session controller reads sync_hit only in the tester build (SAT) |
+| m127 | lnl_core | proved | m127.eqy, units as black boxes, lnl_top_tester never reads decoder_starved (SAT) |
+| m128 | lnl_decode_controller | survived, not proved | see the known issues |
+
 The whole table runs far longer than CI can spend, so CI runs
 `make mutants-ci` on the rows listed in dv/mutants/ci_rows.txt, each against
 its catching test only. For each unit, its killed rows are shuffled with shuf
@@ -295,49 +367,70 @@ the same tree.
 
 ## Known issues
 
-- `make pnr` and `make pnr-infield` do not pass yet. The unit-by-unit runs
-  are built, but this first attempt on these machines finished no run with
-  sign-off (see the sign-off table). The loop blocks at CODE_BITS 12 close
-  timing after clock-tree synthesis with their registered error, and the
-  tester block routes globally without overflow, but detailed routing cleared
-  violations slowly (34,396, 13,627, 12,758 after its first three passes) and
-  was stopped after 90 minutes. A lower utilization of the loop blocks than
-  the 45% used is the next thing to try. The detailed route of the tester
-  loop block peaked at 12.9 GB, above the 10 GB that two side-by-side runs
-  may take each.
-- The scan sequencer's run needs a larger die for its 2,243 pins (set in the
-  run table, not yet run again), the second decode-queue run had not
-  finished, and the profile tables' run was ended by an out-of-memory kill in
-  detailed routing. The other units were not reached.
-- The unit runs found paths that fit the flat builds but not the per-unit
-  budgets, and that need RTL changes before the layout can pass:
-  - In the in-field register file, start_pulse reaches prof_cfg.activate and
-    commit through the session controller's start_accepted and back in one
-    cycle, -526.7 ps at WC after clock-tree synthesis.
-  - In the register file, prof_cfg.accepted gates every register area's
-    write enable, about -60 ps.
-  - The AXI reader drives words.data[0] of lnl_word_if. Laid out alone, the
-    interface port takes its default shape of four 16-bit lanes, so bits
-    63:16 are tied off and the run stops at synthesis. Driving the whole
-    vector keeps the same bits in the build and avoids it.
-  - The AXI reader's words.avail is combinational from words.room and the R
-    channel, which leaves the in-field loop block +2 ps on word_avail after
-    clock-tree synthesis.
+- `make pnr` and `make pnr-infield` do not pass yet (see the sign-off
+  table). The tester loop block has had two attempts. At 45% detailed
+  routing cleared violations slowly (34,396, 13,627, 12,758 after its first
+  three passes) and was stopped after 90 minutes. At 35% with a site of cell
+  padding its timing after CTS and its global routing are clean, but its
+  detailed route again peaked above 12 GB, the kernel ended it while
+  simulations shared the machine, and its resumed first pass did not finish
+  before it was stopped. Neither attempt gives a routed figure. A loop
+  block's detailed route needs the machine to itself for two hours or more,
+  and its memory is above the 10 GB that two side-by-side runs may take each.
+  The in-field loop block has had one attempt, stopped at global routing.
+- lnl_apb_slave and lnl_xmask_compactor stop in hold repair after CTS, at
+  the resizer's limit on added buffers. Their inputs reach registers (and,
+  in the APB slave, outputs) through short paths, and the template gives
+  every input and output a minimum delay of 0 against a reference register,
+  so each such path needs the unit's clock skew plus the 20 ps hold margin
+  in buffers. A minimum-delay budget on both sides of each crossing is the
+  next thing to try. The sequencer's run was made before its start-in-hold
+  fix, the slice assembler has not been laid out on this tree's RTL, and the AXI reader misses setup by 576.4 ps after CTS on
+  its cfg input's default budget (see the table). The in-field session
+  controller's first run missed setup by 4.4 ps on the draining flag's path
+  to busy, whose budget was then moved from 0.45 to 0.55 of the period.
+- When simulations, syntheses or CI share a 24 GB machine with a loop
+  block's detailed route, the kernel's out-of-memory killer may end the
+  route, so layouts need the machine without other large jobs.
 - The per-unit budgets are matched across runs by hand in syn/pnr/runs.mk,
-  and nothing checks that both sides of a crossing agree. Any change to the
+  and nothing in the repository checks that both sides of a crossing agree.
+  A one-off script that read both builds' nets with Yosys found one slip
+  (the session controller took the reader's draining flag before the reader
+  gives it), which is fixed. The script is not kept, because home-made timing
+  and sign-off tools are outside the requirements' scope. Any change to the
   RTL or to syn/pnr runs every unit again.
-- The planted-fault table is not run whole. Six rows (m56, m68, m101, m102,
-  m123, m127) passed the tests they ran against, or were not run, and are
-  equivalent on written reasoning only. m51 is proved equivalent by an
-  induction miter of the sequencer and capture clock, but not with eqy or
-  mcy, and m120 survived and is equivalent on reasoning. With m02 and m16,
-  which are waived on reasoning, that is more than the two waivers the
-  requirements allow. m127 ties the core's decoder_starved output, which the
-  tester top does not read. m128, drawn for the decode controller's added
-  lines, has not been run. m114 and m116 followed their lines from lnl_core
-  into the session controller, and their kills were recorded on lnl_core and
-  not run again there. The two waived rows are not in the CI subset, which
-  holds kills only.
+- The planted-fault table is not run whole. m102 removes the reset of the
+  command former's group_cell, which a continuation command reads. The decode
+  controller clears group_left at reset and at session start, so a
+  continuation only follows a group command that has loaded group_cell. When
+  a decode error drops the push of that group command, the controller parks
+  in ST_IDLE, which only a session start leaves, and the start clears
+  group_left. dv/mutants/eqy/m102.eqy states this as a PDR proof on the
+  controller and former together (free decoder, profile and queue pops, from
+  the state after reset), but ABC's PDR was still open at its sixth frame
+  when the 10-minute limit ended it, and a first version without merged partitions ran one PDR per output
+  bit, so the row is recorded as equivalent on reasoning only and its config
+  is not run by `make mutants-eqy`. m128 drops the ST_STEP term of the decode
+  controller's invalid-row flag. It survived its whole test list
+  (test_decode_chain.py, test_decode_controller.py, test_top_infield.py and
+  test_top_sessions.py, 937 s). The decoder raises dec.invalid only on a step
+  request, which the controller makes only in ST_STEP, so the fault should be
+  equivalent, but no eqy proof was decided within 10 minutes under a 5 GB
+  memory limit: SAT on the decoder and controller with registers matched needs 1.3 million
+  variables even at 4-bit codes, the whole loop at 8-bit codes 5.3 million,
+  and PDR after strashing was undecided at 10 minutes. With m02 and m16
+  waived, m102 and m128 are two rows more than the two waivers that the
+  requirements allow. m123 and m127 are proved with the units as black boxes
+  (see the planted faults). m114, which followed its line from lnl_core
+  into the session controller, is killed there by its top-level case.
+  Earlier attempts on the whole flattened build
+  either ran past 14 GB in one SAT partition or split into 31,632 partitions,
+  and one PDR partition ran out of memory while writing its AIG. The
+  register-file rows m24, m28, m104 to m106 and m108 to m111 were run again
+  against their catching test after the start-pin change and are all killed,
+  and m120 on its new line is proved again by m120.eqy. The waived and proved
+  rows are not in the CI subset, which holds kills only, and
+  `make mutants-eqy` is not part of `make ci`.
 - m73 and m124 flip a top's INFIELD tie, which lnl_core's word-shape check
   rejects at elaboration, so they never build. They stay in the table with
   that reason. The in-field top has no other line that takes a fault, so it
@@ -380,8 +473,6 @@ the same tree.
   decided.
 - `make synth-hier` and `make synth-hier-infield` were not run on this tree,
   so there are no per-unit cell counts of it.
-- `make stall` prints whether the target is met but does not fail on a miss.
-  The target itself is asserted only on the model (test_model_predictor.py).
 - The row decoder is large: window and decoder are 45,219 cells after
   synthesis against 1,460 for the one-codeword decoder
   (`make synth-decoder`), almost all of it per-offset length compares and
@@ -403,11 +494,13 @@ the same tree.
 - Delivery points are not visible at the in-field ports. The testbench checks
   them through the shift schedule, the final delivered-word count and the
   memory model's return times.
-- The decode-account harness (formal/lnl_decode_account_formal.sv) repeats
-  about 120 lines of the decode-chain harness's wiring instead of sharing it.
 - Several checkers (decoder, assembler, sequencer, the loop edge, the
-  register file) and the decode proofs read internal signal names, so a
-  rename breaks their build (not their result). The loop block keeps its room
+  register file) and the proofs read internal signal names, so a rename
+  breaks their build (not their result). The decode-chain and decode-account
+  proofs reach the controller and the command former through their shared
+  front end (formal/lnl_decode_front_formal.sv), and the capture clock, bit
+  window, FIFO and decode queue proofs assert the property expressions of
+  their bound checkers by name. The loop block keeps its room
   counts as output ports only for its checker.
 - The full-size top-level case and the stall measurement are skipped in
   `make test` and run with `LNL_TOP_FULL=1` and `make stall`, because of their

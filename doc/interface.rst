@@ -530,8 +530,8 @@ Scan enable and capture
 
 Let H be SE_TIMING.hold and U be SE_TIMING.setup, both 4 to 64, and Q be
 SE_TIMING.pipe, 0 to 4, as they stand in the start cycle S. Let k be the
-cycle of the last load shift pulse of
-pattern p, and D its capture descriptor.
+cycle of the last load shift pulse of pattern p, and D its capture
+descriptor.
 
 Scan enable is specified at the scan flops. The integrator may put Q flop
 stages on clk between the scan_enable port and the flops, and scan enable at

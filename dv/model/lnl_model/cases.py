@@ -14,6 +14,8 @@ from .capture import standin_capture
 from .profile import Descriptor, clusters_per_slice, last_width
 from .session import SessionConfig, build_stream, run_session
 
+SE_TIMING_PIPE_LSB = 16
+
 DESCRIPTORS = [
     Descriptor(),
     Descriptor(los=True),
@@ -60,8 +62,8 @@ def make_session(args):
     config = SessionConfig(stream_seed=stream_seed, lbist_seed=lbist_seed, lbist_patterns=args.lbist,
                            lbist_cell=(int(rng.integers(0, 64)), int(rng.integers(0, 2))),
                            lbist_capture=int(rng.integers(0, len(DESCRIPTORS))),
-                           setup=args.setup, hold=args.hold, descriptors=descriptors, static_mask=static_mask,
-                           watchdog=args.watchdog)
+                           setup=args.setup, hold=args.hold, pipe=getattr(args, "pipe", 0), descriptors=descriptors,
+                           static_mask=static_mask, watchdog=args.watchdog)
 
     if getattr(args, "cubes", None):
         patterns = cubes.cube_set(args.cubes, args.patterns, args.chains, args.length)
@@ -246,7 +248,7 @@ def register_writes(config, profiles, result):
     writes.append((profile.REG_LBIST, config.lbist_patterns | tap << 16 | inverted << 22 | config.lbist_capture << 24))
     if getattr(config, "watchdog", 0):
         writes.append((profile.REG_WATCHDOG, config.watchdog))
-    writes.append((profile.REG_SE_TIMING, config.setup | config.hold << 8))
+    writes.append((profile.REG_SE_TIMING, config.setup | config.hold << 8 | config.pipe << SE_TIMING_PIPE_LSB))
     for address, value in ((profile.REG_LBIST_SEED, config.lbist_seed), (profile.REG_STREAM_SEED, config.stream_seed),
                            (profile.REG_GOLDEN_LBIST, result.misr_lbist), (profile.REG_GOLDEN_FINAL, result.misr_final)):
         writes += [(address, value & 0xFFFFFFFF), (address + 1, value >> 32)]
@@ -291,6 +293,7 @@ def summary(args, patterns, encoding, result):
         "stream_bound_ticks": timing.stream_bound_ticks,
         "decoder_bound_ticks": timing.decoder_bound_ticks,
         "registers": timing.registers,
+        "pipe": timing.pipe,
     }
 
 
@@ -433,6 +436,8 @@ def timed_accesses(args, timing):
 def top_events(result):
     timing = result.timing
     events = [(cycle, f"se {cycle} {value}") for cycle, value in timing.scan_enable]
+    if timing.pipe:
+        events += [(cycle, f"se_port {cycle} {value}") for cycle, value in timing.scan_enable_port]
     events += [(pulse, f"shift {pulse}") for pulse, _, _ in timing.shifts]
     by_cycle = {}
     first_capture = {}
@@ -517,6 +522,7 @@ def main(argv=None):
         sub.add_argument("--compare", action="store_true")
         sub.add_argument("--setup", type=int, default=4)
         sub.add_argument("--hold", type=int, default=4)
+        sub.add_argument("--pipe", type=int, default=0, help="SE_TIMING.pipe, scan-enable stages from 0 to 4")
         sub.add_argument("--capture", default="cloud" if name == "top" else "standin",
                          help="standin, cloud or module:function")
         sub.add_argument("--x-chains", default="", help="comma-separated chains that can capture X")

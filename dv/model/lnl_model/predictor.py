@@ -16,6 +16,7 @@ COMMAND_FIFO = 64
 RECORD_QUEUE = 3
 EXPECT_QUEUE = 4
 DEADLOCK_CYCLES = 200_000
+SE_PIPE_MAX = 4
 
 ERROR_FRAMING = 1
 ERROR_PROFILE = 2
@@ -44,6 +45,10 @@ class Timing:
     stall_decisions: list = field(default_factory=list)
     captures: list = field(default_factory=list)
     scan_enable: list = field(default_factory=list)
+    scan_enable_port: list = field(default_factory=list)
+    forecasts: list = field(default_factory=list)
+    ready_cycles: list = field(default_factory=list)
+    pipe: int = 0
     stall_ticks: int = 0
     shift_ticks: int = 0
     unload_ticks: int = 0
@@ -149,19 +154,30 @@ def decoder_step(actions, index, window, records, expects, room):
     return taken, offset, 0, False
 
 
+def port_edges(edges, pipe):
+    """scan_enable edges from the edges at the flops. Every edge is on the port
+    pipe cycles ahead, except the rise at the start, which is there in cycle 1."""
+    if not edges:
+        return []
+    return [(1, edges[0][1])] + [(cycle - pipe, value) for cycle, value in edges[1:]]
+
+
 def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, keep_shifts=True,
-            ingress=None, watchdog=0, abort_cycle=None):
+            ingress=None, watchdog=0, abort_cycle=None, pipe=0):
     """Step a session cycle by cycle until the final compare or an error.
 
     actions come from the decoder, and an action with an error code detects it
     in the cycle that takes it. ingress defaults to the tester build's. watchdog
     is the WATCHDOG register (0 disables it), and abort_cycle the cycle in
-    which the core sees CTRL.abort.
+    which the core sees CTRL.abort. pipe is SE_TIMING.pipe, the scan-enable
+    stages between the port and the flops.
     """
+    if not 0 <= pipe <= SE_PIPE_MAX:
+        raise ValueError(f"scan-enable pipeline of {pipe} stages, at most {SE_PIPE_MAX}")
     if ingress is None:
         ingress = TesterIngress(stream_words)
     word_bits = ingress.word_bits
-    timing = Timing(ingress_log=ingress.log)
+    timing = Timing(ingress_log=ingress.log, pipe=pipe)
     action_count = len(actions)
     action_cycles = [0] * action_count
     stream_geometry = [p.per_slice for p in patterns if p.stream]
@@ -190,8 +206,8 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
     mode = "load"
     load_pattern, load_index = 0, 0
     unload_pattern, unload_index = -1, 0
-    earliest = 1 + setup
-    timing.scan_enable.append((1, 1))
+    earliest = 1 + pipe + setup
+    timing.scan_enable.append((1 + pipe, 1))
     last_progress = 0
     shift_pulses = []
     last_shift_unloads = False
@@ -396,6 +412,7 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
         timing.last_capture = max((c for _, c, _ in timing.captures), default=None)
         timing.registers = dict(STALLS=timing.stall_ticks, SHIFTS=timing.shift_ticks,
                                 PATTERNS=len(unload_ends), CYCLES=final_cycle)
+    timing.scan_enable_port = port_edges(timing.scan_enable, pipe)
     return timing
 
 

@@ -23,6 +23,7 @@ class SessionConfig:
     lbist_capture: int = 0
     setup: int = 4
     hold: int = 4
+    pipe: int = 0
     descriptors: list = field(default_factory=lambda: [DEFAULT_DESCRIPTOR] * 16)
     static_mask: int = 0
     watchdog: int = 0
@@ -168,7 +169,7 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
     stream_words = -(-decoded.bits_used // 16)
     timing = predict(decoded.actions, patterns, config.setup, config.hold, stream_words,
                      lbist_patterns=config.lbist_patterns, keep_shifts=keep, ingress=ingress,
-                     watchdog=config.watchdog, abort_cycle=abort_cycle)
+                     watchdog=config.watchdog, abort_cycle=abort_cycle, pipe=config.pipe)
 
     # Unloads run in pattern and shift order, so the shifts that pulsed are a
     # prefix of that order. After an error it ends with the last shift that

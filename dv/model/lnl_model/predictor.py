@@ -38,6 +38,20 @@ class SessionPattern:
 
 
 @dataclass
+class Forecast:
+    """The launch commit evaluated in cycle C for the launch pulse in L = C + pipe + 1."""
+
+    commit_cycle: int
+    launch: int
+    pattern: int
+    missing: int
+    fill: int
+    head_pattern: bool
+    records: bool
+    committed: bool
+
+
+@dataclass
 class Timing:
     ingress_log: dict = field(default_factory=dict)
     action_cycles: list = field(default_factory=list)
@@ -154,6 +168,39 @@ def decoder_step(actions, index, window, records, expects, room):
     return taken, offset, 0, False
 
 
+def upcoming_load(patterns, mode, load_pattern, load_index, unload_pattern):
+    """(pattern, slice) that the next shift would load, or None."""
+    if mode in ("load", "overlap"):
+        return load_pattern, load_index
+    if mode == "decide":
+        current = patterns[unload_pattern]
+        if not (current.compare or current.last) and unload_pattern + 1 < len(patterns):
+            if patterns[unload_pattern + 1].length == current.length:
+                return unload_pattern + 1, 0
+    return None
+
+
+def is_launch(patterns, load):
+    pattern, index = load
+    return patterns[pattern].descriptor.los and index == patterns[pattern].length - 1
+
+
+def fill_cycles(missing, lbist_phase, commands, head_done):
+    """Cycles F that the assembler needs to fill the launch slice, or None
+    when the command FIFO entries give fewer than the missing clusters."""
+    if missing == 0:
+        return 0
+    if lbist_phase:
+        return missing
+    supply = 0
+    for n, command in enumerate(commands):
+        if command != PATTERN_COMMAND:
+            supply += command - (head_done if n == 0 else 0)
+        if supply >= missing:
+            return missing + (commands[0] == PATTERN_COMMAND)
+    return None
+
+
 def port_edges(edges, pipe):
     """scan_enable edges from the edges at the flops. Every edge is on the port
     pipe cycles ahead, except the rise at the start, which is there in cycle 1."""
@@ -208,6 +255,7 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
     unload_pattern, unload_index = -1, 0
     earliest = 1 + pipe + setup
     timing.scan_enable.append((1 + pipe, 1))
+    committed = False
     last_progress = 0
     shift_pulses = []
     last_shift_unloads = False
@@ -261,6 +309,29 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
                 place = True
                 pop_command = head_done + 1 == commands[0]
 
+        # launch commit, in C = L - pipe - 1
+        if pipe and phase == (1 - pipe) % 4 and mode != "done":
+            committed = False
+            load = upcoming_load(patterns, mode, load_pattern, load_index, unload_pattern)
+            launch = cycle + pipe + 1
+            if load and is_launch(patterns, load) and launch >= earliest:
+                launch_pattern, launch_index = load
+                records_ready = records > 0 or not (launch_index == 0 and patterns[launch_pattern].stream)
+                if full[take]:
+                    missing = 0
+                else:
+                    assert fill == take
+                    missing = patterns[launch_pattern].per_slice - fill_count
+                    assert lbist_left == 0 or not patterns[launch_pattern].stream
+                needed = fill_cycles(missing, lbist_left > 0, commands, head_done)
+                committed = records_ready and needed is not None and needed <= pipe - 1
+                if committed:
+                    timing.scan_enable.append((launch, 0))
+                if keep_shifts:
+                    head_pattern = not lbist_left and bool(commands) and commands[0] == PATTERN_COMMAND
+                    timing.forecasts.append(Forecast(cycle, launch, launch_pattern, missing, needed, head_pattern,
+                                                     records_ready, committed))
+
         # sequencer, phase 0 only
         shift = False
         pop_slice = pop_record = pop_expect = False
@@ -292,6 +363,12 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
                     if expects == 0:
                         ready = False
                     pop_expect = True
+            if pipe and loading and is_launch(patterns, (load_pattern, load_index)):
+                # only a committed launch shifts
+                if committed and not ready:
+                    raise RuntimeError(f"launch committed for cycle {cycle + 2} finds its slice or record missing")
+                ready = committed
+            committed = False
             if ready:
                 shift = True
                 pop_slice = loading
@@ -347,6 +424,8 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
             else:
                 head_done += 1
             if fill_count == per_slice:
+                if keep_shifts:
+                    timing.ready_cycles.append(cycle + 1)
                 full[fill] = True
                 fill ^= 1
                 fill_count = 0
@@ -379,8 +458,11 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
                 if unload_index == patterns[unload_pattern].length:
                     unload_ends.append(pulse)
             if loading and load_index == patterns[load_pattern].length:
-                fall, pulses, last_pulse = capture_schedule(patterns[load_pattern].descriptor, pulse, setup, hold)
-                timing.scan_enable.append((fall, 0))
+                descriptor = patterns[load_pattern].descriptor
+                fall, pulses, last_pulse = capture_schedule(descriptor, pulse, setup, hold)
+                if not (pipe and descriptor.los):
+                    # a committed launch has its fall already
+                    timing.scan_enable.append((fall, 0))
                 timing.scan_enable.append((last_pulse + hold, 1))
                 timing.captures.extend((load_pattern, c, d) for c, d in pulses)
                 earliest = last_pulse + hold + setup
@@ -400,7 +482,7 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
     timing.action_cycles = action_cycles[:next_action]
     timing.last_shift = shift_pulses[-1] if shift_pulses else None
     if error_code:
-        stop_after_error(timing, cycle, error_code, hold, shift_pulses, unload_ends, last_shift_unloads)
+        stop_after_error(timing, cycle, error_code, hold, pipe, shift_pulses, unload_ends, last_shift_unloads)
     else:
         # an error detected in the cycle of the final compare comes too late
         timing.detect_cycle = None
@@ -412,15 +494,17 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
         timing.last_capture = max((c for _, c, _ in timing.captures), default=None)
         timing.registers = dict(STALLS=timing.stall_ticks, SHIFTS=timing.shift_ticks,
                                 PATTERNS=len(unload_ends), CYCLES=final_cycle)
-    timing.scan_enable_port = port_edges(timing.scan_enable, pipe)
+        timing.scan_enable_port = port_edges(timing.scan_enable, pipe)
     return timing
 
 
-def stop_after_error(timing, error_cycle, error_code, hold, shift_pulses, unload_ends, last_shift_unloads):
+def stop_after_error(timing, error_cycle, error_code, hold, pipe, shift_pulses, unload_ends, last_shift_unloads):
     """Drop what an error in cycle e cancels, and close scan enable and the gates.
 
     The sequencer decides nothing after e, and no pulse occurs after e + 1, so
     a shift decided in cycle e (pulse e + 2) is neither pulsed nor counted.
+    An edge registered by e is on scan_enable by e + 1 and still reaches the
+    flops.
     """
     limit = error_cycle + 1
     if shift_pulses and shift_pulses[-1] > limit:
@@ -429,21 +513,33 @@ def stop_after_error(timing, error_cycle, error_code, hold, shift_pulses, unload
         timing.unload_ticks -= last_shift_unloads
     timing.shifts = [s for s in timing.shifts if s[0] <= limit]
     timing.captures = [c for c in timing.captures if c[1] <= limit]
-    timing.scan_enable = [e for e in timing.scan_enable if e[0] <= limit]
+    ports = port_edges(timing.scan_enable, pipe)
+    edges = [edge for edge, port in zip(timing.scan_enable, ports) if port[0] <= limit]
     timing.last_shift = shift_pulses[-1] if shift_pulses else None
     timing.last_capture = max((c for _, c, _ in timing.captures), default=None)
     pulses = [p for p in (timing.last_shift, timing.last_capture) if p is not None]
     last_pulse = max(pulses) if pulses else None
-    low_from = error_cycle + 2 if last_pulse is None else max(error_cycle + 2, last_pulse + hold)
-    if timing.scan_enable[-1][1] == 1:
-        timing.scan_enable.append((low_from, 0))
+
+    # a: scan enable at the flops low, m: the gates may open after it
+    if edges[-1][1] == 1:
+        low = error_cycle + 2 + pipe
+        if last_pulse is not None:
+            low = max(low, last_pulse + hold)
+        edges.append((low, 0))
+    low = edges[-1][0]
+    gates = max(low, error_cycle + 2)
+    if last_pulse is not None:
+        gates = max(gates, last_pulse + hold)
+    timing.scan_enable = edges
+    timing.scan_enable_port = port_edges(edges, pipe)
+
     timing.error_code = error_code
     timing.error_cycle = error_cycle
     if timing.detect_cycle is None:
         timing.detect_cycle = error_cycle
     timing.done_cycle = error_cycle + 2
-    timing.scan_enable_low = low_from
-    timing.gates_open = low_from + 1
+    timing.scan_enable_low = gates
+    timing.gates_open = gates + 1
     timing.final_cycle = 0
     timing.registers = dict(STALLS=timing.stall_ticks, SHIFTS=timing.shift_ticks,
                             PATTERNS=sum(1 for p in unload_ends if p <= limit), CYCLES=error_cycle)

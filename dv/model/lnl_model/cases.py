@@ -502,12 +502,7 @@ def named_cases():
     return json.loads((cubes.CASES / "model_cases.json").read_text())
 
 
-def main(argv=None):
-    argv = list(argv) if argv is not None else sys.argv[1:]
-    if argv[:1] == ["named"]:
-        if len(argv) != 4 or argv[2] != "--out":
-            raise SystemExit("usage: lnl_model.cases named NAME --out DIR")
-        return main(named_cases()[argv[1]] + ["--out", argv[3]])
+def case_parser():
     parser = argparse.ArgumentParser(prog="lnl_model.cases")
     commands = parser.add_subparsers(dest="command", required=True)
     for name in ("chain", "top"):
@@ -543,7 +538,18 @@ def main(argv=None):
         sub.add_argument("--probe", type=int, default=0, help="read STATUS this many cycles after an error")
         sub.add_argument("--probe-patterns", action="store_true", help="read PATTERNS in place of STATUS")
         sub.add_argument("--out", required=True)
-    args = parser.parse_args(argv)
+    return parser
+
+
+def main(argv=None):
+    argv = list(argv) if argv is not None else sys.argv[1:]
+    if argv[:1] == ["named"]:
+        if len(argv) != 4 or argv[2] != "--out":
+            raise SystemExit("usage: lnl_model.cases named NAME --out DIR")
+        corners = json.loads((cubes.CASES / "launch_corners.json").read_text())
+        named = named_cases()[argv[1]] if argv[1] in named_cases() else corners[argv[1]]["args"]
+        return main(named + ["--out", argv[3]])
+    args = case_parser().parse_args(argv)
     result = (write_chain if args.command == "chain" else write_top)(args)
     timing = result.timing
     ending = f"error {timing.error_code} in cycle {timing.error_cycle}" if timing.error_code \

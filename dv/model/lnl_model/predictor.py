@@ -328,7 +328,8 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
                 if committed:
                     timing.scan_enable.append((launch, 0))
                 if keep_shifts:
-                    head_pattern = not lbist_left and bool(commands) and commands[0] == PATTERN_COMMAND
+                    head_pattern = missing > 0 and not lbist_left and bool(commands) \
+                        and commands[0] == PATTERN_COMMAND
                     timing.forecasts.append(Forecast(cycle, launch, launch_pattern, missing, needed, head_pattern,
                                                      records_ready, committed))
 

@@ -148,7 +148,7 @@ package lnl_pkg;
     logic [15:0] minor;
   } lnl_version_t;
 
-  localparam lnl_version_t LNL_VERSION = '{major: 16'd1, minor: 16'd0};
+  localparam lnl_version_t LNL_VERSION = '{major: 16'd1, minor: 16'd1};
   localparam logic [31:0] LNL_IDCODE = {
     LNL_VERSION.major[3:0], LNL_IDCODE_PART, LNL_IDCODE_MANUFACTURER, 1'b1
   };

@@ -172,8 +172,8 @@ def package_release():
 
 def test_version_matches_package(tmp_path):
     major, minor, idcode = package_release()
-    # release 1.0 of the specification, whose IDCODE carries the major number
-    assert (major, minor) == (1, 0)
+    # release 1.1, whose IDCODE carries the major number only and so is that of 1.0
+    assert (major, minor) == (1, 1)
     assert idcode == 0x1A4E1C01
     values = header_values(["LNL_VERSION_VALUE", "LNL_VERSION_MAJOR(LNL_VERSION_VALUE)",
                             "LNL_VERSION_MINOR(LNL_VERSION_VALUE)", "LNL_IDCODE_VALUE",

@@ -62,10 +62,10 @@
 #define LNL_ID_VALUE 0x4C4E4C31u
 #define LNL_IDCODE_VALUE 0x1A4E1C01u
 
-/* VERSION, release 1.0; the IDCODE version field (bits 31:28) holds the major number */
+/* VERSION, release 1.1; the IDCODE version field (bits 31:28) holds the major number */
 #define LNL_VERSION_MAJOR(v) (((v) >> 16) & 0xFFFFu)
 #define LNL_VERSION_MINOR(v) ((v) & 0xFFFFu)
-#define LNL_VERSION_VALUE 0x00010000u
+#define LNL_VERSION_VALUE 0x00010001u
 
 /* CTRL */
 #define LNL_CTRL_START (1u << 0)

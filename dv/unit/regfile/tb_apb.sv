@@ -221,7 +221,7 @@ module tb_apb;
 
     // Reads, writes and back to back transfers
     read_expect(LNL_REG_ID, 32'h4C4E_4C31, 1'b0);
-    read_expect(LNL_REG_VERSION, 32'h0001_0000, 1'b0);
+    read_expect(LNL_REG_VERSION, 32'h0001_0001, 1'b0);
     write_expect(LNL_REG_WATCHDOG, 32'h1234_5678, 4'hF, 1'b0);
     read_expect(LNL_REG_WATCHDOG, 32'h1234_5678, 1'b0);
     for (int n = 0; n < 50; n++) begin
@@ -236,7 +236,7 @@ module tb_apb;
     write_expect(12'h003, 32'h1, 4'hF, 1'b1);
     write_expect(LNL_REG_ID, 32'h0, 4'hF, 1'b1);
     write_expect(LNL_REG_VERSION, 32'h0002_0001, 4'hF, 1'b1);
-    read_expect(LNL_REG_VERSION, 32'h0001_0000, 1'b0);
+    read_expect(LNL_REG_VERSION, 32'h0001_0001, 1'b0);
     write_expect(LNL_REG_SE_TIMING, 32'h0000_0403, 4'hF, 1'b1);
     read_expect(LNL_REG_SE_TIMING, 32'h0000_0404, 1'b0);
     for (int strobe = 0; strobe < 15; strobe++) begin

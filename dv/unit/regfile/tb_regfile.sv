@@ -547,7 +547,7 @@ module tb_regfile #(
       read_refused(unmapped[i]);
     end
     read_expect(LNL_REG_ID, 32'h4C4E_4C31);
-    read_expect(LNL_REG_VERSION, 32'h0001_0000);
+    read_expect(LNL_REG_VERSION, 32'h0001_0001);
 
     // Refused requests, which would be taken without the refuse bit
     foreach (rw_regs[i]) begin
@@ -939,7 +939,7 @@ module tb_regfile #(
         if (!write) begin
           unique case (addr)
             LNL_REG_ID: want_data = 32'h4C4E_4C31;
-            LNL_REG_VERSION: want_data = 32'h0001_0000;
+            LNL_REG_VERSION: want_data = 32'h0001_0001;
             LNL_REG_STATUS: want_data = {30'd0, status.running, status.armed};
             LNL_REG_PROFILE_STATUS: want_data = 32'(prof_cfg.shadow_state);
             LNL_REG_STREAM_STATUS: want_data = 32'(reader_status.draining);

@@ -86,13 +86,6 @@ module lnl_regfile
   } lbist_reg_t;
 
   typedef struct packed {
-    logic [16:0]         reserved_high;
-    logic [LNL_SE_W-1:0] hold;
-    logic                reserved_low;
-    logic [LNL_SE_W-1:0] setup;
-  } se_timing_reg_t;
-
-  typedef struct packed {
     logic                       valid;
     logic [4:0]                 reserved;
     logic [LNL_SLICE_IDX_W-1:0] slice;
@@ -177,7 +170,9 @@ module lnl_regfile
 
   ctrl_reg_t                                  new_ctrl;
   profile_ctrl_reg_t                          new_profile_ctrl;
-  se_timing_reg_t                             new_timing;
+  logic                 [       LNL_SE_W-1:0] new_setup;
+  logic                 [       LNL_SE_W-1:0] new_hold;
+  logic                 [  LNL_SE_PIPE_W-1:0] new_pipe;
   lbist_reg_t                                 new_lbist;
   lnl_desc_t                                  new_desc;
   stream_burst_reg_t                          new_burst;
@@ -194,10 +189,9 @@ module lnl_regfile
   logic                 [    MASK_WORD_W-1:0] mask_word;
   logic                 [   DESC_INDEX_W-1:0] desc_index;
 
-  se_timing_reg_t                             se_timing_reset;
   status_reg_t                                status_reg;
   lbist_reg_t                                 lbist_reg;
-  se_timing_reg_t                             se_timing_reg;
+  logic                 [         DATA_W-1:0] se_timing_reg;
   fail_log0_reg_t                             fail_log0_reg;
   fail_log_status_reg_t                       fail_log_status_reg;
   profile_status_reg_t                        profile_status_reg;
@@ -272,15 +266,17 @@ module lnl_regfile
   // Write checks
   assign new_ctrl = wdata;
   assign new_profile_ctrl = wdata;
-  assign new_timing = wdata;
+  assign new_setup = wdata[LNL_SE_TIMING_SETUP_LSB+:LNL_SE_W];
+  assign new_hold = wdata[LNL_SE_TIMING_HOLD_LSB+:LNL_SE_W];
+  assign new_pipe = wdata[LNL_SE_TIMING_PIPE_LSB+:LNL_SE_PIPE_W];
   assign new_lbist = wdata;
   assign new_desc = wdata[LNL_DESC_W-1:0];
   assign new_burst = wdata;
   assign new_stream_timing = wdata;
 
-  assign se_valid = (new_timing.setup >= LNL_SE_W'(LNL_SE_MIN))
-      && (new_timing.setup <= LNL_SE_W'(LNL_SE_MAX)) && (new_timing.hold >= LNL_SE_W'(LNL_SE_MIN))
-      && (new_timing.hold <= LNL_SE_W'(LNL_SE_MAX));
+  assign se_valid = (new_setup >= LNL_SE_W'(LNL_SE_MIN)) && (new_setup <= LNL_SE_W'(LNL_SE_MAX))
+      && (new_hold >= LNL_SE_W'(LNL_SE_MIN)) && (new_hold <= LNL_SE_W'(LNL_SE_MAX))
+      && (new_pipe <= LNL_SE_PIPE_W'(LNL_SE_PIPE_MAX));
 
   always_comb begin
     order_hit = '0;
@@ -354,8 +350,6 @@ module lnl_regfile
       && new_profile_ctrl.activate;
 
   // Register views
-  assign se_timing_reset = SE_TIMING_RESET;
-
   always_comb begin
     status_reg = '0;
     status_reg.armed = status.armed;
@@ -390,8 +384,9 @@ module lnl_regfile
     lbist_reg.only = cfg_q.lbist_only;
 
     se_timing_reg = '0;
-    se_timing_reg.setup = cfg_q.se_setup;
-    se_timing_reg.hold = cfg_q.se_hold;
+    se_timing_reg[LNL_SE_TIMING_SETUP_LSB+:LNL_SE_W] = cfg_q.se_setup;
+    se_timing_reg[LNL_SE_TIMING_HOLD_LSB+:LNL_SE_W] = cfg_q.se_hold;
+    se_timing_reg[LNL_SE_TIMING_PIPE_LSB+:LNL_SE_PIPE_W] = cfg_q.se_pipe;
 
     stream_burst_reg = '0;
     stream_burst_reg.burst_len = stream_q.burst_len;
@@ -475,8 +470,9 @@ module lnl_regfile
   always_ff @(posedge clk) begin
     if (rst) begin
       cfg_q <= '0;
-      cfg_q.se_setup <= se_timing_reset.setup;
-      cfg_q.se_hold <= se_timing_reset.hold;
+      cfg_q.se_setup <= SE_TIMING_RESET[LNL_SE_TIMING_SETUP_LSB+:LNL_SE_W];
+      cfg_q.se_hold <= SE_TIMING_RESET[LNL_SE_TIMING_HOLD_LSB+:LNL_SE_W];
+      cfg_q.se_pipe <= SE_TIMING_RESET[LNL_SE_TIMING_PIPE_LSB+:LNL_SE_PIPE_W];
       for (int i = 0; i < LNL_DESCRIPTORS; i++) begin
         cfg_q.desc[i] <= DESC_RESET[LNL_DESC_W-1:0];
       end
@@ -491,8 +487,9 @@ module lnl_regfile
               cfg_q.lbist_only <= new_lbist.only;
             end
             LNL_REG_SE_TIMING: begin
-              cfg_q.se_setup <= new_timing.setup;
-              cfg_q.se_hold  <= new_timing.hold;
+              cfg_q.se_setup <= new_setup;
+              cfg_q.se_hold  <= new_hold;
+              cfg_q.se_pipe  <= new_pipe;
             end
             LNL_REG_WATCHDOG: cfg_q.watchdog <= wdata;
             LNL_REG_LBIST_SEED_LO: cfg_q.lbist_seed[31:0] <= wdata;

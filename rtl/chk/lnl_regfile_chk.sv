@@ -119,6 +119,11 @@ module lnl_regfile_chk
       (stream_cfg.burst_len != '0) && (stream_cfg.burst_len <= 6'(LNL_BURST_MAX))
       && (stream_cfg.outstanding != '0) && (stream_cfg.outstanding <= 4'(LNL_OUTSTANDING_MAX))
       && (stream_cfg.period != '0) && (stream_cfg.start_delay != '0));
+  a_se_ranges :
+  assert property (@(posedge clk) disable iff (inactive)
+      (cfg.se_setup >= LNL_SE_W'(LNL_SE_MIN)) && (cfg.se_setup <= LNL_SE_W'(LNL_SE_MAX))
+      && (cfg.se_hold >= LNL_SE_W'(LNL_SE_MIN)) && (cfg.se_hold <= LNL_SE_W'(LNL_SE_MAX))
+      && (cfg.se_pipe <= LNL_SE_PIPE_W'(LNL_SE_PIPE_MAX)));
 
   // Interrupt rules: events set, a clear never beats its own event, and irq
   // follows the enabled status one cycle later

@@ -239,6 +239,11 @@ module tb_apb;
     read_expect(LNL_REG_VERSION, 32'h0001_0001, 1'b0);
     write_expect(LNL_REG_SE_TIMING, 32'h0000_0403, 4'hF, 1'b1);
     read_expect(LNL_REG_SE_TIMING, 32'h0000_0404, 1'b0);
+    write_expect(LNL_REG_SE_TIMING, 32'h0005_0808, 4'hF, 1'b1);
+    read_expect(LNL_REG_SE_TIMING, 32'h0000_0404, 1'b0);
+    write_expect(LNL_REG_SE_TIMING, 32'h0004_0808, 4'hF, 1'b0);
+    read_expect(LNL_REG_SE_TIMING, 32'h0004_0808, 1'b0);
+    write_expect(LNL_REG_SE_TIMING, 32'h0000_0404, 4'hF, 1'b0);
     for (int strobe = 0; strobe < 15; strobe++) begin
       write_expect(LNL_REG_WATCHDOG, 32'hDEAD_0000 | strobe, 4'(strobe), 1'b1);
     end

@@ -296,7 +296,14 @@ module tb_regfile #(
 
   function automatic logic [31:0] random_value(input logic [11:0] addr, input logic [31:0] mask);
     if (addr == LNL_REG_SE_TIMING) begin
-      return {17'd0, 7'($urandom_range(64, 4)), 1'b0, 7'($urandom_range(64, 4))};
+      return {
+        13'd0,
+        3'($urandom_range(4, 0)),
+        1'b0,
+        7'($urandom_range(64, 4)),
+        1'b0,
+        7'($urandom_range(64, 4))
+      };
     end else if (addr == LNL_REG_STREAM_BURST) begin
       return {20'd0, 4'($urandom_range(8, 1)), 2'd0, 6'($urandom_range(LNL_BURST_MAX, 1))};
     end else if (addr == LNL_REG_STREAM_TIMING) begin
@@ -314,7 +321,8 @@ module tb_regfile #(
 
   function automatic logic write_valid(input logic [11:0] addr, input logic [31:0] data);
     if (addr == LNL_REG_SE_TIMING) begin
-      return (data[6:0] >= 4) && (data[6:0] <= 64) && (data[14:8] >= 4) && (data[14:8] <= 64);
+      return (data[6:0] >= 4) && (data[6:0] <= 64) && (data[14:8] >= 4) && (data[14:8] <= 64)
+          && (data[18:16] <= 4);
     end else if (addr >= LNL_REG_DESC && addr < LNL_REG_DESC + 16) begin
       logic [3:0] seen;
       seen = '0;
@@ -413,7 +421,7 @@ module tb_regfile #(
     values[LNL_REG_LBIST] = '0;
     start_pin = 1'b0;
     rw_regs.push_back('{LNL_REG_LBIST, 32'h8F7F_FFFF, 32'h0});
-    rw_regs.push_back('{LNL_REG_SE_TIMING, 32'h0000_7F7F, 32'h0000_0404});
+    rw_regs.push_back('{LNL_REG_SE_TIMING, 32'h0007_7F7F, 32'h0000_0404});
     rw_regs.push_back('{LNL_REG_WATCHDOG, 32'hFFFF_FFFF, 32'h0});
     for (int a = 'h00C; a <= 'h013; a++) rw_regs.push_back('{12'(a), 32'hFFFF_FFFF, 32'h0});
     for (int a = 'h018; a <= 'h01F; a++) rw_regs.push_back('{12'(a), 32'hFFFF_FFFF, 32'h0});
@@ -501,6 +509,7 @@ module tb_regfile #(
     read_expect(LNL_REG_PROFILE_CTRL, 32'h0);
     check("cfg se_setup reset", cfg.se_setup, 4);
     check("cfg se_hold reset", cfg.se_hold, 4);
+    check("cfg se_pipe reset", cfg.se_pipe, 0);
     check("cfg desc 15 reset", cfg.desc[15], 32'h001C_801E);
 
     // Every RW register
@@ -528,6 +537,7 @@ module tb_regfile #(
     end
     check("cfg se_setup", cfg.se_setup, values[LNL_REG_SE_TIMING][6:0]);
     check("cfg se_hold", cfg.se_hold, values[LNL_REG_SE_TIMING][14:8]);
+    check("cfg se_pipe", cfg.se_pipe, values[LNL_REG_SE_TIMING][18:16]);
     check("cfg watchdog", cfg.watchdog, values[LNL_REG_WATCHDOG]);
     check("cfg lbist_seed", cfg.lbist_seed, {values['h00D], values['h00C]});
     check("cfg stream_seed", cfg.stream_seed, {values['h00F], values['h00E]});
@@ -585,6 +595,26 @@ module tb_regfile #(
     write_ok(LNL_REG_SE_TIMING, 32'h0000_4004);
     read_expect(LNL_REG_SE_TIMING, 32'h0000_4004);
     values[LNL_REG_SE_TIMING] = 32'h0000_4004;
+
+    // Scan-enable pipeline depth, refused as a whole above 4
+    for (int pipe = 5; pipe < 8; pipe++) begin
+      write_refused(LNL_REG_SE_TIMING, 32'h0000_0808 | (pipe << 16));
+      read_expect(LNL_REG_SE_TIMING, values[LNL_REG_SE_TIMING]);
+      check("se_pipe kept after a refused write", cfg.se_pipe, 0);
+      check("se_setup kept after a refused write", cfg.se_setup, 4);
+    end
+    write_refused(LNL_REG_SE_TIMING, 32'h0004_0403);
+    write_refused(LNL_REG_SE_TIMING, 32'h0004_4104);
+    read_expect(LNL_REG_SE_TIMING, values[LNL_REG_SE_TIMING]);
+    write_ok(LNL_REG_SE_TIMING, 32'h0004_4004);
+    read_expect(LNL_REG_SE_TIMING, 32'h0004_4004);
+    check("cfg se_pipe 4", cfg.se_pipe, 4);
+    write_ok(LNL_REG_SE_TIMING, 32'hFFF8_C0C0);
+    read_expect(LNL_REG_SE_TIMING, 32'h0000_4040);
+    check("cfg se_pipe 0", cfg.se_pipe, 0);
+    write_ok(LNL_REG_SE_TIMING, 32'h0002_4004);
+    read_expect(LNL_REG_SE_TIMING, 32'h0002_4004);
+    values[LNL_REG_SE_TIMING] = 32'h0002_4004;
 
     // Stream settings out of range
     if (INFIELD) begin
@@ -734,6 +764,8 @@ module tb_regfile #(
         write_refused(rw_regs[i].addr, random_value(rw_regs[i].addr, rw_regs[i].mask));
       end
       foreach (rw_regs[i]) read_expect(rw_regs[i].addr, values[rw_regs[i].addr]);
+      write_refused(LNL_REG_SE_TIMING, values[LNL_REG_SE_TIMING] ^ 32'h0001_0000);
+      check("se_pipe locked in session", cfg.se_pipe, values[LNL_REG_SE_TIMING][18:16]);
       write_refused(LNL_REG_CTRL, 32'h1);
       write_refused(LNL_REG_CTRL, 32'h9);
       check("start refused in session", starts, 2);

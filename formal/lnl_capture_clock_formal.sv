@@ -82,6 +82,9 @@ module lnl_capture_clock_formal
       a_los_together : assert (u_dut.u_formal_chk.los_together_ok);
       a_back_to_back : assert (u_dut.u_formal_chk.back_to_back_ok);
       a_burst_ends : assert (u_dut.u_formal_chk.burst_ends_ok);
+      a_ending_next : assert (u_dut.u_formal_chk.ending_next_ok);
+      a_ending_seen : assert (u_dut.u_formal_chk.ending_seen_ok);
+      a_ending_done : assert (u_dut.u_formal_chk.ending_done_ok);
     end
     a_follow_in_reset : assert (u_dut.u_formal_chk.follow_in_reset_ok);
   end

@@ -43,6 +43,8 @@ module lnl_capture_clock
   logic         [LNL_DOMAINS-1:0]              gate_enable;
   logic                                        pulse_q;
   logic                                        burst_done_q;
+  logic         [LNL_DOMAINS-1:0]              los_more;
+  logic                                        last_enable;
 
   // Slot helpers
   function automatic logic [SLOT_W-1:0] slot_domain(logic [7:0] order, logic [SLOT_W-1:0] slot);
@@ -204,6 +206,25 @@ module lnl_capture_clock
 
   assign cap.pulse      = pulse_q;
   assign cap.burst_done = burst_done_q;
+
+  // Last burst pulse next
+  // We decode this from the walker's flops and never from burst_start, so
+  // the sequencer can register a scan-enable rise on it in the same cycle.
+  always_comb begin
+    for (int d = 0; d < LNL_DOMAINS; d++) begin
+      los_more[d] = capture_en[d] && (los_left[d] != '0);
+    end
+  end
+
+  always_comb begin
+    unique case (state)
+      BURST_PULSE: last_enable = (pulses_left == '0) && (slots_left == '0);
+      BURST_LOS:   last_enable = (capture_en != '0) && (los_more == '0);
+      default:     last_enable = 1'b0;
+    endcase
+  end
+
+  assign cap.burst_ending = !rst && cap.gated && !cap.halt && last_enable;
 
   // Gates
   // The enable may change right after a rising edge (reset or halt). The gate

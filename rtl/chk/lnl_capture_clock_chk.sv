@@ -11,6 +11,7 @@ module lnl_capture_clock_chk
     input logic                        burst_start,
     input lnl_desc_t                   desc,
     input logic                        burst_done,
+    input logic                        burst_ending,
     input logic      [LNL_DOMAINS-1:0] capture_en,
     input logic      [LNL_DOMAINS-1:0] gate_enable
 );
@@ -27,6 +28,8 @@ module lnl_capture_clock_chk
   logic                             staggered;
   logic      [LNL_DOMAINS-1:0]      first_domain;
   logic      [LNL_DOMAINS-1:0]      last_domain;
+  logic                             ending_q;
+  logic                             was_idle;
 
   // Pulse count per domain over one burst
   always_ff @(posedge clk) begin
@@ -100,6 +103,23 @@ module lnl_capture_clock_chk
   a_open_outside_session :
   assert property (@(posedge clk) (rst || !gated) |-> (gate_enable == '1));
 
+  // Burst ending one cycle ahead of the last pulse. A LOC burst with no
+  // enabled domain ends straight from idle without a pulse, so it has none.
+  always_ff @(posedge clk) begin
+    ending_q <= burst_ending;
+    was_idle <= (state == IDLE);
+  end
+
+  a_ending_last :
+  assert property (@(posedge clk) disable iff (rst)
+      burst_ending |-> (capture_en != '0) ##1 burst_done);
+
+  a_ending_before_done :
+  assert property (@(posedge clk) disable iff (rst) burst_done |-> ending_q || was_idle);
+
+  a_ending_quiet :
+  assert property (@(posedge clk) (rst || halt || !gated) |-> !burst_ending);
+
   // Coverage
   c_loc_pulses_1 :
   cover property (@(posedge clk) disable iff (rst || halt)
@@ -136,6 +156,14 @@ module lnl_capture_clock_chk
   c_gap :
   cover property (@(posedge clk) disable iff (rst || halt) state == GAP && burst_desc.gap != '0);
 
+  c_ending_loc :
+  cover property (@(posedge clk) disable iff (rst || halt)
+      burst_ending && burst_desc.mode == LNL_CAPTURE_LOC && staggered);
+
+  c_ending_los :
+  cover property (@(posedge clk) disable iff (rst || halt)
+      burst_ending && burst_desc.mode == LNL_CAPTURE_LOS);
+
   // Each domain first and last in a staggered burst
   c_first_domain_0 :
   cover property (@(posedge clk) disable iff (rst || halt) first_domain[0]);
@@ -171,15 +199,16 @@ module lnl_capture_clock_chk
 endmodule
 
 bind lnl_capture_clock lnl_capture_clock_chk u_chk (
-    .clk        (clk),
-    .rst        (rst),
-    .state      (state),
-    .gated      (cap.gated),
-    .halt       (cap.halt),
-    .shift      (cap.shift),
-    .burst_start(cap.burst_start),
-    .desc       (cap.desc),
-    .burst_done (cap.burst_done),
-    .capture_en (capture_en),
-    .gate_enable(gate_enable)
+    .clk         (clk),
+    .rst         (rst),
+    .state       (state),
+    .gated       (cap.gated),
+    .halt        (cap.halt),
+    .shift       (cap.shift),
+    .burst_start (cap.burst_start),
+    .desc        (cap.desc),
+    .burst_done  (cap.burst_done),
+    .burst_ending(cap.burst_ending),
+    .capture_en  (capture_en),
+    .gate_enable (gate_enable)
 );

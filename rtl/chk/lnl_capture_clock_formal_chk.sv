@@ -10,6 +10,7 @@ module lnl_capture_clock_formal_chk
     input logic                        burst_start,
     input lnl_desc_t                   desc,
     input logic                        burst_done,
+    input logic                        burst_ending,
     input logic      [LNL_DOMAINS-1:0] pulse_next
 );
 
@@ -38,6 +39,8 @@ module lnl_capture_clock_formal_chk
   logic [            4:0]             idle_q;
   logic                               starting;
   logic                               order_ok;
+  logic                               last_next;
+  logic                               ending_q;
 
   assign active        = !rst && gated && !halt;
   assign burst_free    = !busy_q || burst_done;
@@ -131,6 +134,9 @@ module lnl_capture_clock_formal_chk
   logic los_together_ok;
   logic back_to_back_ok;
   logic burst_ends_ok;
+  logic ending_next_ok;
+  logic ending_seen_ok;
+  logic ending_done_ok;
 
   // No pulse without a request
   assign follow_in_reset_ok = !rst || (pulse_next == '1);
@@ -152,6 +158,22 @@ module lnl_capture_clock_formal_chk
 
   // Progress
   assign burst_ends_ok = !busy_q || (age_q <= BurstCycles);
+
+  // Burst ending: high exactly when the next edge brings the burst's last
+  // pulse, and the burst is done with that pulse
+  assign last_next = active && burst_running && (pulse_next != '0) && (count_next == expect_q);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ending_q <= 1'b0;
+    end else begin
+      ending_q <= burst_ending;
+    end
+  end
+
+  assign ending_next_ok = !burst_ending || last_next;
+  assign ending_seen_ok = !last_next || burst_ending;
+  assign ending_done_ok = !ending_q || burst_done;
 
   a_follow_in_reset :
   assert property (@(posedge clk) follow_in_reset_ok);
@@ -177,17 +199,24 @@ module lnl_capture_clock_formal_chk
   assert property (@(posedge clk) disable iff (rst) back_to_back_ok);
   a_burst_ends :
   assert property (@(posedge clk) disable iff (rst) burst_ends_ok);
+  a_ending_next :
+  assert property (@(posedge clk) disable iff (rst) ending_next_ok);
+  a_ending_seen :
+  assert property (@(posedge clk) disable iff (rst) ending_seen_ok);
+  a_ending_done :
+  assert property (@(posedge clk) disable iff (rst) ending_done_ok);
 
 endmodule
 
 bind lnl_capture_clock lnl_capture_clock_formal_chk u_formal_chk (
-    .clk        (clk),
-    .rst        (rst),
-    .gated      (cap.gated),
-    .halt       (cap.halt),
-    .shift      (cap.shift),
-    .burst_start(cap.burst_start),
-    .desc       (cap.desc),
-    .burst_done (cap.burst_done),
-    .pulse_next (gate_enable)
+    .clk         (clk),
+    .rst         (rst),
+    .gated       (cap.gated),
+    .halt        (cap.halt),
+    .shift       (cap.shift),
+    .burst_start (cap.burst_start),
+    .desc        (cap.desc),
+    .burst_done  (cap.burst_done),
+    .burst_ending(cap.burst_ending),
+    .pulse_next  (gate_enable)
 );

@@ -13,6 +13,7 @@ module tb_capture_clock;
   logic        [LNL_DOMAINS-1:0] domain_clk;
   int unsigned                   bursts;
   int unsigned                   pulses_seen;
+  int unsigned                   endings_seen;
 
   lnl_capture_if cap ();
 
@@ -33,14 +34,16 @@ module tb_capture_clock;
   );
 
   // Drive log and expectations, indexed by cycle
-  logic [LNL_DOMAINS-1:0] expected_burst[MAX_CYCLES];
-  logic                   drove_rst     [MAX_CYCLES];
-  logic                   drove_gated   [MAX_CYCLES];
-  logic                   drove_halt    [MAX_CYCLES];
-  logic                   drove_shift   [MAX_CYCLES];
-  logic                   seen_done     [MAX_CYCLES];
-  logic                   seen_pulse    [MAX_CYCLES];
-  int                     done_due      [         $];
+  logic [LNL_DOMAINS-1:0] expected_burst [MAX_CYCLES];
+  logic                   drove_rst      [MAX_CYCLES];
+  logic                   drove_gated    [MAX_CYCLES];
+  logic                   drove_halt     [MAX_CYCLES];
+  logic                   drove_shift    [MAX_CYCLES];
+  logic                   seen_done      [MAX_CYCLES];
+  logic                   seen_pulse     [MAX_CYCLES];
+  logic                   expected_ending[MAX_CYCLES];
+  logic                   seen_ending    [MAX_CYCLES];
+  int                     done_due       [         $];
 
   function automatic int unsigned cycle_at(realtime t);
     return $rtoi((t - HALF) / PERIOD + 0.001);
@@ -56,8 +59,9 @@ module tb_capture_clock;
 
   // Status strobes sampled mid-cycle
   always @(negedge clk) begin
-    seen_done[now_cycle()]  = cap.burst_done;
-    seen_pulse[now_cycle()] = cap.pulse;
+    seen_done[now_cycle()]   = cap.burst_done;
+    seen_pulse[now_cycle()]  = cap.pulse;
+    seen_ending[now_cycle()] = cap.burst_ending;
   end
 
   // Stimulus helpers: every value is driven just after an edge and held for one cycle
@@ -73,10 +77,14 @@ module tb_capture_clock;
     drove_gated[n] = cap.gated;
     drove_halt[n] = cap.halt;
     drove_shift[n] = cap.shift;
-    // A reset, halt or open gate cancels the rest of a burst
+    // A reset, halt or open gate cancels the rest of a burst, and its ending
+    // at once
     if (rst || cap.halt || !cap.gated) begin
       for (int unsigned m = n + 1; m < MAX_CYCLES; m++) begin
         expected_burst[m] = '0;
+      end
+      for (int unsigned m = n; m < MAX_CYCLES; m++) begin
+        expected_ending[m] = 1'b0;
       end
       done_due.delete();
     end
@@ -97,6 +105,7 @@ module tb_capture_clock;
     pulses = lnl_unit_pkg::capture_pulses(desc);
     foreach (pulses[i]) expected_burst[x+2+i] |= pulses[i];
     done_due.push_back(x + 2 + pulses.size() - 1);
+    expected_ending[x+2+pulses.size()-2] = 1'b1;
   endtask
 
   // One burst, optionally with the launch shift in the same request cycle
@@ -149,6 +158,11 @@ module tb_capture_clock;
       if (u_monitor.observed[n] !== want) begin
         fail($sformatf("cycle %0d pulses %b, expected %b", n, u_monitor.observed[n], want));
       end
+      if (seen_ending[n] !== expected_ending[n]) begin
+        fail($sformatf(
+             "cycle %0d burst ending %b, expected %b", n, seen_ending[n], expected_ending[n]));
+      end
+      if (seen_ending[n] === 1'b1) endings_seen++;
       if (!drove_rst[n-1] && drove_gated[n-1]) begin
         if (seen_pulse[n] !== (want != '0)) begin
           fail($sformatf("cycle %0d pulse report %b", n, seen_pulse[n]));
@@ -165,6 +179,46 @@ module tb_capture_clock;
         fail($sformatf("cycle %0d done %b, due %0d", n, seen_done[n], due));
       end
     end
+  endtask
+
+  // A halt or open gates in the cycle before the last pulse: no ending, no
+  // last pulse and no done
+  task automatic cut_at_ending(lnl_desc_t desc, logic use_halt);
+    int unsigned mark;
+    int unsigned due;
+    mark = now_cycle();
+    next_cycle();
+    cap.desc        = desc;
+    cap.burst_start = 1'b1;
+    log_drive();
+    schedule_burst(desc, now_cycle());
+    due = done_due[0];
+    do begin
+      next_cycle();
+      cap.burst_start = 1'b0;
+      if (now_cycle() == due - 1) begin
+        cap.halt  = use_halt;
+        cap.gated = use_halt;
+      end
+      log_drive();
+    end while (now_cycle() < due - 1);
+    if (use_halt) begin
+      idle_cycles(2);
+      next_cycle();
+      cap.gated = 1'b0;
+      log_drive();
+      next_cycle();
+      cap.halt = 1'b0;
+      log_drive();
+    end
+    idle_cycles(3);
+    next_cycle();
+    cap.gated = 1'b1;
+    log_drive();
+    idle_cycles(3);
+    check_range(mark + 1, now_cycle());
+    check_done(mark + 1, now_cycle(), 0);
+    if (seen_ending[due-1] !== 1'b0) fail("burst ending under a halt or open gates");
   endtask
 
   task automatic burst_and_check(lnl_desc_t desc, logic with_shift);
@@ -185,6 +239,7 @@ module tb_capture_clock;
 
     bursts          = 0;
     pulses_seen     = 0;
+    endings_seen    = 0;
     rst             = 1'b1;
     cap.gated       = 1'b0;
     cap.halt        = 1'b0;
@@ -192,13 +247,15 @@ module tb_capture_clock;
     cap.burst_start = 1'b0;
     cap.desc        = LNL_DESC_W'(0);
     for (int n = 0; n < MAX_CYCLES; n++) begin
-      expected_burst[n] = '0;
-      drove_rst[n]      = 1'b1;
-      drove_gated[n]    = 1'b0;
-      drove_halt[n]     = 1'b0;
-      drove_shift[n]    = 1'b0;
-      seen_done[n]      = 1'b0;
-      seen_pulse[n]     = 1'b0;
+      expected_burst[n]  = '0;
+      drove_rst[n]       = 1'b1;
+      drove_gated[n]     = 1'b0;
+      drove_halt[n]      = 1'b0;
+      drove_shift[n]     = 1'b0;
+      seen_done[n]       = 1'b0;
+      seen_pulse[n]      = 1'b0;
+      expected_ending[n] = 1'b0;
+      seen_ending[n]     = 1'b0;
     end
 
     // Pass-through in and after reset
@@ -338,6 +395,15 @@ module tb_capture_clock;
       if (u_monitor.observed[reset_cycle+1] != '1) fail("gates not open right after reset");
     end
 
+    // Halt or open gates in the cycle that would carry the ending, for one-pulse,
+    // LOC and uneven LOS bursts
+    for (int cut = 0; cut < 2; cut++) begin
+      cut_at_ending(make_desc(1'b0, 4'h4, 8'h00, order_word(2, 0, 1, 3), 4'd0), cut[0]);
+      cut_at_ending(make_desc(1'b0, 4'hB, 8'h9C, order_word(3, 1, 0, 2), 4'd6), cut[0]);
+      cut_at_ending(make_desc(1'b1, 4'hE, 8'h4D, order_word(0, 1, 2, 3), 4'd0), cut[0]);
+      cut_at_ending(make_desc(1'b1, 4'h1, 8'h00, order_word(0, 1, 2, 3), 4'd0), cut[0]);
+    end
+
     // Back to pass-through
     mark = now_cycle();
     next_cycle();
@@ -347,7 +413,8 @@ module tb_capture_clock;
     check_range(mark + 1, now_cycle());
 
     $display("bursts %0d, gated pulse cycles %0d, cycles %0d", bursts, pulses_seen, now_cycle());
-    if (bursts < 400 || pulses_seen < 1000) begin
+    $display("burst endings %0d", endings_seen);
+    if (bursts < 400 || pulses_seen < 1000 || endings_seen < 400) begin
       fail("too little traffic");
     end
     lnl_unit_pkg::verdict();

@@ -14,6 +14,7 @@ module lnl_rf_fifo_formal #(
 );
 
   logic [  WIDTH-1:0] head;
+  logic [  WIDTH-1:0] next;
   logic               empty;
   logic               full;
   logic [COUNT_W-1:0] count;
@@ -29,12 +30,14 @@ module lnl_rf_fifo_formal #(
       .push_data(push_data),
       .pop      (pop),
       .head     (head),
+      .next     (next),
       .empty    (empty),
       .full     (full),
       .count    (count)
   );
 
   logic [  WIDTH-1:0] ref_head;
+  logic [  WIDTH-1:0] ref_next;
   logic               ref_empty;
   logic               ref_full;
   logic [COUNT_W-1:0] ref_count;
@@ -51,6 +54,7 @@ module lnl_rf_fifo_formal #(
       .push_data(push_data),
       .pop      (pop),
       .head     (ref_head),
+      .next     (ref_next),
       .empty    (ref_empty),
       .full     (ref_full),
       .count    (ref_count),
@@ -76,6 +80,7 @@ module lnl_rf_fifo_formal #(
       a_same_empty : assert (empty == ref_empty);
       a_same_full : assert (full == ref_full);
       a_same_head : assert (ref_empty || (head == ref_head));
+      a_same_next : assert ((ref_count < COUNT_W'(2)) || (next == ref_next));
     end
   end
 

@@ -13,6 +13,7 @@ module lnl_fifo #(
     input  logic [  WIDTH-1:0] push_data,
     input  logic               pop,
     output logic [  WIDTH-1:0] head,
+    output logic [  WIDTH-1:0] next,
     output logic               empty,
     output logic               full,
     output logic [COUNT_W-1:0] count,
@@ -22,6 +23,7 @@ module lnl_fifo #(
   localparam logic [ADDR_W-1:0] LAST = ADDR_W'(DEPTH - 1);
 
   logic [ADDR_W-1:0] read_ptr;
+  logic [ADDR_W-1:0] next_ptr;
   logic              do_push;
   logic              do_pop;
 
@@ -42,6 +44,22 @@ module lnl_fifo #(
       .read_data (head)
   );
 
+  // Entry behind the head, valid from two entries on. The second port's copy
+  // of the array is removed by synthesis wherever next is left unread.
+  assign next_ptr = (read_ptr == LAST) ? '0 : read_ptr + 1'b1;
+
+  lnl_storage #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_next_storage (
+      .clk       (clk),
+      .write     (do_push),
+      .write_addr(write_ptr),
+      .write_data(push_data),
+      .read_addr (next_ptr),
+      .read_data (next)
+  );
+
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       write_ptr <= '0;
@@ -52,7 +70,7 @@ module lnl_fifo #(
         write_ptr <= (write_ptr == LAST) ? '0 : write_ptr + 1'b1;
       end
       if (do_pop) begin
-        read_ptr <= (read_ptr == LAST) ? '0 : read_ptr + 1'b1;
+        read_ptr <= next_ptr;
       end
       count <= count + COUNT_W'(do_push) - COUNT_W'(do_pop);
     end

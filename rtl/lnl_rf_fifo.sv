@@ -18,6 +18,7 @@ module lnl_rf_fifo #(
     input  logic [  WIDTH-1:0] push_data,
     input  logic               pop,
     output logic [  WIDTH-1:0] head,
+    output logic [  WIDTH-1:0] next,
     output logic               empty,
     output logic               full,
     output logic [COUNT_W-1:0] count
@@ -78,6 +79,7 @@ module lnl_rf_fifo #(
   );
 
   assign fetched = late_valid ? late_entry : fetch_data[WIDTH-1:0];
+  assign next = next_entry;
 
   // Pointers and count
   always_ff @(posedge clk) begin

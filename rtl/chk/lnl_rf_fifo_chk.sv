@@ -12,6 +12,7 @@ module lnl_rf_fifo_chk #(
     input logic [  WIDTH-1:0] push_data,
     input logic               pop,
     input logic [  WIDTH-1:0] head,
+    input logic [  WIDTH-1:0] next,
     input logic               empty,
     input logic               full,
     input logic [COUNT_W-1:0] count,
@@ -23,6 +24,7 @@ module lnl_rf_fifo_chk #(
 );
 
   logic [  WIDTH-1:0] ref_head;
+  logic [  WIDTH-1:0] ref_next;
   logic               ref_empty;
   logic               ref_full;
   logic [COUNT_W-1:0] ref_count;
@@ -42,6 +44,7 @@ module lnl_rf_fifo_chk #(
       .push_data(push_data),
       .pop      (pop),
       .head     (ref_head),
+      .next     (ref_next),
       .empty    (ref_empty),
       .full     (ref_full),
       .count    (ref_count),
@@ -62,6 +65,9 @@ module lnl_rf_fifo_chk #(
 
   a_same_head :
   assert property (!ref_empty |-> head == ref_head);
+
+  a_same_next :
+  assert property ((ref_count >= COUNT_W'(2)) |-> next == ref_next);
 
   // The late entry is the third of exactly three
   a_late_third :
@@ -84,6 +90,7 @@ bind lnl_rf_fifo lnl_rf_fifo_chk #(
     .push_data  (push_data),
     .pop        (pop),
     .head       (head),
+    .next       (next),
     .empty      (empty),
     .full       (full),
     .count      (count),

@@ -49,10 +49,12 @@ module lnl_decode_queues
 
   logic [REC_W-1:0] rec_head;
   logic rec_empty;
-  // Room is checked on the registered counts, so the full flags go unused
+  // Room is checked on the registered counts, so the full flags go unused, and
+  // only the command FIFO's next entry is read
   /* verilator lint_off UNUSEDSIGNAL */
   logic rec_full;
   logic cmd_full;
+  logic [REC_W-1:0] rec_next;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [REC_ADDR_W-1:0] rec_write_ptr;
   logic [REC_ADDR_W-1:0] rec_read_ptr;
@@ -62,6 +64,10 @@ module lnl_decode_queues
   logic [LNL_CLUSTER_BITS-1:0] literal_entry;
   logic [ENTRY_W-1:0] cmd_entry;
   logic [ENTRY_W-1:0] cmd_head;
+  // The next entry's literal is not forecast
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ENTRY_W-1:0] cmd_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic cmd_empty;
 
   assign literal_entry = literal_push ? literal_data : '0;
@@ -78,6 +84,7 @@ module lnl_decode_queues
       .push_data(cmd_entry),
       .pop      (cmd.pop),
       .head     (cmd_head),
+      .next     (cmd_next),
       .empty    (cmd_empty),
       .full     (cmd_full),
       .count    (cmd_count)
@@ -86,6 +93,10 @@ module lnl_decode_queues
   assign cmd.valid   = !cmd_empty;
   assign cmd.cmd     = lnl_cmd_t'(cmd_head[CMD_W-1:0]);
   assign cmd.literal = cmd_head[ENTRY_W-1:CMD_W];
+
+  // Launch forecast, straight from the FIFO's flops
+  assign cmd.count    = cmd_count;
+  assign cmd.next_cmd = lnl_cmd_t'(cmd_next[CMD_W-1:0]);
 
   // Record geometry, written the cycle after the header
   logic                  pending;
@@ -117,6 +128,7 @@ module lnl_decode_queues
       .push_data(rec_data),
       .pop      (rec.pop),
       .head     (rec_head),
+      .next     (rec_next),
       .empty    (rec_empty),
       .full     (rec_full),
       .count    (rec_count),
@@ -177,6 +189,7 @@ module lnl_decode_queues
   /* verilator lint_off UNUSEDSIGNAL */
   logic expect_full;
   logic [$clog2(LNL_EXPECT_DEPTH)-1:0] expect_write_ptr;
+  logic [LNL_EXPECT_BITS-1:0] expect_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   lnl_fifo #(
@@ -190,6 +203,7 @@ module lnl_decode_queues
       .push_data(expect_data),
       .pop      (expect_q.pop),
       .head     (expect_q.word),
+      .next     (expect_next),
       .empty    (expect_empty),
       .full     (expect_full),
       .count    (expect_count),

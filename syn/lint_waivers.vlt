@@ -25,6 +25,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_queues.sv" -match "*'rec_full
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_queues.sv" -match "*'expect_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_queues.sv" -match "*'expect_write_ptr'*"
 
+// The launch forecast reads only the kind and count of the entry behind the
+// command FIFO's head
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_cmd_if.sv" -match "*'next_cmd'*"
+
 // The LFSR state output of the PRPG is observed only by its checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_slice_assembler.sv" -match "*'prpg_state'*"
 

@@ -2,6 +2,8 @@
 // ping-pong, from the PRPG with the LBIST cell during the LBIST phase and from
 // the command FIFO afterwards. The LFSR steps once per cluster placed, and the
 // last LBIST cluster reseeds it with the stream seed in place of the step.
+// For the sequencer's launch forecast it also tells, from its flops and the
+// FIFO's, how many cycles the slice of the next take still needs.
 module lnl_slice_assembler
   import lnl_pkg::*;
 (
@@ -225,5 +227,79 @@ module lnl_slice_assembler
   // Take side
   assign slice.valid = full[take_slot];
   assign slice.data  = slot_data[take_slot];
+
+  // Launch forecast. Only flops feed fill_cycles, so no push, pop or take of
+  // this cycle reaches it. The FIFO's next entry is a data-only flop holding
+  // anything while fewer than two entries are present, so count gates it.
+  localparam int unsigned SUM_W = LNL_FILL_CYCLES_W + 1;
+  localparam logic [SUM_W-1:0] SUM_LATE = SUM_W'(LNL_FILL_LATE);
+
+  // Clusters a command still gives, saturated
+  function automatic logic [SUM_W-1:0] clusters_left(lnl_cmd_kind_e kind,
+                                                      logic [LNL_GROUP_W-1:0] count,
+                                                      logic [LNL_GROUP_W-1:0] done);
+    logic [LNL_GROUP_W-1:0] left;
+    left = count - done;
+    case (kind)
+      LNL_CMD_GROUP:   return (left >= LNL_GROUP_W'(LNL_FILL_LATE)) ? SUM_LATE : SUM_W'(left);
+      LNL_CMD_LITERAL: return SUM_W'(1);
+      default:         return '0;
+    endcase
+  endfunction
+
+  function automatic logic [LNL_FILL_CYCLES_W-1:0] saturate_fill(logic [SUM_W-1:0] cycles);
+    return (cycles >= SUM_LATE) ? LNL_FILL_LATE : LNL_FILL_CYCLES_W'(cycles);
+  endfunction
+
+  logic             head_is_pattern;
+  logic [SUM_W-1:0] slice_clusters;
+  logic [SUM_W-1:0] lacking;
+  logic [SUM_W-1:0] head_supply;
+  logic [SUM_W-1:0] next_supply;
+  logic [SUM_W-1:0] later_supply;
+  logic [SUM_W-1:0] supply;
+  logic [SUM_W-1:0] stream_fill;
+
+  assign head_is_pattern = (phase == PHASE_STREAM) && cmd.valid && is_pattern;
+
+  // Clusters the take slot lacks
+  always_comb begin
+    slice_clusters = SUM_W'(last_index) + 1'b1;
+    if (head_is_pattern) begin
+      slice_clusters = SUM_W'(last_index_of(cmd.cmd.geometry.chain_count)) + 1'b1;
+    end
+  end
+
+  assign lacking = SUM_W'(slice_clusters - SUM_W'(fill_index));
+
+  // Clusters in the FIFO: head, next, and at least one per later entry
+  always_comb begin
+    head_supply  = cmd.valid ? clusters_left(cmd.cmd.kind, cmd.cmd.count, group_done) : '0;
+    next_supply  = '0;
+    later_supply = '0;
+    if (cmd.count >= LNL_CMD_CNT_W'(2)) begin
+      next_supply = clusters_left(cmd.next_cmd.kind, cmd.next_cmd.count, '0);
+    end
+    if (cmd.count >= LNL_CMD_CNT_W'(LNL_FILL_LATE + 2)) begin
+      later_supply = SUM_LATE;
+    end else if (cmd.count > LNL_CMD_CNT_W'(2)) begin
+      later_supply = SUM_W'(cmd.count - LNL_CMD_CNT_W'(2));
+    end
+  end
+
+  assign supply = head_supply + next_supply + later_supply;
+  assign stream_fill = (supply >= lacking) ? lacking + SUM_W'(head_is_pattern) : SUM_LATE;
+
+  always_comb begin
+    if (full[take_slot]) begin
+      slice.fill_cycles = '0;
+    end else begin
+      unique case (phase)
+        PHASE_LBIST:  slice.fill_cycles = saturate_fill(lacking);
+        PHASE_STREAM: slice.fill_cycles = saturate_fill(stream_fill);
+        default:      slice.fill_cycles = LNL_FILL_LATE;
+      endcase
+    end
+  end
 
 endmodule

@@ -5,6 +5,7 @@ module lnl_slice_assembler_chk
     input logic                                  clk,
     input logic                                  rst,
     input logic                                  start,
+    input logic                                  stop,
     input logic                                  place,
     input logic                                  lbist_work,
     input logic                                  slot_last,
@@ -22,8 +23,17 @@ module lnl_slice_assembler_chk
     input logic                                  stream_work,
     input lnl_cmd_kind_e                         cmd_kind,
     input logic          [      LNL_GROUP_W-1:0] cmd_count,
-    input logic          [LNL_CHAIN_COUNT_W-1:0] cmd_chain_count
+    input logic          [LNL_CHAIN_COUNT_W-1:0] cmd_chain_count,
+    input logic          [LNL_FILL_CYCLES_W-1:0] fill_cycles,
+    input logic                                  head_is_pattern,
+    input logic          [    LNL_CMD_CNT_W-1:0] fifo_count,
+    input logic                                  next_used,
+    input logic                                  supply_short
 );
+
+  logic quiet;
+
+  assign quiet = !start && !stop;
 
   // Ping-pong
   a_place_free :
@@ -76,7 +86,45 @@ module lnl_slice_assembler_chk
       |-> ((cmd_chain_count != '0)
       && (cmd_chain_count <= LNL_CHAIN_COUNT_W'(LNL_CHAINS))));
 
+  // Launch forecast: a count of cycles to a full take slot, kept as promised
+  a_fill_zero_full :
+  assert property (@(posedge clk) disable iff (rst) (fill_cycles == '0) == slice_valid);
+
+  a_fill_range :
+  assert property (@(posedge clk) disable iff (rst) fill_cycles <= LNL_FILL_LATE);
+
+  a_fill_counts_down :
+  assert property (@(posedge clk) disable iff (rst)
+      (quiet && (fill_cycles != '0) && (fill_cycles < LNL_FILL_LATE))
+      |=> (fill_cycles == $past(fill_cycles) - 1'b1));
+
+  a_fill_one :
+  assert property (@(posedge clk) disable iff (rst) (quiet && (fill_cycles == 3'd1)) |=> slice_valid);
+
+  a_fill_two :
+  assert property (@(posedge clk) disable iff (rst)
+      (quiet && (fill_cycles == 3'd2)) ##1 quiet |=> slice_valid);
+
+  a_fill_three :
+  assert property (@(posedge clk) disable iff (rst)
+      (quiet && (fill_cycles == 3'd3)) ##1 quiet [* 2] |=> slice_valid);
+
   // Coverage
+  c_fill_pattern_head :
+  cover property (@(posedge clk) disable iff (rst)
+      head_is_pattern && (fill_cycles != '0) && (fill_cycles < LNL_FILL_LATE));
+
+  c_fill_next_entry :
+  cover property (@(posedge clk) disable iff (rst)
+      next_used && (fill_cycles > 3'd1) && (fill_cycles < LNL_FILL_LATE));
+
+  c_fill_later_entry :
+  cover property (@(posedge clk) disable iff (rst)
+      (fifo_count > LNL_CMD_CNT_W'(2)) && (fill_cycles == 3'd3));
+
+  c_fill_short :
+  cover property (@(posedge clk) disable iff (rst) supply_short && (fifo_count != '0));
+
   c_both_full :
   cover property (@(posedge clk) disable iff (rst) full == '1);
 
@@ -107,6 +155,7 @@ bind lnl_slice_assembler lnl_slice_assembler_chk u_chk (
     .clk            (clk),
     .rst            (rst),
     .start          (session.start),
+    .stop           (session.stop),
     .place          (place),
     .lbist_work     (lbist_work),
     .slot_last      (slot_last),
@@ -124,5 +173,10 @@ bind lnl_slice_assembler lnl_slice_assembler_chk u_chk (
     .stream_work    (stream_work),
     .cmd_kind       (cmd.cmd.kind),
     .cmd_count      (cmd.cmd.count),
-    .cmd_chain_count(cmd.cmd.geometry.chain_count)
+    .cmd_chain_count(cmd.cmd.geometry.chain_count),
+    .fill_cycles    (slice.fill_cycles),
+    .head_is_pattern(head_is_pattern),
+    .fifo_count     (cmd.count),
+    .next_used      ((cmd.count >= lnl_pkg::LNL_CMD_CNT_W'(2)) && (next_supply != '0)),
+    .supply_short   ((phase == 2'd2) && !full[take_slot] && (supply < lacking))
 );

@@ -1,6 +1,6 @@
 // Slice assembler unit testbench. Commands and expected slices come from a
-// session file; a cycle model of the assembly rules predicts every pop and
-// every cycle in which a slot is full.
+// session file; a cycle model of the assembly rules predicts every pop, every
+// cycle in which a slot is full, and the fill cycles of the launch forecast.
 module tb_slice_assembler;
   import lnl_pkg::*;
 
@@ -167,9 +167,12 @@ module tb_slice_assembler;
     ok = 1;
   endtask
 
-  // FIFO head onto the command port
+  // FIFO head onto the command port. The next entry is noise while the FIFO
+  // holds fewer than two, as in the register-file FIFO.
   task automatic drive_fifo();
     cmd.valid = (fifo.size() > 0);
+    cmd.count = LNL_CMD_CNT_W'(fifo.size());
+    cmd.next_cmd = lnl_cmd_t'({$urandom, $urandom});
     if (fifo.size() > 0) begin
       cmd.cmd = fifo[0].cmd;
       cmd.literal = fifo[0].literal;
@@ -177,7 +180,48 @@ module tb_slice_assembler;
       cmd.cmd = '0;
       cmd.literal = '0;
     end
+    if (fifo.size() > 1) begin
+      cmd.next_cmd = fifo[1].cmd;
+    end
   endtask
+
+  // Fill cycles from the definition: the clusters the take slot lacks, and
+  // whether the whole FIFO gives them
+  function automatic int model_fill();
+    int lacking;
+    int supply;
+    int pattern_head;
+    if (m_full[m_take]) begin
+      return 0;
+    end
+    pattern_head = (m_phase == MODEL_STREAM) && (fifo.size() > 0)
+        && (fifo[0].cmd.kind == LNL_CMD_PATTERN);
+    if (m_phase == MODEL_LBIST) begin
+      lacking = last_index_of(h_chain_count) + 1 - m_fill_index;
+    end else if (pattern_head) begin
+      lacking = last_index_of(64'(fifo[0].cmd.geometry.chain_count)) + 1 - m_fill_index;
+    end else begin
+      lacking = m_stream_last_index + 1 - m_fill_index;
+    end
+    if (m_phase == MODEL_IDLE) begin
+      return LNL_FILL_LATE;
+    end
+    if (m_phase == MODEL_LBIST) begin
+      return (lacking > LNL_FILL_LATE) ? LNL_FILL_LATE : lacking;
+    end
+    supply = 0;
+    foreach (fifo[n]) begin
+      case (fifo[n].cmd.kind)
+        LNL_CMD_GROUP: supply += int'(fifo[n].cmd.count) - ((n == 0) ? m_group_done : 0);
+        LNL_CMD_LITERAL: supply += 1;
+        default: ;
+      endcase
+    end
+    if (supply < lacking || lacking + pattern_head > LNL_FILL_LATE) begin
+      return LNL_FILL_LATE;
+    end
+    return lacking + pattern_head;
+  endfunction
 
   // Model decision from the state at the start of the cycle
   task automatic decide();
@@ -291,6 +335,9 @@ module tb_slice_assembler;
     if (cmd.pop !== d_pop) begin
       fail($sformatf("command pop %b, model expects %b", cmd.pop, d_pop));
     end
+    if (slice.fill_cycles !== LNL_FILL_CYCLES_W'(model_fill())) begin
+      fail($sformatf("fill cycles %0d, model expects %0d", slice.fill_cycles, model_fill()));
+    end
     if (d_take) begin
       if (taken >= expected.size()) begin
         fail("slice taken beyond the expected list");
@@ -378,6 +425,8 @@ module tb_slice_assembler;
     cmd.valid = 1'b0;
     cmd.cmd = '0;
     cmd.literal = '0;
+    cmd.count = '0;
+    cmd.next_cmd = '0;
     slice.take = 1'b0;
     m_phase = MODEL_IDLE;
     m_full = '0;

@@ -14,6 +14,7 @@ module lnl_rf_fifo_tb #(
   logic [  WIDTH-1:0] push_data = '0;
   logic               pop = 1'b0;
   logic [  WIDTH-1:0] head;
+  logic [  WIDTH-1:0] next;
   logic               empty;
   logic               full;
   logic [COUNT_W-1:0] count;
@@ -29,6 +30,7 @@ module lnl_rf_fifo_tb #(
       .push_data(push_data),
       .pop      (pop),
       .head     (head),
+      .next     (next),
       .empty    (empty),
       .full     (full),
       .count    (count)
@@ -88,6 +90,9 @@ module lnl_rf_fifo_tb #(
       end
       if (model.size() != 0 && head !== model[0]) begin
         fail($sformatf("head %h, expected %h", head, model[0]));
+      end
+      if (model.size() > 1 && next !== model[1]) begin
+        fail($sformatf("next %h, expected %h", next, model[1]));
       end
     end
   end

@@ -1,4 +1,5 @@
-// Cluster accounting of lnl_slice_assembler with abstract commands
+// Cluster accounting and fill forecast of lnl_slice_assembler with abstract
+// commands
 module lnl_slice_assembler_formal
   import lnl_pkg::*;
 (
@@ -8,6 +9,8 @@ module lnl_slice_assembler_formal
     input logic                            stop,
     input logic                            cmd_valid,
     input lnl_cmd_t                        cmd_head,
+    input logic     [   LNL_CMD_CNT_W-1:0] cmd_count,
+    input lnl_cmd_t                        cmd_next,
     input logic     [LNL_CLUSTER_BITS-1:0] literal,
     input logic                            take
 );
@@ -30,6 +33,8 @@ module lnl_slice_assembler_formal
   assign cmd.valid              = cmd_valid;
   assign cmd.cmd                = cmd_head;
   assign cmd.literal            = literal;
+  assign cmd.count              = cmd_count;
+  assign cmd.next_cmd           = cmd_next;
   assign slice.take             = take;
   assign cfg                    = '0;
 
@@ -130,6 +135,95 @@ module lnl_slice_assembler_formal
           && (cmd_head.geometry.chain_count <= LNL_CHAIN_COUNT_W'(LNL_CHAINS))));
     end
     assume (!take || slice.valid);
+  end
+
+  // Command FIFO seen through its count, head and next entry. The next entry
+  // moves to the head on a pop and holds otherwise, also in the start cycle,
+  // because the clear takes effect at its end. Later entries are unseen.
+  // A pattern command follows the head only where the head completes the
+  // slice being filled.
+  logic                         linked_q = 1'b0;
+  logic [LNL_CMD_CNT_W-1:0]     count_q;
+  lnl_cmd_t                     next_q;
+  logic                         pop_q;
+  logic [LNL_CMD_CNT_W-1:0]     count_after_pop;
+  logic [PlacedW-1:0]           head_left;
+  logic [                  2:0] fill_lacking;
+
+  always_ff @(posedge clk) begin
+    linked_q <= started && !rst && !start;
+    count_q  <= cmd_count;
+    next_q   <= cmd_next;
+    pop_q    <= pop;
+  end
+
+  assign count_after_pop = count_q - LNL_CMD_CNT_W'(pop_q);
+  assign head_left = (cmd_head.kind == LNL_CMD_GROUP) ? PlacedW'(cmd_head.count) - placed_q
+      : PlacedW'(cmd_head.kind == LNL_CMD_LITERAL);
+  assign fill_lacking = slice_clusters_q - fill_q;
+
+  always_comb begin
+    assume (cmd_valid == (cmd_count != '0));
+    assume (cmd_count <= LNL_CMD_CNT_W'(LNL_CMD_DEPTH));
+    if (linked_q) begin
+      assume ((cmd_count == count_after_pop) || (cmd_count == count_after_pop + 1'b1));
+      if (pop_q && (count_q >= LNL_CMD_CNT_W'(2))) begin
+        assume (cmd_head == next_q);
+      end
+      if (!pop_q && (count_q != '0)) begin
+        assume (cmd_head == head_q);
+      end
+      if (!pop_q && (count_q >= LNL_CMD_CNT_W'(2))) begin
+        assume (cmd_next == next_q);
+      end
+    end
+    if (cmd_count >= LNL_CMD_CNT_W'(2)) begin
+      assume (cmd_next.kind != lnl_cmd_kind_e'(2'd3));
+      assume ((cmd_next.kind != LNL_CMD_GROUP) || (cmd_next.count != '0));
+      assume ((cmd_next.kind != LNL_CMD_PATTERN) || ((cmd_head.kind != LNL_CMD_PATTERN)
+          && (head_left >= PlacedW'(fill_lacking))));
+    end
+  end
+
+  // Fill forecast: zero exactly when the take slot is full, one less each
+  // quiet cycle, and a full take slot when it runs out
+  logic [LNL_FILL_CYCLES_W-1:0] fill;
+  logic [LNL_FILL_CYCLES_W-1:0] fill_prev_q;
+  logic                         quiet;
+  logic                         quiet_q;
+  logic                         due_armed_q;
+  logic [LNL_FILL_CYCLES_W-1:0] due_q;
+  logic [LNL_FILL_CYCLES_W-1:0] due_now;
+
+  assign fill  = slice.fill_cycles;
+  assign quiet = !start && !stop;
+  assign due_now = (due_armed_q && (due_q < fill)) ? due_q : fill;
+
+  always_ff @(posedge clk) begin
+    fill_prev_q <= fill;
+    quiet_q     <= quiet;
+    if (rst || !quiet || slice.valid) begin
+      due_armed_q <= 1'b0;
+      due_q       <= '0;
+    end else if (fill < LNL_FILL_LATE) begin
+      due_armed_q <= 1'b1;
+      due_q       <= due_now - 1'b1;
+    end else if (due_armed_q) begin
+      due_q <= due_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (started && !rst) begin
+      a_fill_zero_full : assert ((fill == '0) == slice.valid);
+      a_fill_bound : assert (fill <= LNL_FILL_LATE);
+      a_fill_due : assert (!due_armed_q || (due_q != '0) || slice.valid);
+      a_fill_within_due : assert (!due_armed_q || slice.valid || (fill <= due_q));
+      a_due_bound : assert (!due_armed_q || (due_q < LNL_FILL_LATE - 1'b1));
+    end
+    if (linked_q && !rst && quiet_q && (fill_prev_q != '0) && (fill_prev_q < LNL_FILL_LATE)) begin
+      a_fill_counts_down : assert (fill == fill_prev_q - 1'b1);
+    end
   end
 
   logic is_group;

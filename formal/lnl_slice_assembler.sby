@@ -1,5 +1,5 @@
 # Unbounded proof (k-induction, depth 4) at full width, stream phase only (no LBIST patterns), with
-# free commands in place of the decode controller
+# free commands in place of the decode controller, seen through the FIFO's count, head and next entry
 [options]
 mode prove
 depth 4

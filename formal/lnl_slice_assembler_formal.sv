@@ -143,12 +143,12 @@ module lnl_slice_assembler_formal
   // A pattern command follows the head only where the head completes the
   // slice being filled.
   logic                         linked_q = 1'b0;
-  logic [LNL_CMD_CNT_W-1:0]     count_q;
+  logic     [LNL_CMD_CNT_W-1:0] count_q;
   lnl_cmd_t                     next_q;
   logic                         pop_q;
-  logic [LNL_CMD_CNT_W-1:0]     count_after_pop;
-  logic [PlacedW-1:0]           head_left;
-  logic [                  2:0] fill_lacking;
+  logic     [LNL_CMD_CNT_W-1:0] count_after_pop;
+  logic     [      PlacedW-1:0] head_left;
+  logic     [              2:0] fill_lacking;
 
   always_ff @(posedge clk) begin
     linked_q <= started && !rst && !start;
@@ -195,7 +195,7 @@ module lnl_slice_assembler_formal
   logic [LNL_FILL_CYCLES_W-1:0] due_q;
   logic [LNL_FILL_CYCLES_W-1:0] due_now;
 
-  assign fill  = slice.fill_cycles;
+  assign fill = slice.fill_cycles;
   assign quiet = !start && !stop;
   assign due_now = (due_armed_q && (due_q < fill)) ? due_q : fill;
 

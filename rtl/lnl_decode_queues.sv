@@ -94,10 +94,6 @@ module lnl_decode_queues
   assign cmd.cmd     = lnl_cmd_t'(cmd_head[CMD_W-1:0]);
   assign cmd.literal = cmd_head[ENTRY_W-1:CMD_W];
 
-  // Launch forecast, straight from the FIFO's flops
-  assign cmd.count    = cmd_count;
-  assign cmd.next_cmd = lnl_cmd_t'(cmd_next[CMD_W-1:0]);
-
   // Record geometry, written the cycle after the header
   logic                  pending;
   logic [REC_ADDR_W-1:0] pending_rec_slot;
@@ -211,5 +207,9 @@ module lnl_decode_queues
   );
 
   assign expect_q.valid = !expect_empty;
+
+  // Launch forecast, straight from the command FIFO's flops
+  assign cmd.count = cmd_count;
+  assign cmd.next_cmd = lnl_cmd_t'(cmd_next[CMD_W-1:0]);
 
 endmodule

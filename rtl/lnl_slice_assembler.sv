@@ -235,9 +235,8 @@ module lnl_slice_assembler
   localparam logic [SUM_W-1:0] SUM_LATE = SUM_W'(LNL_FILL_LATE);
 
   // Clusters a command still gives, saturated
-  function automatic logic [SUM_W-1:0] clusters_left(lnl_cmd_kind_e kind,
-                                                      logic [LNL_GROUP_W-1:0] count,
-                                                      logic [LNL_GROUP_W-1:0] done);
+  function automatic logic [SUM_W-1:0] clusters_left(
+      lnl_cmd_kind_e kind, logic [LNL_GROUP_W-1:0] count, logic [LNL_GROUP_W-1:0] done);
     logic [LNL_GROUP_W-1:0] left;
     left = count - done;
     case (kind)

@@ -96,7 +96,9 @@ module lnl_slice_assembler_chk
   a_fill_counts_down :
   assert property (@(posedge clk) disable iff (rst)
       (quiet && (fill_cycles != '0) && (fill_cycles < LNL_FILL_LATE))
-      |=> (fill_cycles == $past(fill_cycles) - 1'b1));
+      |=> (fill_cycles == $past(
+      fill_cycles
+  ) - 1'b1));
 
   a_fill_one :
   assert property (@(posedge clk) disable iff (rst) (quiet && (fill_cycles == 3'd1)) |=> slice_valid);

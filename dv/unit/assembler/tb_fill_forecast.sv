@@ -107,7 +107,7 @@ module tb_fill_forecast;
     rst = 1'b1;
     session.start = 1'b0;
     fifo.delete();
-    shown = 1'b0;
+    shown  = 1'b0;
     taking = 1'b0;
     repeat (2) step();
     rst = 1'b0;
@@ -162,14 +162,14 @@ module tb_fill_forecast;
           cmd.next_cmd = noise();
           #1;
           if (slice.fill_cycles !== first) begin
-            fail($sformatf("fill cycles %0d with other noise in the next entry",
-                           slice.fill_cycles));
+            fail($sformatf("fill cycles %0d with other noise in the next entry", slice.fill_cycles
+                 ));
           end
           cmd.next_cmd = ~cmd.next_cmd;
           #1;
           if (slice.fill_cycles !== first) begin
-            fail($sformatf("fill cycles %0d with other noise in the next entry",
-                           slice.fill_cycles));
+            fail($sformatf("fill cycles %0d with other noise in the next entry", slice.fill_cycles
+                 ));
           end
           short_checked++;
         end
@@ -220,8 +220,16 @@ module tb_fill_forecast;
 
     case_index = 0;
     forever begin
-      fields = $fscanf(fd, "%d %d %d %d %d %d", c_clusters, c_prefix, c_head_done, c_hold_full,
-                       c_expected, c_entries);
+      fields = $fscanf(
+          fd,
+          "%d %d %d %d %d %d",
+          c_clusters,
+          c_prefix,
+          c_head_done,
+          c_hold_full,
+          c_expected,
+          c_entries
+      );
       if (fields != 6) begin
         break;
       end

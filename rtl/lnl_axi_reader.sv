@@ -120,10 +120,8 @@ module lnl_axi_reader
   logic                                 tracker_full;
   logic           [       BURSTS_W-1:0] tracker_count;
   logic           [ TRACKER_ADDR_W-1:0] tracker_write_ptr;
-  logic           [        BEATS_W-1:0] tracker_next;
   logic                                 prefetch_full;
   logic           [PREFETCH_ADDR_W-1:0] prefetch_write_ptr;
-  logic           [     PREFETCH_W-1:0] prefetch_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Prefetch FIFO
@@ -260,7 +258,7 @@ module lnl_axi_reader
       .push_data(ar_beats),
       .pop      (beat_tracked && burst_end),
       .head     (head_beats),
-      .next     (tracker_next),
+      .next     (),
       .empty    (tracker_empty),
       .full     (tracker_full),
       .count    (tracker_count),
@@ -316,7 +314,7 @@ module lnl_axi_reader
       .push_data(prefetch_in),
       .pop      (prefetch_pop),
       .head     (prefetch_head),
-      .next     (prefetch_next),
+      .next     (),
       .empty    (prefetch_empty),
       .full     (prefetch_full),
       .count    (prefetch_count),

@@ -26,10 +26,9 @@ module lnl_fail_log
   logic               empty;
   logic               full;
   logic [ENTRY_W-1:0] head_bits;
-  // Write pointer and next entry are only needed by other queues
+  // Write pointer is only needed by queues that address their entries
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ ADDR_W-1:0] write_ptr;
-  logic [ENTRY_W-1:0] next_bits;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Full and empty guards
@@ -47,7 +46,7 @@ module lnl_fail_log
       .push_data(push_entry),
       .pop      (fifo_pop),
       .head     (head_bits),
-      .next     (next_bits),
+      .next     (),
       .empty    (empty),
       .full     (full),
       .count    (count),

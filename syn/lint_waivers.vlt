@@ -25,6 +25,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_queues.sv" -match "*'rec_full
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_queues.sv" -match "*'expect_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_queues.sv" -match "*'expect_write_ptr'*"
 
+// The AXI reader and the failure log have no use for the entry behind their
+// FIFOs' heads
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lnl_axi_reader.sv" -match "*'next'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lnl_fail_log.sv" -match "*'next'*"
+
 // The launch forecast reads only the kind and count of the entry behind the
 // command FIFO's head
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_cmd_if.sv" -match "*'next_cmd'*"

@@ -46,6 +46,7 @@ module lnl_fail_log
       .push_data(push_entry),
       .pop      (fifo_pop),
       .head     (head_bits),
+      .next     (),
       .empty    (empty),
       .full     (full),
       .count    (count),

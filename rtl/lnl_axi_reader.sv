@@ -4,7 +4,8 @@
 // carry a bad flag through the FIFO, and the window takes one word at each
 // needed delivery point, so bus latency only shows as an underrun. Stream
 // errors leave through a register, and every AXI output comes straight from a
-// flop.
+// flop. Beats forgotten at the drain limit are counted per tag, and a start
+// that would reuse a tag still owed such beats is held off through draining.
 module lnl_axi_reader
   import lnl_pkg::*;
 (
@@ -55,6 +56,7 @@ module lnl_axi_reader
   localparam int unsigned DELAY_W = 16;
   localparam int unsigned WORDS_W = LNL_STREAM_WORDS_W;
   localparam int unsigned ADDR_W = LNL_AXI_ADDR_W;
+  localparam int unsigned TAGS = 2 ** LNL_AXI_ID_W;
 
   localparam logic [BEATS_W-1:0] BURST_MAX = BEATS_W'(LNL_BURST_MAX);
   localparam logic [RESERVE_W-1:0] PREFETCH_LIMIT = RESERVE_W'(LNL_PREFETCH_DEPTH);
@@ -65,6 +67,9 @@ module lnl_axi_reader
     logic                      bad;
     logic [LNL_AXI_DATA_W-1:0] data;
   } prefetch_word_t;
+
+  typedef logic [TAGS-1:0][BEATS_W-1:0] tag_counts_t;
+  typedef logic [TAGS-1:0][BEATS_W:0] tag_sums_t;
 
   // Session
   logic                                 stream_session;
@@ -136,6 +141,18 @@ module lnl_axi_reader
   logic           [        DELAY_W-1:0] drain_count;
   logic                                 drain_expired;
   logic                                 flush;
+  logic                                 drain_open;
+
+  // Forgotten beats per tag
+  tag_counts_t                          forgotten;
+  tag_counts_t                          forgotten_next;
+  tag_sums_t                            forgotten_sum;
+  logic           [           TAGS-1:0] charge;
+  logic           [           TAGS-1:0] repay;
+  logic           [        BEATS_W-1:0] left_behind;
+  logic                                 forget;
+  logic           [   LNL_AXI_ID_W-1:0] next_tag;
+  logic                                 next_tag_owed;
 
   // Delivery
   logic           [        DELAY_W-1:0] point_wait;
@@ -332,7 +349,45 @@ module lnl_axi_reader
     end
   end
 
-  assign status.draining = session_over && !drain_expired && (owed != '0);
+  assign drain_open = session_over && !drain_expired && (owed != '0);
+
+  // Forgotten beats. The beats still owed when the limit passes are charged
+  // to the session's tag, and every later beat with that rid pays one back.
+  // The sum stays within the prefetch depth, because a tag is only charged
+  // while its count is zero, but we saturate it anyway.
+  assign forget = flush && (owed != '0);
+  assign left_behind = owed - returned;
+
+  always_comb begin
+    for (int i = 0; i < TAGS; i++) begin
+      charge[i] = forget && (tag == LNL_AXI_ID_W'(i));
+      repay[i] = beat && !beat_tracked && (rid == LNL_AXI_ID_W'(i)) && (forgotten[i] != '0);
+      forgotten_sum[i] = {1'b0, forgotten[i]} + (charge[i] ? {1'b0, left_behind} : '0)
+          - (BEATS_W + 1)'(repay[i]);
+      forgotten_next[i] = forgotten_sum[i][BEATS_W] ? '1 : forgotten_sum[i][BEATS_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      forgotten <= '0;
+    end else begin
+      forgotten <= forgotten_next;
+    end
+  end
+
+  // Registered so that draining stays a flop term
+  assign next_tag = request_tag + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      next_tag_owed <= 1'b0;
+    end else begin
+      next_tag_owed <= (forgotten_next[next_tag] != '0);
+    end
+  end
+
+  assign status.draining = drain_open || next_tag_owed;
 
   // Delivery points at S + D + kP
   always_ff @(posedge clk) begin

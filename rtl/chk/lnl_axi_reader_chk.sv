@@ -52,6 +52,14 @@ module lnl_axi_reader_chk
     input logic                                     prefetch_pop,
     input logic                                     flush,
     input logic                                     drain_expired,
+    input logic                                     forget,
+    input logic            [LNL_PREFETCH_CNT_W-1:0] left_behind,
+    input logic                                     next_tag_owed,
+    input logic            [LNL_PREFETCH_CNT_W-1:0] tag_count,
+    input logic            [LNL_PREFETCH_CNT_W-1:0] tag_count_next,
+    input logic            [LNL_PREFETCH_CNT_W-1:0] next_tag_count,
+    input logic            [LNL_PREFETCH_CNT_W-1:0] rid_count,
+    input logic            [LNL_PREFETCH_CNT_W-1:0] rid_count_next,
     // Delivery and errors
     input logic                                     point,
     input logic                                     needed,
@@ -178,12 +186,31 @@ module lnl_axi_reader_chk
   assert property (!tracker_empty |-> beat_index < head_beats);
   stale_beat_dropped :
   assert property (beat_tracked |-> rid == tag);
+  fifo_beat_owed :
+  assert property (prefetch_push |-> rid == tag && owed != '0 && tag_count == '0);
+
+  // Forgotten beats. A tag is charged only while it owes nothing, and no
+  // start takes a tag that still owes, so no count passes the FIFO depth.
+  charge_on_clean_tag :
+  assert property (forget |-> tag_count == '0 && tag_count_next == left_behind);
+  start_on_clean_tag :
+  assert property (start |-> next_tag_count == '0);
+  next_tag_owed_registered :
+  assert property (next_tag_owed == (next_tag_count != '0));
+  repaid_by_rid :
+  assert property (rvalid && rready && !beat_tracked && rid_count != '0 |->
+                   rid_count_next == rid_count - 1'b1);
+  kept_without_beat :
+  assert property (!(rvalid && rready) && !(forget && rid == tag) |-> rid_count_next == rid_count);
+  forgotten_within_depth :
+  assert property (tag_count <= LNL_PREFETCH_CNT_W'(LNL_PREFETCH_DEPTH) &&
+                   rid_count <= LNL_PREFETCH_CNT_W'(LNL_PREFETCH_DEPTH));
 
   // Data channel stays open outside reset
   rready_while_owed :
   assert property (owed != '0 |-> rready);
   draining_after_end :
-  assert property (draining |-> session_over && owed != '0);
+  assert property (draining |-> (session_over && owed != '0) || next_tag_owed);
 
   // Delivery
   avail_one_word :
@@ -262,6 +289,10 @@ module lnl_axi_reader_chk
   cover property (draining ##1 !draining && owed == '0 && !flush);
   drain_by_limit :
   cover property (draining ##1 flush);
+  start_held_by_tag :
+  cover property (next_tag_owed && session_over && drain_expired);
+  tag_repaid :
+  cover property (next_tag_owed ##1 !next_tag_owed);
   load_at_end :
   cover property (issue && !start && !session_over ##1 session_over);
   raised_after_end :
@@ -331,6 +362,14 @@ bind lnl_axi_reader lnl_axi_reader_chk u_chk (
     .prefetch_pop  (prefetch_pop),
     .flush         (flush),
     .drain_expired (drain_expired),
+    .forget        (forget),
+    .left_behind   (left_behind),
+    .next_tag_owed (next_tag_owed),
+    .tag_count     (forgotten[tag]),
+    .tag_count_next(forgotten_next[tag]),
+    .next_tag_count(forgotten[tag+1'b1]),
+    .rid_count     (forgotten[rid]),
+    .rid_count_next(forgotten_next[rid]),
     .point         (point),
     .needed        (needed),
     .avail         (words.avail),

@@ -514,3 +514,51 @@ def test_latency_bound_with_every_point_needed(binary, burst_len, period):
         record = model.sessions[0]
         outcome[latency] = len(record["moves"]) == 300
     assert outcome == {bound: True, bound + 1: False}
+
+
+# Session 0 ends with six beats of its only burst held back by the memory past
+# its drain limit, so they are forgotten and charged to its tag. Fifteen short
+# sessions follow and take every other tag. The sixteenth would take session
+# 0's tag again, so it is held off while the beats are out, and it starts two
+# cycles after the last of them returns and is dropped.
+HELD_WORD = 10
+HELD_FOR = 2300
+SHORT_EVERY = 120
+
+
+def test_tag_reuse_waits_for_forgotten_beats(binary):
+    desire = steady_desire(4000, every=3, amount=24)
+    first = Session(start=10, finish=70, abort=1, base=0x20_0000, words=16, burst_len=16,
+                    outstanding=1, period=10, delay=200, drain=20, **FAST)
+    short = [Session(start=100 + SHORT_EVERY * k, finish=180 + SHORT_EVERY * k,
+                     base=0x40_0000 + 0x1000 * k, words=8, burst_len=8, outstanding=2,
+                     period=4, delay=20, drain=50, **FAST) for k in range(15)]
+    reuse = Session(start=100 + SHORT_EVERY * 15, finish=3700, base=0x30_0000, words=40,
+                    burst_len=16, outstanding=2, period=10, delay=60, **FAST)
+    faults = [(first.base + 8 * HELD_WORD, "hold", HELD_FOR)]
+    model = simulate(binary, Scenario([first, *short, reuse], 3800, faults=faults,
+                                      desire=desire), "tag_reuse")
+    records = model.sessions
+    assert len(records) == 17
+    assert records[0]["end"] < short[0].start
+
+    # Session 0's tag comes back on the read channel only after the fifteen
+    tags = {arid for _, arid, _, _ in model.ev["ARV"]}
+    first_tag = model.ev["ARV"][0][1]
+    assert len(tags) == 16
+    held = [beat for beat in model.ev["R"] if beat[1] == first_tag
+            and records[0]["end"] + first.drain < beat[0] < records[16]["start"]]
+    assert len(held) == first.words - HELD_WORD
+    assert held[0][0] > records[15]["start"]
+
+    # Held off while the beats are owed, started two cycles after the last
+    last_return = held[-1][0]
+    assert (records[15]["start"] + 1, 1) in model.ev["DRAIN"]
+    assert (last_return + 1, 0) in model.ev["DRAIN"]
+    assert records[16]["start"] == last_return + 2
+    assert records[16]["start"] > reuse.start
+    assert records[15]["stale"] == len(held)
+
+    # The reused tag delivers only its own words
+    assert len(records[16]["moves"]) == reuse.words
+    assert records[16]["stale"] == 0

@@ -18,7 +18,11 @@ ERR_ABORT = 6
 RESP_SLVERR = 2
 RESP_DECERR = 3
 
-FAULT_KINDS = {"slverr": 1, "decerr": 2, "exokay": 3, "early": 4, "missing": 5, "stall": 6}
+# A held burst ("hold") steps out of the memory's queue for arg cycles, so later
+# bursts overtake it
+FAULT_KINDS = {"slverr": 1, "decerr": 2, "exokay": 3, "early": 4, "missing": 5, "stall": 6,
+               "hold": 7}
+TAGS = 16
 
 # Cycles 0 to 3 are always in reset
 POWER_ON_RESET = 4
@@ -152,6 +156,8 @@ class ReaderModel:
         self.errors = []
         self.stale_beats = 0
         self.sessions = []
+        # Beats forgotten at a drain limit and not yet returned, by tag
+        self.forgotten = [0] * TAGS
 
     def fail(self, text):
         if len(self.errors) < 40:
@@ -213,6 +219,7 @@ class ReaderModel:
                 addr_update = None
                 delivered = 0
                 tag = None
+                self.forgotten = [0] * TAGS
                 session = None
                 fifo, tracker = [], []
                 beat_index = owed = open_bursts = 0
@@ -282,9 +289,12 @@ class ReaderModel:
                 if open_bursts > session.outstanding:
                     self.fail(f"cycle {c}: {open_bursts} bursts outstanding")
 
-            # Draining status, from the counts at the start of the cycle
+            # Draining status, from the counts at the start of the cycle. It
+            # also holds while the tag of the next start still owes beats.
             expect_draining = (over_since is not None and owed > 0
                                and c - over_since < session_drain)
+            if tag is not None and self.forgotten[(tag + 1) % TAGS]:
+                expect_draining = True
             if expect_draining != draining_logged(c):
                 self.fail(f"draining {int(draining_logged(c))} in cycle {c}, expected "
                           f"{int(expect_draining)}")
@@ -376,6 +386,8 @@ class ReaderModel:
                     self.stale_beats += 1
                     if record is not None:
                         record["stale"] += 1
+                    if self.forgotten[rid]:
+                        self.forgotten[rid] -= 1
                     continue
                 last_by_count = beat_index == tracker[0] - 1
                 bad = rresp in (RESP_SLVERR, RESP_DECERR) or bool(rlast) != last_by_count
@@ -391,8 +403,11 @@ class ReaderModel:
                     owed -= 1
                     beat_index += 1
 
-            # Drain limit reached: nothing is owed any more
+            # Drain limit reached: nothing is owed any more, and the beats
+            # still out are charged to the session's tag
             if over_since is not None and c - over_since >= session_drain:
+                if owed:
+                    self.forgotten[tag] += owed
                 tracker = []
                 owed = open_bursts = beat_index = 0
 
@@ -401,6 +416,9 @@ class ReaderModel:
                 plan_index = starting[0][1]
                 if c > POWER_ON_RESET and draining_logged(c - 1):
                     self.fail(f"start in cycle {c} while draining")
+                if tag is not None and self.forgotten[(tag + 1) % TAGS]:
+                    self.fail(f"start in cycle {c} takes tag {(tag + 1) % TAGS}, which still "
+                              f"owes {self.forgotten[(tag + 1) % TAGS]} beats")
                 session = scn.sessions[plan_index]
                 session_start = c
                 if tag is not None:

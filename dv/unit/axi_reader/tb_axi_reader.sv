@@ -3,7 +3,7 @@
 module tb_axi_reader;
   import lnl_pkg::*;
 
-  localparam int unsigned MAX_SESSIONS = 8;
+  localparam int unsigned MAX_SESSIONS = 24;
   localparam int unsigned MAX_FAULTS = 64;
   localparam int unsigned MAX_RESETS = 4;
   localparam int unsigned SCRIPT_CYCLES = 65536;
@@ -15,7 +15,8 @@ module tb_axi_reader;
     FAULT_EXOKAY  = 3,
     FAULT_EARLY   = 4,
     FAULT_MISSING = 5,
-    FAULT_STALL   = 6
+    FAULT_STALL   = 6,
+    FAULT_HOLD    = 7
   } fault_kind_e;
 
   typedef struct {
@@ -142,6 +143,10 @@ module tb_axi_reader;
   logic                 rst_before;
   logic                 draining_seen;
   burst_t               bursts             [            $];
+  burst_t               held;
+  logic                 held_valid;
+  int unsigned          held_until;
+  logic                 showing_held;
   int unsigned          stall_until;
   int unsigned          start_after;
   lnl_error_e           end_code;
@@ -369,6 +374,7 @@ module tb_axi_reader;
       code_at = 0;
       start_after = 0;
       bursts.delete();
+      held_valid  = 1'b0;
       stall_until = 0;
     end else if (!in_session && !session_end && next_plan < session_count &&
                  cycle + 1 >= plans[next_plan].start && cycle + 1 >= start_after &&
@@ -384,8 +390,13 @@ module tb_axi_reader;
       $fdisplay(log_fd, "START %0d %0d", cycle + 1, current);
     end
 
-    // Memory: finish the beat taken this cycle, then pick the next one
-    if (rvalid && rready && bursts.size() != 0) begin
+    // Memory: finish the beat taken this cycle, then pick the next one. A
+    // held burst leaves the queue, so later bursts with other IDs overtake it,
+    // and it returns first once its time is up.
+    if (rvalid && rready && showing_held) begin
+      held.sent++;
+      if (held.sent == held.beats) held_valid = 1'b0;
+    end else if (rvalid && rready && bursts.size() != 0) begin
       bursts[0].sent++;
       if (bursts[0].sent == bursts[0].beats || rlast) begin
         void'(bursts.pop_front());
@@ -401,17 +412,33 @@ module tb_axi_reader;
     next_rdata = '0;
     next_rresp = '0;
     next_rlast = 1'b0;
-    if (!next_rst && bursts.size() != 0 && bursts[0].ready_at <= cycle + 1 &&
-        stall_until <= cycle + 1 && $urandom_range(
+    showing_held = 1'b0;
+    if (!next_rst && held_valid && held_until <= cycle + 1) begin
+      logic [39:0] addr;
+      addr         = held.addr + 40'(8 * held.sent);
+      showing_held = 1'b1;
+      next_rvalid  = 1'b1;
+      next_rid     = held.id;
+      next_rdata   = word_data(addr);
+      next_rlast   = (held.sent + 1 == held.beats);
+    end else if (!next_rst && bursts.size() != 0 && bursts[0].ready_at <= cycle + 1 &&
+                 stall_until <= cycle + 1 && $urandom_range(
             99
         ) >= plans[current].gap_percent) begin
       logic [39:0] addr;
       int          index;
+      int          hold;
       addr  = bursts[0].addr + 40'(8 * bursts[0].sent);
       index = fault_at(addr, FAULT_STALL);
+      hold  = fault_at(addr, FAULT_HOLD);
       if (index >= 0 && !faults[index].fired) begin
         faults[index].fired = 1'b1;
         stall_until = cycle + 1 + faults[index].arg;
+      end else if (hold >= 0 && !faults[hold].fired && !held_valid) begin
+        faults[hold].fired = 1'b1;
+        held = bursts.pop_front();
+        held_valid = 1'b1;
+        held_until = cycle + 1 + faults[hold].arg;
       end else begin
         next_rvalid = 1'b1;
         next_rid    = bursts[0].id;
@@ -476,6 +503,9 @@ module tb_axi_reader;
     rst_before = 1'b1;
     draining_seen = 1'b0;
     stall_until = 0;
+    held_valid = 1'b0;
+    held_until = 0;
+    showing_held = 1'b0;
     start_after = 0;
     end_code = LNL_ERR_NONE;
     code_at = 0;

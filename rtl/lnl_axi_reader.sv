@@ -145,6 +145,7 @@ module lnl_axi_reader
 
   // Forgotten beats per tag
   tag_counts_t                          forgotten;
+  tag_counts_t                          forgotten_kept;
   tag_counts_t                          forgotten_next;
   tag_sums_t                            forgotten_sum;
   logic           [           TAGS-1:0] charge;
@@ -362,8 +363,8 @@ module lnl_axi_reader
     for (int i = 0; i < TAGS; i++) begin
       charge[i] = forget && (tag == LNL_AXI_ID_W'(i));
       repay[i] = beat && !beat_tracked && (rid == LNL_AXI_ID_W'(i)) && (forgotten[i] != '0);
-      forgotten_sum[i] = {1'b0, forgotten[i]} + (charge[i] ? {1'b0, left_behind} : '0)
-          - (BEATS_W + 1)'(repay[i]);
+      forgotten_kept[i] = forgotten[i] - BEATS_W'(repay[i]);
+      forgotten_sum[i] = {1'b0, forgotten_kept[i]} + (charge[i] ? {1'b0, left_behind} : '0);
       forgotten_next[i] = forgotten_sum[i][BEATS_W] ? '1 : forgotten_sum[i][BEATS_W-1:0];
     end
   end

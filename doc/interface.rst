@@ -1084,8 +1084,25 @@ STREAM_DRAIN.limit cycles from e + 1, whichever comes first. When the limit
 passes, the beats still owed are forgotten, and any that return before the
 next start, or later with an old session tag, are dropped. A request still
 waiting for arready at that point stays raised until arready, and the first
-burst of the next session waits behind it. The session tag has 4 bits, so a
-beat held back through 16 sessions would be taken.
+burst of the next session waits behind it.
+
+The session tag has 4 bits, so it comes back every 16 starts, and a forgotten
+beat must not be taken by the session that reuses its tag. The reader keeps
+a count of forgotten beats for each tag. The beats still owed at the end of
+cycle e + 1 + STREAM_DRAIN.limit are added to the count of the session's tag,
+and every later beat that is not taken into the FIFO takes one off the count
+of its rid, unless that count is zero. STREAM_STATUS.draining is also set in
+every cycle whose start finds a non-zero count for the tag that the next
+start would take (the session tag plus one, modulo 16). The session tag
+changes at the end of cycle S, so this term may hold from cycle S + 1 of the
+session before the reuse, and it clears in the cycle after the beat that
+brings the count to zero. The start, the stream registers and sm_busy follow
+draining as above. For example, a session that is cut off with six beats of
+its last burst still out leaves six on its tag. Fifteen sessions later that
+tag is next, and the next start is refused until the sixth beat has returned
+and been dropped. The count goes by beats, so a beat that never returns, or
+one that a forgotten burst leaves out by an early rlast, keeps its tag owing
+until a reset clears every count.
 
 Errors that share an error cycle are ranked as given in Errors.
 

@@ -489,8 +489,6 @@ the same tree.
   specification is sufficient, not necessary.
 - AXI and APB outputs are synchronous-reset flops, so they fall at the first
   clock edge of a reset, not at the reset edge itself.
-- The session tag on the read ID has 4 bits. A beat held back by the
-  interconnect through 16 sessions and their drains would be taken.
 - Delivery points are not visible at the in-field ports. The testbench checks
   them through the shift schedule, the final delivered-word count and the
   memory model's return times.

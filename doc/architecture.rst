@@ -392,7 +392,10 @@ point after the detection is needed. The read ID carries a session tag, so
 beats of an earlier session that return late are dropped. Done never waits
 for the bus: a separate draining status refuses a new start until the beats
 owed have returned or the drain limit has passed, and the stream registers
-refuse writes while a session runs or the reader drains.
+refuse writes while a session runs or the reader drains. Beats still owed at
+the drain limit are counted against their tag, and a start that would reuse
+that tag is refused until they have come back, so a late beat is never taken
+as a word of a later session.
 
 A burst is at most 16 beats, half the prefetch FIFO, so the reader can ask
 for the next burst while the previous one is still being delivered. With a

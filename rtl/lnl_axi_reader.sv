@@ -139,6 +139,7 @@ module lnl_axi_reader
 
   // Draining
   logic           [        DELAY_W-1:0] drain_count;
+  logic           [        DELAY_W-1:0] drain_count_next;
   logic                                 drain_expired;
   logic                                 flush;
   logic                                 drain_open;
@@ -338,17 +339,30 @@ module lnl_axi_reader
   );
 
   // Draining. The count runs on after the last beat has returned, when
-  // STREAM_DRAIN is writable again, so the limit is compared with >=.
-  assign drain_expired = (drain_count >= cfg.drain_limit);
-  assign flush = session_over && drain_expired && !session.start;
-
-  always_ff @(posedge clk) begin
-    if (rst || session.start) begin
-      drain_count <= '0;
+  // STREAM_DRAIN is writable again, so the limit is compared with >=. The
+  // compare is registered from the next count to keep cfg out of the status
+  // cone. The limit is locked whenever the result matters (from the start,
+  // and while beats are owed after the end), so it sees the same limit.
+  always_comb begin
+    drain_count_next = drain_count;
+    if (session.start) begin
+      drain_count_next = '0;
     end else if (session_over && !drain_expired) begin
-      drain_count <= drain_count + 1'b1;
+      drain_count_next = drain_count + 1'b1;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drain_count   <= '0;
+      drain_expired <= 1'b0;
+    end else begin
+      drain_count   <= drain_count_next;
+      drain_expired <= (drain_count_next >= cfg.drain_limit);
+    end
+  end
+
+  assign flush = session_over && drain_expired && !session.start;
 
   assign drain_open = session_over && !drain_expired && (owed != '0);
 

@@ -52,6 +52,7 @@ module lnl_axi_reader_chk
     input logic                                     prefetch_pop,
     input logic                                     flush,
     input logic                                     drain_expired,
+    input logic            [                  15:0] drain_count,
     input logic                                     forget,
     input logic            [LNL_PREFETCH_CNT_W-1:0] left_behind,
     input logic                                     next_tag_owed,
@@ -209,6 +210,11 @@ module lnl_axi_reader_chk
   // Data channel stays open outside reset
   rready_while_owed :
   assert property (owed != '0 |-> rready);
+  // The registered limit compare matches the live one whenever beats are
+  // owed after the end
+  drain_compare :
+  assert property (session_over && owed != '0 |-> drain_expired == (drain_count >= cfg.drain_limit));
+
   draining_after_end :
   assert property (draining |-> (session_over && owed != '0) || next_tag_owed);
 
@@ -362,6 +368,7 @@ bind lnl_axi_reader lnl_axi_reader_chk u_chk (
     .prefetch_pop  (prefetch_pop),
     .flush         (flush),
     .drain_expired (drain_expired),
+    .drain_count   (drain_count),
     .forget        (forget),
     .left_behind   (left_behind),
     .next_tag_owed (next_tag_owed),

@@ -268,12 +268,20 @@ def test_named_corner_is_reached(name):
     result = launches.case_result(corner["args"])
     timing = result.timing
     assert timing.pipe == corner["pipe"] and timing.error_code == 0
+    assert result.passed and not result.x_violations
     check_schedule(timing, result.patterns)
     forecast = launches.find_forecast(result, corner)
     assert forecast is not None, f"{name} no longer reaches its corner"
-    late = launches.expected_late(corner["pipe"], corner["row"])
-    assert launches.launch_pulse(result, corner["pattern"]) == forecast.launch + late
-    assert forecast.committed == (late == 0)
+    launch = launches.launch_pulse(result, corner["pattern"])
+    if "row" in corner:
+        late = launches.expected_late(corner["pipe"], corner["row"])
+        assert launch == forecast.launch + late
+        assert forecast.committed == (late == 0)
+    else:
+        # the pattern command heads the FIFO, and its cluster's command is not there yet
+        assert result.patterns[corner["pattern"]].length == 1
+        assert (forecast.missing, forecast.fill, forecast.records) == (result.patterns[0].per_slice, None, True)
+        assert launch > forecast.launch and forecast.launch - 2 in timing.stall_decisions
 
 
 def test_named_corner_case_files(tmp_path):

@@ -70,8 +70,9 @@ def make_session(args):
     else:
         patterns = cubes.uniform_cubes(args.patterns, args.chains, args.length, args.seed)
     per_slice = clusters_per_slice(args.chains)
+    codes = [int(c) for c in getattr(args, "capture_codes", "").split(",") if c] or list(range(len(DESCRIPTORS)))
     for i, cube in enumerate(patterns):
-        cube.capture_code = i % len(DESCRIPTORS)
+        cube.capture_code = codes[i % len(codes)]
         cube.mask_mode = (i % 4) if not x_chains else 1 + i % 3
         if cube.mask_mode == 1:
             cube.mask = sum(1 << int(c) for c in rng.choice(args.chains, 2)) | sum(1 << c for c in x_chains)
@@ -521,6 +522,7 @@ def case_parser():
         sub.add_argument("--capture", default="cloud" if name == "top" else "standin",
                          help="standin, cloud or module:function")
         sub.add_argument("--x-chains", default="", help="comma-separated chains that can capture X")
+        sub.add_argument("--capture-codes", default="", help="comma-separated capture codes, cycled over the patterns")
         sub.add_argument("--error", choices=("header", "swap"), help="corrupt the last header")
         sub.add_argument("--flip-expect", action="store_true", help="plant one expected-response mismatch")
         sub.add_argument("--flip-words", default="",

@@ -129,7 +129,7 @@ def test_pipe_one_keeps_the_schedule_of_pipe_zero(name):
     assert one.scan_enable_port[1:] == [(c - 1, v) for c, v in zero.scan_enable[1:]]
 
 
-# Specification tables with H = U = 4 and one capture pulse per domain
+# Edges with H = U = 4 and one capture pulse per domain
 
 LBIST_LOC_LOS = [SessionPattern(4, 1, False, False, False, LOC), SessionPattern(4, 1, False, True, False, LOS)]
 
@@ -294,7 +294,7 @@ def test_named_corner_case_files(tmp_path):
     assert ["write", "009", f"{4 << 16 | 4 << 8 | 4:08x}"] in config
 
 
-# Stops near an LOS launch (the Errors table), with an uneven LOS burst so that L + 2 has pulses
+# Stops near an LOS launch, with an uneven LOS burst so that L + 2 has pulses
 
 STOP_SESSION = [SessionPattern(4, 4, False, False, False, LOS_UNEVEN), SessionPattern(4, 4, False, True, False, LOC)]
 

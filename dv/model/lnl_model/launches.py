@@ -11,7 +11,7 @@ ROW_NAMES = {-2: "before_c", -1: "at_c", 0: "after_c", 1: "two_after_c"}
 
 
 def expected_late(pipe, row):
-    """Launch delay of the specification's decoder-bound table, 0 for L and 4 for L + 4."""
+    """Launch delay of a decoder-bound row, 0 for L and 4 for L + 4."""
     if pipe == 1:
         return 0 if row <= -1 else 4
     return 0 if row <= 0 else 4

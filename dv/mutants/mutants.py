@@ -7,6 +7,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -390,12 +391,77 @@ def run_tests(copy, tests, timeout, build_jobs=0):
     return "error", f"pytest exit code {res.returncode}"
 
 
+def descendants(pid):
+    """Every process below pid, found through /proc."""
+    children = {}
+    for entry in pathlib.Path("/proc").iterdir():
+        if entry.name.isdigit():
+            try:
+                fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+            except OSError:
+                continue
+            children.setdefault(int(fields[1]), []).append(int(entry.name))
+    found, todo = [], [pid]
+    while todo:
+        for child in children.get(todo.pop(), []):
+            found.append(child)
+            todo.append(child)
+    return found
+
+
+def kill_tree(proc):
+    """End a proof tool and everything it started.
+
+    sby puts each solver in its own process group, so killing eqy's group
+    leaves them running. We stop the whole tree first, so that nothing forks
+    or is handed to init while we look, and then kill it."""
+    stopped = set()
+    while True:
+        pids = [pid for pid in [proc.pid] + descendants(proc.pid) if pid not in stopped]
+        if not pids:
+            break
+        for pid in pids:
+            try:
+                os.kill(pid, signal.SIGSTOP)
+            except ProcessLookupError:
+                pass
+            stopped.add(pid)
+    for pid in stopped:
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    proc.communicate()
+
+
+def run_tool(cmd, cwd, log):
+    """Run one proof tool to its end or the proof time-out; return its exit code or None."""
+    try:
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, start_new_session=True,
+                                env={**os.environ, "TMPDIR": "/tmp"})
+    except FileNotFoundError:
+        return None, f"{cmd[0]} is not on PATH"
+    try:
+        out = proc.communicate(timeout=PROOF_TIMEOUT)[0]
+    except subprocess.TimeoutExpired:
+        kill_tree(proc)
+        return None, f"{cmd[0]} undecided within {PROOF_TIMEOUT} s"
+    log.write_text(out)
+    if proc.returncode == 0 and "DONE (PASS" in out:
+        return 0, ""
+    return proc.returncode, f"exit code {proc.returncode}"
+
+
 def prove(copy, row):
     """Equivalence of the mutated copy and the unchanged RTL by the row's eqy config.
 
     The config reads gold/ (the unchanged tree), gate/ (the copy) and eqy/ (the
-    proofs' wrappers), which we link beside it."""
+    proofs' wrappers), which we link beside it. A row may also have an sby
+    file, which proves on the unchanged tree what its eqy wrapper assumes, and
+    which must pass first."""
     config = PROOFS / f"{row['id']}.eqy"
+    lemma = PROOFS / f"{row['id']}.sby"
     if not config.exists():
         return "error", f"no proof {config.relative_to(ROOT)}"
     proof = copy / "proof"
@@ -403,25 +469,19 @@ def prove(copy, row):
     proof.mkdir()
     for name, target in (("gold", ROOT), ("gate", copy), ("eqy", PROOFS)):
         (proof / name).symlink_to(target)
-    cmd = ["eqy", "-f", "-j", "1", "-d", "work", str(config)]
-    # eqy's own session, so that a time-out also ends its solvers
-    try:
-        res = subprocess.Popen(cmd, cwd=proof, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                               text=True, start_new_session=True,
-                               env={**os.environ, "TMPDIR": "/tmp"})
-    except FileNotFoundError:
-        return "error", "eqy is not on PATH"
-    try:
-        out = res.communicate(timeout=PROOF_TIMEOUT)[0]
-    except subprocess.TimeoutExpired:
-        os.killpg(res.pid, 9)
-        res.communicate()
-        return "error", f"eqy undecided within {PROOF_TIMEOUT} s"
-    (copy / "eqy.log").write_text(out)
-    if res.returncode == 0 and "DONE (PASS" in out:
-        shutil.rmtree(proof / "work", ignore_errors=True)
-        return "proved", config.name
-    return "error", f"{config.name} not proved (eqy exit code {res.returncode})"
+    if lemma.exists():
+        code, detail = run_tool(["sby", "-f", "-d", "lemma", f"eqy/{lemma.name}"], proof,
+                                copy / "sby.log")
+        if code != 0:
+            return "error", f"{lemma.name} not proved ({detail})"
+    code, detail = run_tool(["eqy", "-f", "-j", "1", "-d", "work", str(config)], proof,
+                            copy / "eqy.log")
+    if code != 0:
+        return "error", f"{config.name} not proved ({detail})"
+    shutil.rmtree(proof / "work", ignore_errors=True)
+    shutil.rmtree(proof / "lemma", ignore_errors=True)
+    names = f"{lemma.name} and {config.name}" if lemma.exists() else config.name
+    return "proved", names
 
 
 def read_subset(path):

@@ -4,14 +4,14 @@
 module lnl_command_former_legal
   import lnl_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst,
-    input  lnl_stage_t                              stage_in,
-           lnl_profile_if.observer                  prof,
-    output logic                                    cmd_push,
-    output lnl_cmd_t                                cmd_data,
-    output logic                                    literal_push,
-    output logic               [LNL_CLUSTER_BITS-1:0] literal_data
+    input  logic                                          clk,
+    input  logic                                          rst,
+    input  lnl_stage_t                                    stage_in,
+           lnl_profile_if.observer                        prof,
+    output logic                                          cmd_push,
+    output lnl_cmd_t                                      cmd_data,
+    output logic                                          literal_push,
+    output logic                   [LNL_CLUSTER_BITS-1:0] literal_data
 );
 
   lnl_stage_t stage;

@@ -3,15 +3,15 @@
 module lnl_decoder_invalid_step
   import lnl_pkg::*;
 (
-    input logic          [     LNL_WINDOW_VIEW-1:0]    window_bits,
-    input logic          [    LNL_WINDOW_CNT_W-1:0]    window_count,
-    input lnl_dec_op_e                                 op,
-    input logic                                        go,
-    input lnl_dec_mode_e                               mode,
-    input logic          [     LNL_BLOCK_CNT_W-1:0]    blocks_left,
-    input logic                                        room,
-    input lnl_profile_t                                active,
-    input lnl_dec_table_t                              table_active
+    input logic           [ LNL_WINDOW_VIEW-1:0] window_bits,
+    input logic           [LNL_WINDOW_CNT_W-1:0] window_count,
+    input lnl_dec_op_e                           op,
+    input logic                                  go,
+    input lnl_dec_mode_e                         mode,
+    input logic           [ LNL_BLOCK_CNT_W-1:0] blocks_left,
+    input logic                                  room,
+    input lnl_profile_t                          active,
+    input lnl_dec_table_t                        table_active
 );
 
   lnl_window_if window ();

@@ -5,28 +5,28 @@
 module lnl_group_before_continue
   import lnl_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst,
-          lnl_session_if.unit               session,
-    input logic            [LNL_CHAINS-1:0] static_mask,
-          lnl_dec_if.controller             dec,
-          lnl_profile_if.user               prof,
-    input logic                             cmd_pop,
-    input logic                             rec_pop,
-    input logic                             expect_pop
+    input logic                                  clk,
+    input logic                                  rst,
+          lnl_session_if.unit                    session,
+    input logic                 [LNL_CHAINS-1:0] static_mask,
+          lnl_dec_if.controller                  dec,
+          lnl_profile_if.user                    prof,
+    input logic                                  cmd_pop,
+    input logic                                  rec_pop,
+    input logic                                  expect_pop
 );
 
-  lnl_stage_t                            stage;
-  logic                                  rec_push;
-  lnl_record_t                           rec_data;
-  logic                                  header_accept;
-  logic                                  expect_push;
-  logic       [   LNL_EXPECT_BITS-1:0]   expect_data;
-  logic       [     LNL_CMD_CNT_W-1:0]   cmd_count;
-  logic       [     LNL_REC_CNT_W-1:0]   rec_count;
-  logic       [  LNL_EXPECT_CNT_W-1:0]   expect_count;
-  logic                                  error_valid;
-  lnl_error_e                            error_code;
+  lnl_stage_t                         stage;
+  logic                               rec_push;
+  lnl_record_t                        rec_data;
+  logic                               header_accept;
+  logic                               expect_push;
+  logic        [ LNL_EXPECT_BITS-1:0] expect_data;
+  logic        [   LNL_CMD_CNT_W-1:0] cmd_count;
+  logic        [   LNL_REC_CNT_W-1:0] rec_count;
+  logic        [LNL_EXPECT_CNT_W-1:0] expect_count;
+  logic                               error_valid;
+  lnl_error_e                         error_code;
 
   lnl_decode_controller u_controller (
       .clk          (clk),

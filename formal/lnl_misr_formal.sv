@@ -11,8 +11,7 @@ module lnl_misr_formal
     input logic [LNL_OUTPUTS-1:0] data,
     input logic [LNL_OUTPUTS-1:0] enable,
     input logic [LNL_OUTPUTS-1:0] expected,
-    input logic [           15:0] pattern,
-    input logic                   last_shift
+    input logic [           15:0] pattern
 );
 
   localparam int unsigned Width = LNL_LFSR_W;
@@ -28,7 +27,6 @@ module lnl_misr_formal
   assign resp.enable      = enable;
   assign resp.pattern     = pattern;
   assign resp.slice       = '0;
-  assign resp.last_shift  = last_shift;
   assign resp.lbist_end   = 1'b0;
   assign resp.final_shift = 1'b0;
 

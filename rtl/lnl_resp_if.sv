@@ -3,13 +3,12 @@ interface lnl_resp_if;
   import lnl_pkg::*;
 
   logic                       valid;
-  logic [LNL_OUTPUTS-1:0]     data;
+  logic [    LNL_OUTPUTS-1:0] data;
   logic                       compare;
-  logic [LNL_OUTPUTS-1:0]     expected;
-  logic [LNL_OUTPUTS-1:0]     enable;
-  logic [15:0]                pattern;
+  logic [    LNL_OUTPUTS-1:0] expected;
+  logic [    LNL_OUTPUTS-1:0] enable;
+  logic [               15:0] pattern;
   logic [LNL_SLICE_IDX_W-1:0] slice;
-  logic                       last_shift;
   logic                       lbist_end;
   logic                       final_shift;
   // Pulse cycle of a pattern's last unload shift, a cycle ahead of its response
@@ -23,7 +22,6 @@ interface lnl_resp_if;
       output enable,
       output pattern,
       output slice,
-      output last_shift,
       output lbist_end,
       output final_shift,
       output last_pulse
@@ -36,7 +34,6 @@ interface lnl_resp_if;
       input enable,
       input pattern,
       input slice,
-      input last_shift,
       input lbist_end,
       input final_shift,
       input last_pulse

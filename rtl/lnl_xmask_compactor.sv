@@ -19,7 +19,6 @@ module lnl_xmask_compactor
     logic [LNL_EXPECT_BITS-1:0] expect_word;
     logic [15:0]                pattern;
     logic [LNL_SLICE_IDX_W-1:0] slice;
-    logic                       last_shift;
     logic                       lbist_end;
     logic                       final_shift;
   } unload_context_t;
@@ -43,6 +42,7 @@ module lnl_xmask_compactor
   logic                              captured_valid;
   logic            [ LNL_CHAINS-1:0] captured;
   unload_context_t                   captured_context;
+  logic                              captured_last;
   unload_context_t                   unload_context;
   logic            [LNL_OUTPUTS-1:0] compacted;
   logic                              response_valid;
@@ -53,7 +53,6 @@ module lnl_xmask_compactor
           expect_word: unload.expect_word,
           pattern: unload.pattern,
           slice: unload.slice,
-          last_shift: unload.last_shift,
           lbist_end: unload.lbist_end,
           final_shift: unload.final_shift
       };
@@ -71,6 +70,7 @@ module lnl_xmask_compactor
     if (unload.sample) begin
       captured         <= scan_out & ~unload.mask;
       captured_context <= unload_context;
+      captured_last    <= unload.last_shift;
     end
   end
 
@@ -107,9 +107,8 @@ module lnl_xmask_compactor
   assign resp.enable      = response_context.expect_word[LNL_EXPECT_BITS-1:LNL_OUTPUTS];
   assign resp.pattern     = response_context.pattern;
   assign resp.slice       = response_context.slice;
-  assign resp.last_shift  = response_context.last_shift;
   assign resp.lbist_end   = response_context.lbist_end;
   assign resp.final_shift = response_context.final_shift;
-  assign resp.last_pulse  = captured_valid && captured_context.last_shift;
+  assign resp.last_pulse  = captured_valid && captured_last;
 
 endmodule

@@ -54,7 +54,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'pass'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'fail'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'error'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'cycles'*"
-
-// Pattern ends are counted from last_pulse, a cycle ahead of the response, so
-// the response's own last_shift is observed only by the compactor checker
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_resp_if.sv" -match "*'last_shift'*"

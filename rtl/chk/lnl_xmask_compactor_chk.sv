@@ -6,12 +6,12 @@ module lnl_xmask_compactor_chk
     input logic                   rst,
     input logic [ LNL_CHAINS-1:0] scan_out,
     input logic                   sample,
+    input logic                   sample_last,
     input logic [ LNL_CHAINS-1:0] mask,
     input logic                   captured_valid,
     input logic [ LNL_CHAINS-1:0] captured,
     input logic                   resp_valid,
     input logic [LNL_OUTPUTS-1:0] resp_data,
-    input logic                   resp_last_shift,
     input logic                   resp_last_pulse,
     input logic [LNL_OUTPUTS-1:0] chan_out
 );
@@ -48,14 +48,15 @@ module lnl_xmask_compactor_chk
   a_response_origin :
   assert property (@(posedge clk) disable iff (rst) resp_valid |-> $past(sample, 2));
 
-  // The last pulse of an unload leads its response by one cycle
-  a_last_pulse_then_response :
-  assert property (@(posedge clk) disable iff (rst)
-    resp_last_pulse |=> resp_valid && resp_last_shift);
-  a_last_response_origin :
-  assert property (@(posedge clk) disable iff (rst) resp_valid && resp_last_shift |-> $past(
-      resp_last_pulse
+  // The last pulse follows the last unload sample and leads its response
+  a_last_sample_pulse :
+  assert property (@(posedge clk) disable iff (rst) sample && sample_last |=> resp_last_pulse);
+  a_last_pulse_origin :
+  assert property (@(posedge clk) disable iff (rst) resp_last_pulse |-> $past(
+      sample && sample_last
   ));
+  a_last_pulse_then_response :
+  assert property (@(posedge clk) disable iff (rst) resp_last_pulse |=> resp_valid);
 
   // Only unmasked chains reach the outputs
   a_masked_never_seen :
@@ -88,12 +89,12 @@ bind lnl_xmask_compactor lnl_xmask_compactor_chk u_lnl_xmask_compactor_chk (
     .rst            (rst),
     .scan_out       (scan_out),
     .sample         (unload.sample),
+    .sample_last    (unload.last_shift),
     .mask           (unload.mask),
     .captured_valid (captured_valid),
     .captured       (captured),
     .resp_valid     (response_valid),
     .resp_data      (resp.data),
-    .resp_last_shift(resp.last_shift),
     .resp_last_pulse(resp.last_pulse),
     .chan_out       (chan_out)
 );

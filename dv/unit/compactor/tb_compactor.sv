@@ -75,7 +75,6 @@ module tb_compactor;
         if (resp.enable !== r.expect_word[31:16]) fail("enable bits");
         if (resp.pattern !== r.pattern) fail("pattern");
         if (resp.slice !== r.slice) fail("slice");
-        if (resp.last_shift !== r.last_shift) fail("last_shift");
         if (resp.lbist_end !== r.lbist_end) fail("lbist_end");
         if (resp.final_shift !== r.final_shift) fail("final_shift");
       end else if (resp.valid) begin

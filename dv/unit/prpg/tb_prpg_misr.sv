@@ -88,7 +88,6 @@ module tb_prpg_misr;
     resp.enable = '0;
     resp.pattern = '0;
     resp.slice = '0;
-    resp.last_shift = 1'b0;
     resp.lbist_end = 1'b0;
     resp.final_shift = 1'b0;
     repeat (3) @(posedge clk);

@@ -168,7 +168,6 @@ module tb_session #(
     shift_tick         = 1'b0;
     stall_tick         = 1'b0;
     resp.valid         = response_next;
-    resp.last_shift    = response_next;
     resp.lbist_end     = response_next ? 1'b0 : 1'($urandom);
     resp.final_shift   = response_next ? 1'b0 : 1'($urandom);
     resp.last_pulse    = 1'b0;
@@ -209,7 +208,6 @@ module tb_session #(
     shift_tick         = 1'b0;
     stall_tick         = 1'b0;
     resp.valid         = 1'b0;
-    resp.last_shift    = 1'b0;
     resp.last_pulse    = 1'b0;
     response_next      = 1'b0;
     response_fail      = 1'b0;
@@ -646,7 +644,6 @@ module tb_session #(
     resp.enable      = '0;
     resp.pattern     = '0;
     resp.slice       = '0;
-    resp.last_shift  = 1'b0;
     resp.lbist_end   = 1'b0;
     resp.final_shift = 1'b0;
     resp.last_pulse  = 1'b0;

@@ -188,7 +188,7 @@ logic, and its unit tests and the in-field top-level tests were run again.
 | Coverage | 90% lines, 90% branches, every cover point | 99.4% of lines (1,757 of 1,767), 98.8% of branches (890 of 901), 211 of 211 cover points, read from the data of the CI run below with the register file's exclusions moved onto their lines | `make coverage` (within `make ci`) |
 | Formal | every proof passes, bounded proofs state their depth | 52 tasks passed, 0 failed. The bounded proofs and their depths are in the known issues | `make formal` |
 | Planted faults, CI subset | every row killed or waived | 63 rows, 63 killed | `make mutants-ci` (within `make ci`) |
-| Planted faults, whole table | every survivor gets a test or an eqy or mcy proof, at most two waived | 112 rows: 100 killed, 6 proved equivalent with eqy (m51, m56, m101, m120, m123, m127), 2 waived (m02, m16), 1 equivalent on reasoning only (m102), 1 survived its whole test list and not proved (m128), 2 do not build (m73, m124), and m116, whose line is gone, kept and marked so | `make mutants` (never run whole; rows run in groups), `make mutants-eqy` |
+| Planted faults, whole table | every survivor gets a test or an eqy or mcy proof, at most two waived | 112 rows: 100 killed, 8 proved equivalent (m51, m56, m101, m120, m123 and m127 with eqy, m102 and m128 with an sby proof and eqy), 2 waived (m02, m16), 2 do not build (m73, m124), and m116, whose line is gone, kept and marked so | `make mutants` (never run whole; rows run in groups), `make mutants-eqy` |
 | Gate level, tester netlist | reset from X with every control output known, one top-level test | leaves reset from X in Icarus with every control output known and IDCODE read back. top_c1_l8_single_chain (41,250 checks) and top_c255_l16_dense_failed_clusters (23 X chains masked, compare unloads, 76,948 checks) pass with 0 errors, on this tree's RTL | `make gate` |
 | Gate level, in-field netlist | the same | leaves reset from X in Icarus with every output known, with APB reads. infield_c130_l24_stream (28,844 checks) passes with 0 errors, on this tree's RTL | `make gate-infield` |
 | CI run time, 8 cores | within 30 minutes | 20.5 minutes (1,231 s) in a fresh clone of commit 6644556, while layout runs and two syntheses shared the machine. Every stage passed but coverage, which failed only because the register file's exclusions still named its old lines (fixed since). Earlier, 26.7 minutes (1,600 s) on commit f9bbc06 | `.ci/run` (`make ci`) |
@@ -285,6 +285,24 @@ are upper bounds.
   term dropped, the tester core's sync_hit tied high) made eqy fail. The
   runner, one row at a time, killed m24, m28, m104 to m106 and m108 to m111
   with their catching test, and m128 survived its whole test list.
+- Since those runs, last_shift has been dropped from the response interface
+  and the compactor. On that RTL we ran `make lint`, `make elab`,
+  test_compactor.py (4 passed), test_fail_log.py, test_session_controller.py,
+  test_prpg_misr.py and test_model_galois.py (17 passed), the error and abort
+  cases of test_top_sessions.py (21 passed) and formal/lnl_misr.sby (pass).
+  The compactor rows m20 and m57 were run again against their catching test
+  and are killed.
+- `dv/mutants/mutants.py prove` on every equivalent row of that tree, one at
+  a time under a 6 GB address-space limit: m51 proved in 263 s, m56 in 5 s,
+  m102 in 25 s, m120 in 73 s, m123 in 38 s, m127 in 17 s and m128 in 130 s.
+  m101 ran out of memory in SAT under that limit, as it did before, so it
+  stands on its earlier run above. Faults planted in copies made the new
+  proofs fail: m128.sby with the decoder's first slot reached on any request,
+  m128.eqy with the invalid-row flag also gated by take, m102.sby with the
+  session start no longer clearing group_left or with the error no longer
+  parking the controller, and m102.eqy with the former loading group_cell on
+  every push but a pattern's, or with its wrapper passing every stage entry
+  through.
 - `make synth` and `make synth-infield` side by side, then `make gate` and
   `make gate-infield`, on commit 6644556, all passing with the figures above.
 - `make stall` and `make session-time` on commit ca75058, before this tree's
@@ -333,7 +351,16 @@ units' files are the same in the two trees. Only the file with the fault and
 the unit that reads its net stay whole, and eqy proves every box input and
 every port equal after the unread cells are removed. Such a config proves
 nothing about a fault inside a boxed unit, so it is only used for a row
-whose file stays whole. Where the fault is hidden only by
+whose file stays whole. Where the fault is hidden only by what a
+neighbouring unit never sends, the proof is split in two. An sby file beside
+the config proves that property of the neighbour on the unchanged RTL at
+full size, and the config's wrapper gives the faulty unit only inputs with
+that property, so the eqy run covers the unit alone. The runner proves the
+sby file first and counts the row proved only when both pass. For example,
+m128 drops the ST_STEP term of the controller's invalid-row flag. m128.sby
+shows that the decoder flags an invalid row only for a step request that
+goes, and m128.eqy then proves the controller alone with its registers
+matched. Where the fault is hidden only by
 the states that reset leaves reachable, both sides start from the state after
 reset (`sim -w` in the config), the registers on the fault's path stay
 unmatched, and ABC's PDR finds the invariant. The wrappers beside the configs
@@ -349,11 +376,11 @@ follows.
 | m56 | lnl_capture_clock | proved | m56.eqy, whole unit from reset, ports matched (PDR) |
 | m68 | lnl_tap_bridge | killed | test_tap.py::test_tap, bus outputs checked in a core reset |
 | m101 | lnl_decode_loop | proved | m101.eqy, nothing in the loop reads lbist_geometry (SAT) |
-| m102 | lnl_command_former | not proved | see the known issues |
+| m102 | lnl_command_former | proved | m102.sby, the controller forms a continue entry only after a pushed group command (PDR from reset), then m102.eqy, the former alone from reset with such stage entries (PDR) |
 | m120 | lnl_axi_reader | proved | m120.eqy, burst lengths 1 to 16 (SAT) |
 | m123 | lnl_top_infield | proved | m123.eqy, units as black boxes, the session controller reads sync_hit only in the tester build (SAT) |
 | m127 | lnl_core | proved | m127.eqy, units as black boxes, lnl_top_tester never reads decoder_starved (SAT) |
-| m128 | lnl_decode_controller | survived, not proved | see the known issues |
+| m128 | lnl_decode_controller | proved | m128.sby, the decoder flags an invalid row only for a step request (one step, full size), then m128.eqy, the controller alone with such rows (SAT) |
 
 The whole table runs far longer than CI can spend, so CI runs
 `make mutants-ci` on the rows listed in dv/mutants/ci_rows.txt, each against
@@ -399,30 +426,13 @@ the same tree.
   gives it), which is fixed. The script is not kept, because home-made timing
   and sign-off tools are outside the requirements' scope. Any change to the
   RTL or to syn/pnr runs every unit again.
-- The planted-fault table is not run whole. m102 removes the reset of the
-  command former's group_cell, which a continuation command reads. The decode
-  controller clears group_left at reset and at session start, so a
-  continuation only follows a group command that has loaded group_cell. When
-  a decode error drops the push of that group command, the controller parks
-  in ST_IDLE, which only a session start leaves, and the start clears
-  group_left. dv/mutants/eqy/m102.eqy states this as a PDR proof on the
-  controller and former together (free decoder, profile and queue pops, from
-  the state after reset), but ABC's PDR was still open at its sixth frame
-  when the 10-minute limit ended it, and a first version without merged partitions ran one PDR per output
-  bit, so the row is recorded as equivalent on reasoning only and its config
-  is not run by `make mutants-eqy`. m128 drops the ST_STEP term of the decode
-  controller's invalid-row flag. It survived its whole test list
-  (test_decode_chain.py, test_decode_controller.py, test_top_infield.py and
-  test_top_sessions.py, 937 s). The decoder raises dec.invalid only on a step
-  request, which the controller makes only in ST_STEP, so the fault should be
-  equivalent, but no eqy proof was decided within 10 minutes under a 5 GB
-  memory limit: SAT on the decoder and controller with registers matched needs 1.3 million
-  variables even at 4-bit codes, the whole loop at 8-bit codes 5.3 million,
-  and PDR after strashing was undecided at 10 minutes. With m02 and m16
-  waived, m102 and m128 are two rows more than the two waivers that the
-  requirements allow. m123 and m127 are proved with the units as black boxes
-  (see the planted faults). m114, which followed its line from lnl_core
-  into the session controller, is killed there by its top-level case.
+- The planted-fault table is not run whole, so no row's status comes from one
+  run of `make mutants`. m123 and m127 are proved with the units as black
+  boxes, and m102 and m128 by an sby proof of the neighbouring unit on the
+  unchanged RTL together with an eqy config whose wrapper relies on it (see
+  the planted faults). m128 survived its whole test list (937 s) before it
+  was proved. m114, which followed its line from lnl_core into the session
+  controller, is killed there by its top-level case.
   Earlier attempts on the whole flattened build
   either ran past 14 GB in one SAT partition or split into 31,632 partitions,
   and one PDR partition ran out of memory while writing its AIG. The

@@ -289,7 +289,10 @@ are upper bounds.
   and the compactor. On that RTL we ran `make lint`, `make elab`,
   test_compactor.py (4 passed), test_fail_log.py, test_session_controller.py,
   test_prpg_misr.py and test_model_galois.py (17 passed), the error and abort
-  cases of test_top_sessions.py (21 passed) and formal/lnl_misr.sby (pass).
+  cases of test_top_sessions.py (21 passed), 17 in-field cases of
+  test_top_infield.py (the c130 stream, abort, expect-mismatch and LBIST-only
+  cases, all passed) and formal/lnl_misr.sby (pass). The rest of the suite,
+  coverage and `make formal` were not run on it.
   The compactor rows m20 and m57 were run again against their catching test
   and are killed.
 - `dv/mutants/mutants.py prove` on every equivalent row of that tree, one at

@@ -84,6 +84,10 @@ module lnl_tb_axi_memory #(
   logic [ID_W-1:0] held_id;
   logic [ADDR_W-1:0] held_addr;
   logic [LEN_W-1:0] held_len;
+  // The reader's forgotten beats per tag, and the session tag, which changes
+  // at the end of cycle S (negative until a request shows it)
+  int forgotten[int];
+  int tag_now = -1;
 
   // Junk on the inputs of the reader between two clk edges, restored before
   // the next edge (+axi_glitch)
@@ -180,6 +184,14 @@ module lnl_tb_axi_memory #(
       end
       session_tag[session_number] = int'(arid);
       return_cycle.delete();
+
+      // Reused tag
+      if (next_word.exists(int'(arid))) begin
+        expect_equal("beats owed on a reused tag", 64'(beats_owed[int'(arid)]), 64'd0);
+        next_word.delete(int'(arid));
+      end
+      if (tag_now >= 0) expect_equal("arid after the starts counted", 64'(arid), 64'(tag_now));
+      tag_now = int'(arid);
     end
     tag = int'(arid);
     last_session_tag = tag;
@@ -325,6 +337,10 @@ module lnl_tb_axi_memory #(
     beats_seen++;
     if (id != tag_of_session()) stale_beats++;
     beats_owed[id]--;
+    if (forgotten.exists(id) && forgotten[id] > 0) begin
+      forgotten[id]--;
+      if (forgotten[id] == 0) forgotten_cleared_cycle = cycle;
+    end
     if (id == tag_of_session()) begin
       return_cycle[word] = cycle;
       last_return_cycle  = cycle;
@@ -350,9 +366,20 @@ module lnl_tb_axi_memory #(
     forfeited.delete();
     next_word.delete();
     return_cycle.delete();
+    forgotten.delete();
+    tag_now = -1;
     request_waiting = 0;
     request_pending = 0;
     current = -1;
+  endfunction
+
+  function automatic void forget_owed(int tag);
+    int owed;
+    owed = beats_owed.exists(tag) ? beats_owed[tag] : 0;
+    if (request_waiting && int'(held_id) == tag) owed += int'(held_len) + 1;
+    if (!forgotten.exists(tag)) forgotten[tag] = 0;
+    forgotten[tag] += owed;
+    if (log_requests && owed > 0) $display("forgotten: %0d beats on tag %0d", owed, tag);
   endfunction
 
   always @(posedge clk) begin
@@ -414,6 +441,16 @@ module lnl_tb_axi_memory #(
         current = -1;
         drive_beat();
       end
+
+      // Beats still owed at the drain limit are forgotten on their tag
+      if (active_infield != null && start_cycle >= 0 && tag_of_session() >= 0 &&
+          cycle == start_cycle + active_infield.end_of_session + 1 + active_infield.drain) begin
+        forget_owed(tag_of_session());
+      end
+      if (start_cycle >= 0 && cycle == start_cycle && tag_now >= 0) tag_now = (tag_now + 1) % TAGS;
+      next_tag_forgotten = 0;
+      if (tag_now >= 0 && forgotten.exists((tag_now + 1) % TAGS))
+        next_tag_forgotten = forgotten[(tag_now + 1) % TAGS];
 
       outstanding_beats = beats_owed.exists(tag_of_session()) ? beats_owed[tag_of_session()] : 0;
       if (request_waiting) outstanding_beats += int'(held_len) + 1;

@@ -199,4 +199,10 @@ package lnl_tb_infield_pkg;
   // Set by a test that requires the APB and AXI outputs to change only at clk edges
   bit flop_output_checks = 0;
 
+  // Forgotten beats owed on the tag that the next start would take, at the
+  // start of the cycle, and the last cycle in which a dropped beat brought a
+  // tag's count to zero
+  int next_tag_forgotten = 0;
+  int forgotten_cleared_cycle = -1;
+
 endpackage

@@ -77,6 +77,8 @@ module lnl_tb_safety_manager (
     draining = offset > expected.end_of_session &&
         offset <= expected.end_of_session + expected.drain &&
         (outstanding_beats > 0 || (arvalid === 1'b1 && !request_pending));
+    // Forgotten beats on the next tag
+    if (next_tag_forgotten > 0) draining = 1'b1;
     check_bit("sm_busy", offset, sm_busy, !done || draining);
 
     if (expected.irq_enable != 0 && (expected.irq_enable & 5'b11000) == 0) begin

@@ -473,6 +473,127 @@ package lnl_tb_infield_test_pkg;
       finish_session(first);
     endtask
 
+    // Start of a case whose configuration is already in place, with the
+    // sm_start pulse or the CTRL.start pready in cycle pulse. The session
+    // before is checked as the tail up to the cycle before the new start.
+    task start_configured(lnl_tb_infield_case the_case, string kind, int pulse);
+      apb_result_t result;
+      previous_end_cycle = start_cycle + active_infield.end_of_session;
+      tail_case = active_infield;
+      tail_start = start_cycle;
+      active_case = the_case;
+      active_infield = the_case;
+      start_cycle = pulse + 1;
+      partition_count = the_case.first_count;
+      partition_length = the_case.first_length;
+      session_number++;
+      $display("session %0d: %s start, pulse in cycle %0d, S = %0d", session_number, kind, pulse,
+               start_cycle);
+      if (kind == "apb") begin
+        apb.transfer(1'b1, REG_CTRL, CTRL_START, 4'hF, pulse - 2, result);
+        expect_result("CTRL.start in the first cycle after the drain", result, 1'b0, '0, '0);
+        expect_equal("CTRL.start pready cycle", 64'(result.ready_cycle), 64'(pulse));
+      end else begin
+        sm_pulse_cycles.push_back(pulse);
+      end
+
+      // The earlier session cleared IRQ_STATUS, so irq stays low up to the new done
+      wait_cycle(start_cycle);
+      irq_cleared_from = -1;
+      tail_case = null;
+    endtask
+
+    // A session cut at its drain limit leaves the beats it still owes on its
+    // tag. Fifteen sessions later that tag is next, and every start is refused
+    // until the held beats have come back. The first start after the last of
+    // them is taken and runs the same case as the session before.
+    task tag_reuse(string kind);
+      apb_result_t result;
+      lnl_tb_infield_case owing;
+      lnl_tb_infield_case last;
+      int owed;
+      int release_cycle;
+      int last_beat;
+      int owing_start;
+
+      owing = new(second.directory);
+      owing.read();
+      last = new(second.directory);
+      last.read();
+      foreach (owing.final_ops[n]) begin
+        if (owing.final_ops[n].kind == OP_READ && owing.final_ops[n].addr == REG_STREAM_STATUS)
+          owing.final_ops[n].data[0] = 1'b1;
+      end
+
+      // Cut session
+      run_session(first);
+      check_count++;
+      if (pins.sm_busy !== 1'b0) fail("sm_busy still high after the drain limit");
+
+      // Fourteen sessions on fresh tags, by sm_start and CTRL.start in turn
+      for (int n = 1; n < TAGS - 1; n++) begin
+        start_override = n % 2 == 1 ? "apb" : "sm";
+        run_session(second);
+      end
+      start_override = "sm";
+      check_count++;
+      if (next_tag_forgotten != 0) fail("beats owed on the next tag before its turn");
+
+      // The session before the reuse: draining from its cycle S + 1
+      start_session(owing);
+      owing_start = start_cycle;
+      if (kind == "apb") begin
+        apb.transfer(1'b0, REG_STREAM_STATUS, '0, 4'h0, owing_start - 1, result);
+        expect_result("STREAM_STATUS.draining read in cycle S", result, 1'b0, 32'h0, 32'h1);
+        apb.transfer(1'b0, REG_STREAM_STATUS, '0, 4'h0, owing_start + 2, result);
+        expect_result("STREAM_STATUS.draining read in cycle S + 3", result, 1'b0, 32'h1, 32'h1);
+      end else begin
+        apb.transfer(1'b0, REG_STREAM_STATUS, '0, 4'h0, owing_start, result);
+        expect_result("STREAM_STATUS.draining read in cycle S + 1", result, 1'b0, 32'h1, 32'h1);
+      end
+      finish_session(owing);
+      start_override = "";
+      owed = next_tag_forgotten;
+      check_count++;
+      if (owed == 0) fail("no beats owed on the next tag: the cut session left none");
+      $display("%0d forgotten beats owed on the next tag", owed);
+
+      // Refused starts, with the stream registers locked and the ended
+      // session's registers untouched
+      apb.read_reg(REG_STREAM_STATUS, result);
+      expect_result("STREAM_STATUS.draining after done", result, 1'b0, 32'h1, 32'h1);
+      sm_pulse_cycles.push_back(pins.cycle + 1);
+      apb.write_reg(REG_CTRL, CTRL_START, result);
+      expect_result("CTRL.start on a tag with beats owed", result, 1'b1, '0, '0);
+      apb.run_ops(owing.lock_ops);
+      foreach (owing.final_ops[n]) begin
+        if (owing.final_ops[n].addr != REG_IRQ_STATUS) apb.run_op(owing.final_ops[n]);
+      end
+      apb.read_reg(REG_IRQ_STATUS, result);
+      expect_result("IRQ_STATUS after the refused starts", result, 1'b0, 32'h0, 32'h1F);
+      check_count++;
+      if (next_tag_forgotten != owed) fail("forgotten beats came back before their release");
+
+      // The memory returns the held beats back to back, the last in cycle
+      // last_beat. An sm_start in that cycle is refused, and the start in
+      // the cycle after it is taken.
+      release_cycle = pins.cycle + START_MARGIN;
+      last_beat = release_cycle + owed;
+      stale_release_cycle = release_cycle;
+      sm_pulse_cycles.push_back(last_beat);
+      if (kind == "apb") begin
+        apb.transfer(1'b1, REG_CTRL, CTRL_START, 4'hF, last_beat - 3, result);
+        expect_result("CTRL.start performed two cycles before the last owed beat", result, 1'b1, '0,
+                      '0);
+        start_configured(last, "apb", last_beat + 2);
+      end else begin
+        start_configured(last, "sm", last_beat + 1);
+      end
+      expect_equal("cycle of the beat that clears the count", 64'(forgotten_cleared_cycle),
+                   64'(last_beat));
+      finish_session(last);
+    endtask
+
     task run(string scenario, int event_offset);
       power_up();
       case (scenario)
@@ -491,6 +612,8 @@ package lnl_tb_infield_test_pkg;
         "register_rules": register_rules(event_offset);
         "stream_locks": stream_locks(event_offset);
         "apb_pins": apb_pins(event_offset);
+        "tag_reuse_sm": tag_reuse("sm");
+        "tag_reuse_apb": tag_reuse("apb");
         "first_cycle": begin
           core_reset();
           first_cycle_after_reset();

@@ -566,6 +566,16 @@ In-field build
        bound, a restart by sm_start or CTRL.start in the first cycle with done
        seen inside a 64-cycle hold, and a SE_TIMING write in that cycle that
        must not shorten the hold
+   * - test_top_infield_tags.py
+     - Session tag reuse at the ports: a session ended by an underrun or an
+       abort is cut at its drain limit with four beats held by the memory,
+       and fifteen short sessions follow at zero deviation. STREAM_STATUS.draining
+       is low in cycle S of the fifteenth and high from S + 1, and after its
+       done sm_busy stays high, sm_start and CTRL.start are refused and the
+       stream registers are locked. The held beats come back and are dropped,
+       an sm_start in the cycle of the last one is refused, and the start in
+       the cycle after it (sm_start, or CTRL.start performed there) runs a
+       clean session on the reused tag
 
 Gate level
 ----------

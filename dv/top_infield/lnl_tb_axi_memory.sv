@@ -450,7 +450,7 @@ module lnl_tb_axi_memory #(
       if (start_cycle >= 0 && cycle == start_cycle && tag_now >= 0) tag_now = (tag_now + 1) % TAGS;
       next_tag_forgotten = 0;
       if (tag_now >= 0 && forgotten.exists((tag_now + 1) % TAGS))
-        next_tag_forgotten = forgotten[(tag_now + 1) % TAGS];
+        next_tag_forgotten = forgotten[(tag_now+1)%TAGS];
 
       outstanding_beats = beats_owed.exists(tag_of_session()) ? beats_owed[tag_of_session()] : 0;
       if (request_waiting) outstanding_beats += int'(held_len) + 1;

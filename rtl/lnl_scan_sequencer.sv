@@ -3,7 +3,10 @@
 // capture clock controller for the shift pulse in phase 2. Patterns load alone,
 // overlap the next load with the previous unload, or unload alone with zero
 // fill, and scan enable is timed from the last pulse (hold) and from its own
-// last change or the start (setup) with two saturating age counters.
+// last change or the start (setup) with two saturating age counters. With Q
+// flop stages between scan_enable and the scan flops, every edge leaves Q
+// cycles early, an LOS launch is committed Q + 1 cycles ahead from the
+// assembler's fill forecast, and the session end follows a copy of the stages.
 module lnl_scan_sequencer
   import lnl_pkg::*;
 (
@@ -26,6 +29,7 @@ module lnl_scan_sequencer
 );
 
   localparam int unsigned AGE_W = LNL_SE_W;
+  localparam int unsigned EDGE_W = AGE_W + 1;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
   localparam int unsigned LEN_W = LNL_CHAIN_LEN_W;
 
@@ -53,6 +57,27 @@ module lnl_scan_sequencer
   logic                                 shift_q;
   logic                                 burst_start_q;
   lnl_desc_t                            desc_q;
+
+  // Scan-enable pipeline
+  logic        [     LNL_SE_PIPE_W-1:0] pipe_q;
+  logic        [     LNL_SE_PIPE_MAX:1] se_copy;
+  logic        [     LNL_SE_PIPE_MAX:0] se_stage;
+  logic                                 se_flops;
+  logic                                 flops_next;
+  logic        [             AGE_W-1:0] setup_port;
+  logic        [             AGE_W-1:0] hold_port;
+  logic        [            EDGE_W-1:0] stop_age;
+  logic        [            EDGE_W-1:0] edge_age;
+  logic                                 rise_early;
+
+  // Launch commit
+  logic        [       LNL_PHASE_W-1:0] commit_phase;
+  logic                                 launch_tick;
+  logic                                 commit_setup;
+  logic                                 commit_armed;
+  logic                                 launch_commit;
+  logic                                 launch_committed;
+  logic                                 launch_held;
 
   // Pattern context
   logic        [                  15:0] lbist_index;
@@ -134,16 +159,36 @@ module lnl_scan_sequencer
     if (rst) begin
       setup_cycles <= AGE_W'(LNL_SE_MIN);
       hold_cycles  <= AGE_W'(LNL_SE_MIN);
+      pipe_q       <= '0;
     end else if (session.start) begin
       setup_cycles <= cfg.se_setup;
       hold_cycles  <= cfg.se_hold;
+      pipe_q       <= cfg.se_pipe;
     end
   end
+
+  // Limits at the port, which changes Q cycles ahead of the flops
+  assign setup_port = setup_cycles + AGE_W'(pipe_q);
+  assign hold_port  = hold_cycles - AGE_W'(pipe_q);
+
+  // Copy of the stages
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      se_copy <= '0;
+    end else begin
+      se_copy <= {se_copy[LNL_SE_PIPE_MAX-1:1], scan_enable};
+    end
+  end
+
+  assign se_stage = {se_copy, scan_enable};
+  assign se_flops = se_stage[pipe_q];
 
   // Tick decision
   assign decide = (state == SEQ_SHIFT) && (session.phase == LNL_PHASE_DECIDE) && !session.stop
       && !rst;
-  assign timing_ok = (enable_age >= setup_cycles - AGE_W'(2));
+  // A committed launch has already changed scan_enable, and so restarted
+  // enable_age, but its setup was met when it was committed
+  assign timing_ok = (enable_age >= setup_port - AGE_W'(2)) || launch_committed;
   assign unload_length = unload_record.geometry.chain_length;
   assign unload_last = (unload_count == unload_length - 1'b1);
   assign load_last = (load_count == load_length - 1'b1);
@@ -170,23 +215,55 @@ module lnl_scan_sequencer
     end
   end
 
-  assign shift_now    = decide && timing_ok && ready;
-  assign stall_now    = decide && timing_ok && !ready;
+  // Launch commit in C = L - Q - 1, whose phase is (1 - Q) mod 4. Setup is
+  // checked as it will stand in the launch tick, Q - 1 cycles on.
+  assign launch_tick = do_load && load_last && capture_los;
+  assign commit_phase = LNL_PHASE_W'(1) - LNL_PHASE_W'(pipe_q);
+  assign commit_setup = (enable_age >= setup_cycles - AGE_W'(1));
+  assign commit_armed = (state == SEQ_SHIFT) && (session.phase == commit_phase) && !session.stop
+      && launch_tick && (load_started || next_valid) && commit_setup;
+
+  // fill_cycles arrives late, so only this compare and the flop enables
+  // follow it
+  assign launch_commit = commit_armed && (slice.fill_cycles < LNL_FILL_CYCLES_W'(pipe_q));
+
+  always_ff @(posedge clk) begin
+    if (rst || session.start || session.stop || decide) begin
+      launch_committed <= 1'b0;
+    end else if (launch_commit) begin
+      launch_committed <= 1'b1;
+    end
+  end
+
+  // With Q = 1 the commit falls in the decision cycle and asks for what
+  // ready asks for, so only deeper pipelines hold a launch for it
+  assign launch_held = launch_tick && !launch_committed && (pipe_q > LNL_SE_PIPE_W'(1));
+
+  assign shift_now = decide && timing_ok && ready && !launch_held;
+  assign stall_now = decide && timing_ok && (!ready || launch_held);
 
   // Queue pops
-  assign slice.take   = shift_now && do_load;
-  assign rec.pop      = shift_now && do_load && !load_started && !next_lbist;
+  assign slice.take = shift_now && do_load;
+  assign rec.pop = shift_now && do_load && !load_started && !next_lbist;
   assign expect_q.pop = shift_now && do_unload && unload_record.compare;
 
-  // Hold is met when no pulse is pending or in flight and the last pulse is
-  // at least H cycles back at the next edge.
-  assign hold_done    = !shift_q && !cap.pulse && (pulse_age >= hold_cycles - 1'b1);
+  // Cycles from the last pulse to the next edge. A pending shift counts as 0,
+  // so with H - Q = 0 an edge can be registered in the cycle before its pulse.
+  assign stop_age = cap.pulse ? EDGE_W'(1) : {1'b0, pulse_age} + 1'b1;
+  assign edge_age = shift_q ? '0 : stop_age;
+  assign hold_done = (edge_age >= EDGE_W'(hold_port));
+
+  // With H - Q of 0 or 1 the rise after capture is registered in the cycle
+  // before the last capture pulse or in that pulse's cycle
+  assign rise_early   = (cap.burst_ending && hold_port == '0)
+      || (cap.burst_done && hold_port == AGE_W'(1));
 
   // Control state
   always_comb begin
     state_next  = state;
     enable_next = scan_enable;
     gated_next  = gated_q;
+    flops_next  = se_flops;
 
     unique case (state)
       SEQ_IDLE: begin
@@ -220,8 +297,11 @@ module lnl_scan_sequencer
       end
 
       SEQ_CAPTURE: begin
+        if (rise_early) begin
+          enable_next = 1'b1;
+        end
         if (cap.burst_done) begin
-          state_next = SEQ_RISE;
+          state_next = enable_next ? SEQ_SHIFT : SEQ_RISE;
         end
       end
 
@@ -235,8 +315,11 @@ module lnl_scan_sequencer
       SEQ_END_HOLD: begin
         if (hold_done) begin
           enable_next = 1'b0;
-          gated_next  = 1'b0;
-          state_next  = SEQ_IDLE;
+        end
+        flops_next = (pipe_q == '0) ? enable_next : se_stage[pipe_q-1'b1];
+        if (!flops_next) begin
+          gated_next = 1'b0;
+          state_next = SEQ_IDLE;
         end
       end
 
@@ -249,16 +332,20 @@ module lnl_scan_sequencer
     endcase
 
     // Error stop. Halt has already killed any pending pulse, and scan enable
-    // now only waits for the hold after the last pulse that did happen.
+    // now only waits for the hold after the last pulse that did happen. The
+    // gates stay closed until the flops see the fall, which may be an LOS
+    // fall already on its way.
     if (state != SEQ_IDLE && session.stop) begin
-      if (!cap.pulse && (pulse_age >= hold_cycles - 1'b1)) begin
+      enable_next = scan_enable;
+      gated_next  = gated_q;
+      state_next  = SEQ_STOP;
+      if (stop_age >= EDGE_W'(hold_port)) begin
         enable_next = 1'b0;
-        gated_next  = 1'b0;
-        state_next  = SEQ_IDLE;
-      end else begin
-        enable_next = scan_enable;
-        gated_next  = gated_q;
-        state_next  = SEQ_STOP;
+      end
+      flops_next = (pipe_q == '0) ? enable_next : se_stage[pipe_q-1'b1];
+      if (stop_age >= EDGE_W'(hold_cycles) && !flops_next) begin
+        gated_next = 1'b0;
+        state_next = SEQ_IDLE;
       end
     end
 
@@ -278,11 +365,11 @@ module lnl_scan_sequencer
       pulse_age   <= AGE_MAX;
     end else begin
       state       <= state_next;
-      scan_enable <= enable_next;
+      scan_enable <= enable_next && !launch_commit;
       gated_q     <= gated_next;
       // A start counts as a rise, because scan enable can still be high
       // from the last session's final hold
-      if (session.start || enable_next != scan_enable) begin
+      if (session.start || enable_next != scan_enable || launch_commit) begin
         enable_age <= '0;
       end else if (enable_age != AGE_MAX) begin
         enable_age <= enable_age + 1'b1;

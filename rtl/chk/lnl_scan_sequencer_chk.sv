@@ -2,85 +2,127 @@
 module lnl_scan_sequencer_chk
   import lnl_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst,
-    input logic              [            3:0] state,
-    input logic              [LNL_PHASE_W-1:0] phase,
-    input logic                                start,
-    input logic                                stop,
-    input logic              [   LNL_SE_W-1:0] se_setup,
-    input logic              [   LNL_SE_W-1:0] se_hold,
-    input logic                                scan_enable,
-    input logic                                shift,
-    input logic                                burst_start,
-    input lnl_capture_mode_e                   burst_mode,
-    input logic                                pulse,
-    input logic                                slice_take,
-    input logic                                slice_valid,
-    input logic                                record_pop,
-    input logic                                record_valid,
-    input logic                                expect_pop,
-    input logic                                expect_valid,
-    input logic                                sample,
-    input logic                                shift_tick,
-    input logic                                stall_tick,
-    input logic                                shift_now,
-    input logic                                stall_now,
-    input logic                                do_load,
-    input logic                                do_unload,
-    input logic                                load_started,
-    input logic                                next_valid,
-    input logic                                unload_compare,
-    input logic                                unload_final,
-    input logic                                unload_lbist,
-    input logic                                unload_last
+    input logic                                  clk,
+    input logic                                  rst,
+    input logic              [              3:0] state,
+    input logic              [  LNL_PHASE_W-1:0] phase,
+    input logic                                  start,
+    input logic                                  stop,
+    input logic              [     LNL_SE_W-1:0] se_setup,
+    input logic              [     LNL_SE_W-1:0] se_hold,
+    input logic              [LNL_SE_PIPE_W-1:0] se_pipe,
+    input logic                                  scan_enable,
+    input logic              [LNL_SE_PIPE_MAX:1] se_copy,
+    input logic                                  se_flops,
+    input logic                                  shift,
+    input logic                                  burst_start,
+    input lnl_capture_mode_e                     burst_mode,
+    input logic                                  pulse,
+    input logic                                  slice_take,
+    input logic                                  slice_valid,
+    input logic                                  record_pop,
+    input logic                                  record_valid,
+    input logic                                  expect_pop,
+    input logic                                  expect_valid,
+    input logic                                  sample,
+    input logic                                  shift_tick,
+    input logic                                  stall_tick,
+    input logic                                  shift_now,
+    input logic                                  stall_now,
+    input logic                                  do_load,
+    input logic                                  do_unload,
+    input logic                                  load_started,
+    input logic                                  next_valid,
+    input logic                                  unload_compare,
+    input logic                                  unload_final,
+    input logic                                  unload_lbist,
+    input logic                                  unload_last,
+    input logic                                  decide,
+    input logic                                  timing_ok,
+    input logic                                  launch_tick,
+    input logic                                  load_lbist,
+    input logic                                  next_lbist,
+    input logic                                  launch_commit,
+    input logic                                  launch_committed,
+    input logic                                  launch_held
 );
 
   localparam logic [3:0] LAST_STATE = 4'd8;
   localparam logic [LNL_SE_W-1:0] AGE_MAX = '1;
 
-  logic                enable_before;
-  logic                enable_changed;
-  logic [LNL_SE_W-1:0] enable_age;
-  logic [LNL_SE_W-1:0] enable_since;
-  logic [LNL_SE_W-1:0] pulse_age;
-  logic [LNL_SE_W-1:0] pulse_since;
-  logic                launch_before;
-  logic                start_before;
-  logic [LNL_SE_W-1:0] setup_taken;
-  logic [LNL_SE_W-1:0] hold_taken;
+  logic                     enable_before;
+  logic                     enable_changed;
+  logic [LNL_SE_PIPE_W-1:0] pipe_taken;
+  logic [LNL_SE_PIPE_MAX:0] start_history;
+  logic [LNL_SE_PIPE_MAX:0] commit_history;
+  logic                     flops_start;
+  logic                     commit_arrives;
+  logic                     launch_lbist;
+  logic                     shift_before;
+  logic [LNL_SE_PIPE_MAX:1] copy_mask;
+  logic [     LNL_SE_W-1:0] enable_age;
+  logic [     LNL_SE_W-1:0] enable_since;
+  logic [     LNL_SE_W-1:0] pulse_age;
+  logic [     LNL_SE_W-1:0] pulse_since;
+  logic                     launch_before;
+  logic [     LNL_SE_W-1:0] setup_taken;
+  logic [     LNL_SE_W-1:0] hold_taken;
 
   // Scan-enable timing of the session, as taken at its start
   always_ff @(posedge clk) begin
     if (rst) begin
       setup_taken <= LNL_SE_W'(LNL_SE_MIN);
       hold_taken  <= LNL_SE_W'(LNL_SE_MIN);
+      pipe_taken  <= '0;
     end else if (start) begin
       setup_taken <= se_setup;
       hold_taken  <= se_hold;
+      pipe_taken  <= se_pipe;
     end
   end
 
-  // Cycles since scan enable last changed or the session started, and since
-  // the last gated pulse
+  // The start and each commit as the flops see them, Q + 1 cycles later
   always_ff @(posedge clk) begin
     if (rst) begin
-      start_before  <= 1'b0;
+      start_history  <= '0;
+      commit_history <= '0;
+    end else begin
+      start_history  <= {start_history[LNL_SE_PIPE_MAX-1:0], start};
+      commit_history <= {commit_history[LNL_SE_PIPE_MAX-1:0], launch_commit};
+    end
+  end
+
+  assign flops_start    = start_history[pipe_taken];
+  assign commit_arrives = commit_history[pipe_taken];
+
+  // Stages of the copy that the session uses
+  always_comb begin
+    for (int i = 1; i <= LNL_SE_PIPE_MAX; i++) begin
+      copy_mask[i] = (i <= int'(pipe_taken));
+    end
+  end
+
+  // Cycles since scan enable at the flops last changed or the session
+  // started there, and since the last gated pulse
+  always_ff @(posedge clk) begin
+    if (rst) begin
       enable_before <= 1'b0;
       enable_age    <= AGE_MAX;
       pulse_age     <= AGE_MAX;
       launch_before <= 1'b0;
+      shift_before  <= 1'b0;
     end else begin
-      start_before  <= start;
-      enable_before <= scan_enable;
+      enable_before <= se_flops;
+      shift_before  <= shift;
       enable_age    <= (enable_since == AGE_MAX) ? AGE_MAX : enable_since + 1'b1;
       pulse_age     <= start ? AGE_MAX : ((pulse_since == AGE_MAX) ? AGE_MAX : pulse_since + 1'b1);
       launch_before <= shift && burst_start && burst_mode == LNL_CAPTURE_LOS;
     end
   end
 
-  assign enable_changed = (scan_enable != enable_before);
-  assign enable_since   = (enable_changed || start_before) ? '0 : enable_age;
+  assign enable_changed = (se_flops != enable_before);
+  assign enable_since   = (enable_changed || flops_start) ? '0 : enable_age;
+  assign launch_lbist   = load_started ? load_lbist : next_lbist;
   assign pulse_since    = pulse ? '0 : pulse_age;
 
   a_state_legal :
@@ -122,9 +164,10 @@ module lnl_scan_sequencer_chk
       stop
   )) |-> !(shift || burst_start));
 
-  // Shift only with scan enable high at the pulse edge, and after setup
+  // Shift only with scan enable high at the flops at the pulse edge, and
+  // after setup
   a_shift_enabled :
-  assert property (@(posedge clk) disable iff (rst) shift |-> scan_enable);
+  assert property (@(posedge clk) disable iff (rst) shift |-> se_flops);
 
   a_shift_setup :
   assert property (@(posedge clk) disable iff (rst) shift |-> (enable_since >= setup_taken - 1'b1));
@@ -135,17 +178,46 @@ module lnl_scan_sequencer_chk
 
   a_capture_setup :
   assert property (@(posedge clk) disable iff (rst)
-      (burst_start && burst_mode == LNL_CAPTURE_LOC) |-> !scan_enable
+      (burst_start && burst_mode == LNL_CAPTURE_LOC) |-> !se_flops
       && (enable_since >= setup_taken - LNL_SE_W'(2)));
 
   a_los_with_launch :
   assert property (@(posedge clk) disable iff (rst)
-      (burst_start && burst_mode == LNL_CAPTURE_LOS) |-> shift && scan_enable);
+      (burst_start && burst_mode == LNL_CAPTURE_LOS) |-> shift && se_flops);
 
-  // Hold from the last pulse to every scan-enable change, except the LOS fall
+  // Hold from the last pulse to every change at the flops, except the LOS
+  // fall, which arrives with its launch or, after a stop, without it
   a_enable_hold :
   assert property (@(posedge clk) disable iff (rst)
-      enable_changed |-> (pulse_since >= hold_taken) || (!scan_enable && pulse && launch_before));
+      enable_changed |-> (pulse_since >= hold_taken)
+      || (!se_flops && ((pulse && launch_before) || commit_arrives)));
+
+  // No pulse samples scan enable high at the flops other than a shift
+  a_pulse_enable_low :
+  assert property (@(posedge clk) disable iff (rst) (pulse && !shift_before) |-> !enable_before);
+
+  // A committed launch shifts in its tick, with its slice there
+  a_commit_shifts :
+  assert property (@(posedge clk) disable iff (rst)
+      (launch_committed || launch_commit) && decide |-> shift_now && launch_tick && slice_valid);
+
+  a_launch_committed :
+  assert property (@(posedge clk) disable iff (rst)
+      shift_now && launch_tick && pipe_taken != '0 |-> launch_committed || launch_commit);
+
+  a_no_commit_in_stop :
+  assert property (@(posedge clk) disable iff (rst)
+      stop |-> !launch_commit && !(launch_committed && $past(
+      stop
+  )));
+
+  a_copy_idle :
+  assert property (@(posedge clk) disable iff (rst) state == '0 |-> (se_copy & copy_mask) == '0);
+
+  // In LBIST the forecast always allows the launch
+  a_lbist_launch_committed :
+  assert property (@(posedge clk) disable iff (rst)
+      decide && timing_ok && launch_tick && launch_lbist |-> !launch_held);
 
   // Stall causes
   c_stall_slice :
@@ -203,6 +275,19 @@ module lnl_scan_sequencer_chk
   c_los_launch :
   cover property (@(posedge clk) disable iff (rst) burst_start && burst_mode == LNL_CAPTURE_LOS);
 
+  // Launch commits at each depth, and a held launch
+  for (genvar q = 1; q <= LNL_SE_PIPE_MAX; q++) begin : g_commit_cover
+    c_commit :
+    cover property (@(posedge clk) disable iff (rst)
+        launch_commit && pipe_taken == LNL_SE_PIPE_W'(q));
+  end
+
+  c_launch_held :
+  cover property (@(posedge clk) disable iff (rst) stall_now && launch_held);
+
+  c_stop_committed :
+  cover property (@(posedge clk) disable iff (rst) stop && !$past(stop) && $past(launch_committed));
+
   // Stops
   c_error_stop :
   cover property (@(posedge clk) disable iff (rst) stop && !$past(stop) && state != '0);
@@ -213,36 +298,47 @@ module lnl_scan_sequencer_chk
 endmodule
 
 bind lnl_scan_sequencer lnl_scan_sequencer_chk u_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .state         (state),
-    .phase         (session.phase),
-    .start         (session.start),
-    .stop          (session.stop),
-    .se_setup      (cfg.se_setup),
-    .se_hold       (cfg.se_hold),
-    .scan_enable   (scan_enable),
-    .shift         (cap.shift),
-    .burst_start   (cap.burst_start),
-    .burst_mode    (cap.desc.mode),
-    .pulse         (cap.pulse),
-    .slice_take    (slice.take),
-    .slice_valid   (slice.valid),
-    .record_pop    (rec.pop),
-    .record_valid  (rec.valid),
-    .expect_pop    (expect_q.pop),
-    .expect_valid  (expect_q.valid),
-    .sample        (unload.sample),
-    .shift_tick    (shift_tick),
-    .stall_tick    (stall_tick),
-    .shift_now     (shift_now),
-    .stall_now     (stall_now),
-    .do_load       (do_load),
-    .do_unload     (do_unload),
-    .load_started  (load_started),
-    .next_valid    (next_valid),
-    .unload_compare(unload_record.compare),
-    .unload_final  (unload_record.last),
-    .unload_lbist  (unload_record.lbist),
-    .unload_last   (unload_last)
+    .clk             (clk),
+    .rst             (rst),
+    .state           (state),
+    .phase           (session.phase),
+    .start           (session.start),
+    .stop            (session.stop),
+    .se_setup        (cfg.se_setup),
+    .se_hold         (cfg.se_hold),
+    .se_pipe         (cfg.se_pipe),
+    .scan_enable     (scan_enable),
+    .se_copy         (se_copy),
+    .se_flops        (se_flops),
+    .shift           (cap.shift),
+    .burst_start     (cap.burst_start),
+    .burst_mode      (cap.desc.mode),
+    .pulse           (cap.pulse),
+    .slice_take      (slice.take),
+    .slice_valid     (slice.valid),
+    .record_pop      (rec.pop),
+    .record_valid    (rec.valid),
+    .expect_pop      (expect_q.pop),
+    .expect_valid    (expect_q.valid),
+    .sample          (unload.sample),
+    .shift_tick      (shift_tick),
+    .stall_tick      (stall_tick),
+    .shift_now       (shift_now),
+    .stall_now       (stall_now),
+    .do_load         (do_load),
+    .do_unload       (do_unload),
+    .load_started    (load_started),
+    .next_valid      (next_valid),
+    .unload_compare  (unload_record.compare),
+    .unload_final    (unload_record.last),
+    .unload_lbist    (unload_record.lbist),
+    .unload_last     (unload_last),
+    .decide          (decide),
+    .timing_ok       (timing_ok),
+    .launch_tick     (launch_tick),
+    .load_lbist      (load_record.lbist),
+    .next_lbist      (next_lbist),
+    .launch_commit   (launch_commit),
+    .launch_committed(launch_committed),
+    .launch_held     (launch_held)
 );

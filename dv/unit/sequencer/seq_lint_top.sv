@@ -2,41 +2,42 @@
 module seq_lint_top
   import lnl_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst,
-    input  logic          [    LNL_PHASE_W-1:0] phase,
-    input  logic                                armed,
-    input  logic                                start,
-    input  logic                                running,
-    input  logic                                stop,
-    input  logic                                lbist_active,
-    input  logic          [               15:0] lbist_patterns,
-    input  logic                                lbist_only,
-    input  lnl_geometry_t                       lbist_geometry,
-    input  lnl_cfg_t                            cfg,
-    input  logic                                slice_valid,
-    input  logic          [     LNL_CHAINS-1:0] slice_data,
-    output logic                                slice_take,
-    input  logic                                record_valid,
-    input  lnl_record_t                         record,
-    output logic                                record_pop,
-    input  logic                                expect_valid,
-    input  logic          [               31:0] expect_word,
-    output logic                                expect_pop,
-    output logic                                sample,
-    output logic          [     LNL_CHAINS-1:0] sample_mask,
-    output logic                                sample_compare,
-    output logic          [               31:0] sample_expect,
-    output logic          [               15:0] sample_pattern,
-    output logic          [LNL_SLICE_IDX_W-1:0] sample_slice,
-    output logic                                sample_last,
-    output logic                                sample_lbist_end,
-    output logic                                sample_final,
-    output logic          [     LNL_CHAINS-1:0] scan_in,
-    output logic                                scan_enable,
-    output logic                                shift_tick,
-    output logic                                stall_tick,
-    output logic          [    LNL_DOMAINS-1:0] domain_clk
+    input  logic                                  clk,
+    input  logic                                  rst,
+    input  logic          [      LNL_PHASE_W-1:0] phase,
+    input  logic                                  armed,
+    input  logic                                  start,
+    input  logic                                  running,
+    input  logic                                  stop,
+    input  logic                                  lbist_active,
+    input  logic          [                 15:0] lbist_patterns,
+    input  logic                                  lbist_only,
+    input  lnl_geometry_t                         lbist_geometry,
+    input  lnl_cfg_t                              cfg,
+    input  logic                                  slice_valid,
+    input  logic          [       LNL_CHAINS-1:0] slice_data,
+    input  logic          [LNL_FILL_CYCLES_W-1:0] slice_fill_cycles,
+    output logic                                  slice_take,
+    input  logic                                  record_valid,
+    input  lnl_record_t                           record,
+    output logic                                  record_pop,
+    input  logic                                  expect_valid,
+    input  logic          [                 31:0] expect_word,
+    output logic                                  expect_pop,
+    output logic                                  sample,
+    output logic          [       LNL_CHAINS-1:0] sample_mask,
+    output logic                                  sample_compare,
+    output logic          [                 31:0] sample_expect,
+    output logic          [                 15:0] sample_pattern,
+    output logic          [  LNL_SLICE_IDX_W-1:0] sample_slice,
+    output logic                                  sample_last,
+    output logic                                  sample_lbist_end,
+    output logic                                  sample_final,
+    output logic          [       LNL_CHAINS-1:0] scan_in,
+    output logic                                  scan_enable,
+    output logic                                  shift_tick,
+    output logic                                  stall_tick,
+    output logic          [      LNL_DOMAINS-1:0] domain_clk
 );
 
   lnl_session_if session ();
@@ -58,6 +59,7 @@ module seq_lint_top
   assign session.lbist_geometry = lbist_geometry;
   assign slice.valid            = slice_valid;
   assign slice.data             = slice_data;
+  assign slice.fill_cycles      = slice_fill_cycles;
   assign slice_take             = slice.take;
   assign rec.valid              = record_valid;
   assign rec.record             = record;

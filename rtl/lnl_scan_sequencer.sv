@@ -291,7 +291,7 @@ module lnl_scan_sequencer
       end
 
       SEQ_LOC_SETUP: begin
-        if (enable_age >= setup_cycles - AGE_W'(3)) begin
+        if (enable_age >= setup_port - AGE_W'(3)) begin
           state_next = SEQ_CAPTURE;
         end
       end

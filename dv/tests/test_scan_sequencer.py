@@ -22,6 +22,8 @@ def run(binary, scenario, seed=1, **plusargs):
     keys = ("shifts", "stalls", "samples", "patterns", "loc", "los")
     result = dict(zip(keys, map(int, stats.groups())))
     result.update(zip(("overlaps", "alone", "los_checked"), map(int, extra.groups())))
+    pipe = re.search(r"launch_stalls (\d+) commits (\d+)", out)
+    result.update(zip(("launch_stalls", "commits"), map(int, pipe.groups())))
     return result
 
 
@@ -135,4 +137,105 @@ def test_error_in_the_cycle_that_decides_a_launch(binary, mode):
 @pytest.mark.parametrize("seed", [1, 2, 3, 4])
 def test_start_during_final_hold(binary, seed):
     result = run(binary, "restart_in_hold", seed=seed, repeats=12)
+    assert result["patterns"] >= 12 * 3
+
+
+# Scan-enable pipeline. Every case above runs at Q = 0; the ones below set Q.
+
+def launch_stall_ticks(pipe, offset, lead):
+    """Stall ticks of a launch whose slice is full from L - Q - 2 + offset."""
+    ready = -pipe - 2 + offset   # relative to L
+    for stalls in range(4):
+        decide = -2 + 4 * stalls
+        commit = decide + 1 - pipe
+        if pipe == 0:
+            if ready <= decide:
+                return stalls
+            continue
+        left = ready - commit
+        fill = 0 if left <= 0 else (left if left <= lead and left < 4 else 4)
+        if fill < pipe:
+            return stalls
+    raise AssertionError("no launch within four ticks")
+
+
+@pytest.mark.parametrize("lead", [1, 4])
+@pytest.mark.parametrize("offset", range(6))
+@pytest.mark.parametrize("pipe", range(5))
+def test_launch_commit_by_ready_cycle(binary, pipe, offset, lead):
+    result = run(binary, "launch_ready", pipe=pipe, ready_offset=offset, ready_lead=lead)
+    assert result["patterns"] == 6 and result["los"] == 6
+    assert result["launch_stalls"] == 6 * launch_stall_ticks(pipe, offset, lead)
+    assert result["commits"] == (6 if pipe else 0)
+
+
+def test_launch_commit_table_of_the_specification():
+    # Decoder-bound last slice ready in L - Q - 2 to L - Q + 1
+    assert [launch_stall_ticks(4, j, 1) for j in range(4)] == [0, 0, 0, 1]
+    assert [launch_stall_ticks(2, j, 1) for j in range(4)] == [0, 0, 0, 1]
+    assert [launch_stall_ticks(1, j, 1) for j in range(4)] == [0, 0, 1, 1]
+
+
+STOP_CASES = [(q, d) for q in range(5) for d in range(-q - 1 if q else -1, 2)]
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("pipe,offset", STOP_CASES)
+def test_stop_near_launch(binary, pipe, offset, seed):
+    result = run(binary, "stop_near_launch", seed=seed, pipe=pipe, stop_offset=offset, repeats=3)
+    assert result["los_checked"] >= 3
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3])
+@pytest.mark.parametrize("pipe", [1, 2, 3, 4])
+def test_random_sessions_with_pipeline(binary, pipe, seed):
+    result = run(binary, "random", seed=seed, pipe=pipe, repeats=60)
+    assert result["patterns"] > 150
+    assert result["commits"] >= result["los"] > 0
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3, 4])
+@pytest.mark.parametrize("pipe", [1, 4])
+def test_error_stop_with_pipeline(binary, pipe, seed):
+    run(binary, "error_stop", seed=seed, pipe=pipe, repeats=15)
+
+
+# H - Q of 0 and 1: the edges are registered in the cycle before the pulse
+# that fixes them, or in its cycle
+@pytest.mark.parametrize("mode", [0, 1])
+@pytest.mark.parametrize("pipe", [3, 4])
+def test_short_hold_at_the_port(binary, pipe, mode):
+    result = run(binary, "los", mode=mode, setup=4, hold=4, pipe=pipe, repeats=3)
+    assert result["los" if mode else "loc"] == 3 * 6
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3])
+@pytest.mark.parametrize("pipe", [2, 4])
+def test_random_timing_and_modes_with_pipeline(binary, pipe, seed):
+    result = run(binary, "setup_hold_mixed", seed=seed, pipe=pipe, repeats=15)
+    assert result["loc"] > 0 and result["los"] > 0
+
+
+# In LBIST the assembler keeps a slice ahead, so no launch waits for its commit
+@pytest.mark.parametrize("seed", [1, 2, 3, 4])
+def test_lbist_only_with_pipeline(binary, seed):
+    result = run(binary, "lbist_only", mode=1, seed=seed, pipe=4, repeats=6)
+    assert result["launch_stalls"] == 0
+    assert result["commits"] == result["los"] > 0
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_reset_with_pipeline_holding_one(binary, seed):
+    run(binary, "reset_mid_pattern", seed=seed, pipe=4, repeats=4)
+
+
+def test_pipeline_depth_changes_between_sessions(binary):
+    result = run(binary, "random", seed=5, pipe_cycle=1, repeats=30)
+    assert result["patterns"] > 60
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("pipe", [2, 4])
+def test_start_during_final_hold_with_pipeline(binary, pipe, seed):
+    result = run(binary, "restart_in_hold", seed=seed, pipe=pipe, repeats=12)
     assert result["patterns"] >= 12 * 3

@@ -15,6 +15,8 @@ module tb_scan_sequencer;
   typedef struct {
     logic [LNL_CHAINS-1:0] data;
     int unsigned           ready;
+    // Cycles ahead of ready from which the fill forecast is exact
+    int unsigned           lead;
   } slice_item_t;
 
   typedef struct {
@@ -39,6 +41,13 @@ module tb_scan_sequencer;
   logic                            restart_early;
   int unsigned                     restart_delay_max;
   int unsigned                     compare_from;
+  // Scan-enable pipeline depth Q of the session, and the offset of a launch
+  // slice's ready cycle or of a stop from the launch in the directed cases
+  int unsigned                     pipe;
+  int                              pipe_cycle;
+  int                              ready_offset;
+  int unsigned                     ready_lead;
+  int                              stop_offset;
 
   logic                            clk;
   logic                            rst;
@@ -105,6 +114,7 @@ module tb_scan_sequencer;
   logic                           obs_shift       [MAX_CYCLES];
   logic                           exp_stall       [MAX_CYCLES];
   logic                           obs_stall       [MAX_CYCLES];
+  logic                           exp_ending      [MAX_CYCLES];
 
   int unsigned                    cycle;
   int unsigned                    shifts_total;
@@ -115,6 +125,9 @@ module tb_scan_sequencer;
   int unsigned                    loc_captures;
   int unsigned                    overlaps;
   int unsigned                    alone_unloads;
+  int unsigned                    launch_stalls;
+  int unsigned                    commits;
+  int unsigned                    slices_made;
 
   // Producers
   record_item_t                   stream_records  [         $];
@@ -172,9 +185,24 @@ module tb_scan_sequencer;
       while (slice_queue.size() < 2) begin
         slice_item_t item;
         last_ready = slice_queue.size() > 0 ? slice_queue[$].ready : now;
-        item.ready = (last_ready > now ? last_ready : now) + $urandom_range(slice_delay_max, 0);
+        item.lead  = LNL_SE_PIPE_MAX;
+        if (pipe >= 2 && slices_made < lbist_count * lbist_geometry.chain_length) begin
+          // LBIST slices keep the assembler's pace, one slice a tick
+          item.ready = last_ready > now ? last_ready : now;
+        end else if (ready_offset >= 0 && slices_made % 4 == 3) begin
+          // Launch slice of a chain-length-4 pattern: its tick would be
+          // decided in now + 7, so it is full from L - Q - 2 + offset. The
+          // forecast sees it ready_lead cycles ahead (1 for a decoder-bound
+          // slice).
+          item.ready = now + 7 - pipe + ready_offset;
+          item.lead  = ready_lead;
+        end else begin
+          item.ready = (last_ready > now ? last_ready : now) + $urandom_range(slice_delay_max, 0);
+          if (pipe != 0) item.lead = $urandom_range(LNL_SE_PIPE_MAX, 0);
+        end
         for (int w = 0; w < LNL_CHAINS / 32; w++) item.data[32*w+:32] = $urandom;
         slice_queue.push_back(item);
+        slices_made++;
       end
       while (record_queue.size() < LNL_REC_DEPTH && stream_records.size() > 0) begin
         record_item_t item;
@@ -192,6 +220,15 @@ module tb_scan_sequencer;
       end
     end
     slice.valid    = slice_queue.size() > 0 && slice_queue[0].ready <= now;
+    slice.fill_cycles = LNL_FILL_LATE;
+    if (slice_queue.size() > 0) begin
+      if (slice_queue[0].ready <= now) begin
+        slice.fill_cycles = '0;
+      end else if (slice_queue[0].ready - now <= slice_queue[0].lead
+                   && slice_queue[0].ready - now < LNL_FILL_LATE) begin
+        slice.fill_cycles = LNL_FILL_CYCLES_W'(slice_queue[0].ready - now);
+      end
+    end
     slice.data     = slice_queue.size() > 0 ? slice_queue[0].data : '0;
     rec.valid      = record_queue.size() > 0 && record_queue[0].ready <= now;
     rec.record     = record_queue.size() > 0 ? record_queue[0].record : '0;
@@ -199,12 +236,34 @@ module tb_scan_sequencer;
     expect_q.word  = expect_queue.size() > 0 ? expect_queue[0].word : '0;
   end
 
-  // Port sampling in the middle of each cycle
+  // Partition model: Q stages on clk between scan_enable and the scan flops,
+  // reset with the core
+  logic [LNL_SE_PIPE_MAX:1] stage;
+  logic                     enable_at_flops;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stage <= '0;
+    end else begin
+      stage <= {stage[LNL_SE_PIPE_MAX-1:1], scan_enable};
+    end
+  end
+
+  assign enable_at_flops = (pipe == 0) ? scan_enable : stage[pipe];
+
+  // The capture clock's burst_ending, from the expected pulses: high in the
+  // cycle before a burst's last pulse, low under halt and in reset
+  always @(negedge clk) begin
+    cap.burst_ending = exp_ending[cycle_at($realtime)] && !session.stop && !rst;
+  end
+
+  // Port sampling in the middle of each cycle. Scan enable is compared at
+  // the flops.
   logic reset_before = 1'b0;
 
   always @(negedge clk) begin
     cycle              = cycle_at($realtime);
-    obs_enable[cycle]  = scan_enable;
+    obs_enable[cycle]  = enable_at_flops;
     obs_take[cycle]    = slice.take;
     obs_rec_pop[cycle] = rec.pop;
     obs_exp_pop[cycle] = expect_q.pop;
@@ -245,8 +304,9 @@ module tb_scan_sequencer;
     logic                  final_shift;
   } shift_check_t;
 
-  shift_check_t shift_checks    [$];
+  shift_check_t shift_checks       [$];
   event         launch_decided;
+  event         launch_commit_seen;
   logic         error_at_launch;
   int unsigned  session_start;
   int unsigned  session_end;
@@ -273,37 +333,93 @@ module tb_scan_sequencer;
     pulses = lnl_unit_pkg::capture_pulses(desc);
     first  = (desc.mode == LNL_CAPTURE_LOS) ? k + 1 : k + hold + setup;
     foreach (pulses[i]) exp_pulse[first+i] |= pulses[i];
+    exp_ending[first+pulses.size()-2] = 1'b1;
     return first + pulses.size() - 1;
+  endfunction
+
+  // Pattern state of the model, shared by the tick plan and the commit
+  int unsigned lbist_issued;
+  pattern_t    load;
+  pattern_t    unload_pattern;
+  logic        load_on;
+  logic        unload_on;
+  logic        unload_alone;
+  int unsigned load_count;
+  int unsigned unload_count;
+
+  // Plan of the next tick from the state and the producers' heads
+  pattern_t    next;
+  logic        next_valid;
+  logic        next_lbist;
+  logic        ok;
+  logic        do_load;
+  logic        do_unload;
+  logic        first_load;
+  logic        launch_tick;
+
+  function automatic void plan_tick();
+    pattern_t loaded;
+    next_lbist = (lbist_issued < lbist_count);
+    next_valid = next_lbist || rec.valid;
+    if (next_lbist) begin
+      next.record              = '0;
+      next.record.pattern      = 16'(lbist_issued);
+      next.record.capture_code = cfg.lbist_capture_code;
+      next.record.lbist        = 1'b1;
+      next.record.geometry     = lbist_geometry;
+      next.record.mask         = lbist_mask();
+      next.lbist_final         = (lbist_issued + 1 == lbist_count);
+      next.record.last         = lbist_only && next.lbist_final;
+    end else begin
+      next.record      = rec.record;
+      next.lbist_final = 1'b0;
+    end
+    do_load    = 1'b0;
+    do_unload  = 1'b0;
+    ok         = 1'b0;
+    first_load = 1'b0;
+    if (unload_on && !load_on) begin
+      if (unload_pattern.record.compare || unload_pattern.record.last || unload_alone) begin
+        do_unload = 1'b1;
+      end else if (next_valid && next.record.geometry.chain_length
+                   != unload_pattern.record.geometry.chain_length) begin
+        do_unload = 1'b1;
+      end else if (next_valid) begin
+        do_load    = 1'b1;
+        do_unload  = 1'b1;
+        first_load = 1'b1;
+      end
+    end else begin
+      do_load    = 1'b1;
+      do_unload  = unload_on;
+      first_load = !load_on;
+    end
+    if (do_unload && !do_load) begin
+      ok = !unload_pattern.record.compare || expect_q.valid;
+    end else if (do_load) begin
+      ok = slice.valid && (!first_load || next_valid);
+    end
+    loaded = first_load ? next : load;
+    launch_tick = do_load && (first_load ? 0 : load_count) + 1 == loaded.record.geometry.chain_length
+        && cfg.desc[loaded.record.capture_code].mode == LNL_CAPTURE_LOS;
   endfunction
 
   task automatic model_session();
     int unsigned  n;
     int unsigned  next_min;
-    int unsigned  lbist_issued;
     int unsigned  k;
     int unsigned  c;
-    pattern_t     load;
-    pattern_t     unload_pattern;
-    pattern_t     next;
-    logic         load_on;
-    logic         unload_on;
-    logic         unload_alone;
-    logic         next_valid;
-    logic         next_lbist;
-    logic         ok;
-    logic         do_load;
-    logic         do_unload;
-    logic         first_load;
-    int unsigned  load_count;
-    int unsigned  unload_count;
+    logic         committed;
     lnl_desc_t    desc;
     shift_check_t check;
 
-    // Start in cycle S: gates closed from S + 1, scan enable high from S + 1
+    // Start in cycle S: gates closed from S + 1, scan enable high at the
+    // flops from S + 1 + Q
     n = session_start;
     for (int unsigned i = n + 1; i < n + HORIZON; i++) exp_pulse[i] = '0;
-    set_enable_from(n + 1, 1'b1);
-    next_min     = n + 1 + setup;
+    set_enable_from(n + 1 + pipe, 1'b1);
+    next_min     = n + 1 + pipe + setup;
+    committed    = 1'b0;
     lbist_issued = 0;
     load_on      = 1'b0;
     unload_on    = 1'b0;
@@ -332,52 +448,30 @@ module tb_scan_sequencer;
 
       process_checks(n);
 
+      // Launch commit in C = L - Q - 1 for the tick decided in C + Q - 1
+      if (pipe > 0 && phase == 2'(1 - pipe) && n + pipe + 1 >= next_min && !session.stop) begin
+        plan_tick();
+        if (launch_tick && (!first_load || next_valid) && slice.fill_cycles < pipe) begin
+          committed = 1'b1;
+          commits++;
+          set_enable_from(n + pipe + 1, 1'b0);
+          ->launch_commit_seen;
+        end
+      end
+
       if (phase != LNL_PHASE_DECIDE || n + 2 < next_min) continue;
 
       // Which shift is due
-      next_lbist = (lbist_issued < lbist_count);
-      next_valid = next_lbist || rec.valid;
-      if (next_lbist) begin
-        next.record              = '0;
-        next.record.pattern      = 16'(lbist_issued);
-        next.record.capture_code = cfg.lbist_capture_code;
-        next.record.lbist        = 1'b1;
-        next.record.geometry     = lbist_geometry;
-        next.record.mask         = lbist_mask();
-        next.lbist_final         = (lbist_issued + 1 == lbist_count);
-        next.record.last         = lbist_only && next.lbist_final;
-      end else begin
-        next.record      = rec.record;
-        next.lbist_final = 1'b0;
-      end
-      do_load    = 1'b0;
-      do_unload  = 1'b0;
-      ok         = 1'b0;
-      first_load = 1'b0;
-      if (unload_on && !load_on) begin
-        if (unload_pattern.record.compare || unload_pattern.record.last || unload_alone) begin
-          do_unload = 1'b1;
-        end else if (next_valid && next.record.geometry.chain_length
-                     != unload_pattern.record.geometry.chain_length) begin
-          do_unload = 1'b1;
-        end else if (next_valid) begin
-          do_load    = 1'b1;
-          do_unload  = 1'b1;
-          first_load = 1'b1;
-        end
-      end else begin
-        do_load    = 1'b1;
-        do_unload  = unload_on;
-        first_load = !load_on;
-      end
-      if (do_unload && !do_load) begin
-        ok = !unload_pattern.record.compare || expect_q.valid;
-      end else if (do_load) begin
-        ok = slice.valid && (!first_load || next_valid);
-      end
+      plan_tick();
+      if (pipe == 1 && launch_tick && ok && !committed)
+        fail("model: launch ready but not committed");
+      if (launch_tick && pipe > 1 && !committed) ok = 1'b0;
+      if (committed && !(launch_tick && ok)) fail("model: committed launch cannot shift");
+      committed = 1'b0;
 
       if (!ok) begin
         exp_stall[n+1] = 1'b1;
+        if (launch_tick) launch_stalls++;
         continue;
       end
 
@@ -513,6 +607,7 @@ module tb_scan_sequencer;
 
   task automatic apply_stop(int unsigned n);
     int unsigned last_pulse;
+    int unsigned a;
     int unsigned m;
     stopping = 1'b1;
     for (int unsigned i = n + 1; i < n + 200; i++) begin
@@ -525,15 +620,28 @@ module tb_scan_sequencer;
     end
     exp_sample[n] = 1'b0;
     exp_shift[n]  = 1'b0;
-    last_pulse    = 0;
+    for (int unsigned i = n + 1; i < n + HORIZON; i++) exp_ending[i] = 1'b0;
+    last_pulse = 0;
     for (int unsigned i = session_start + 1; i <= n; i++) begin
       if (exp_pulse[i] != '0) last_pulse = i;
     end
+    // The flops see the port of e + 1 in e + 1 + Q. A port still high then
+    // falls at the hold counted at the flops, and one already low stays low,
+    // its last fall reaching the flops Q cycles after the port.
+    a = 0;
+    if (exp_enable[n+pipe]) begin
+      a = n + 1 + pipe;
+      if (last_pulse != 0 && last_pulse + hold > a) a = last_pulse + hold;
+      for (int unsigned i = n + 1 + pipe; i < a; i++) exp_enable[i] = 1'b1;
+    end else begin
+      for (int unsigned i = session_start + 1; i <= n + pipe; i++) begin
+        if (exp_enable[i-1] && !exp_enable[i]) a = i;
+      end
+    end
+    set_enable_from(a > n + 1 + pipe ? a : n + 1 + pipe, 1'b0);
     m = n + 1;
+    if (a > m) m = a;
     if (last_pulse != 0 && last_pulse + hold > m) m = last_pulse + hold;
-    // Scan enable keeps its value until m, whatever the cancelled schedule said
-    for (int unsigned i = n + 1; i < m; i++) exp_enable[i] = exp_enable[n];
-    set_enable_from(m, 1'b0);
     session_end = m + 1;
     for (int unsigned i = session_end; i < session_end + HORIZON; i++) exp_pulse[i] = '1;
     while (shift_checks.size() > 0 && shift_checks[$].cycle >= n) void'(shift_checks.pop_back());
@@ -737,6 +845,18 @@ module tb_scan_sequencer;
         error_at_launch = 1'b1;
         for (int i = 0; i < 4; i++) add_stream_pattern(i, 4, 1'b0, i == 3);
       end
+      "launch_ready": begin
+        // LOS patterns of four slices, all ready at once but the launch slice
+        for (int i = 0; i < LNL_DESCRIPTORS; i++) cfg.desc[i].mode = LNL_CAPTURE_LOS;
+        for (int i = 0; i < 6; i++) add_stream_pattern(i, 4, 1'b0, i == 5);
+      end
+      "stop_near_launch": begin
+        // LOS patterns, a stop from L - Q - 1 to L + 1 of one launch
+        for (int i = 0; i < LNL_DESCRIPTORS; i++) cfg.desc[i].mode = LNL_CAPTURE_LOS;
+        setup = $urandom_range(1, 0) ? 4 : $urandom_range(12, 4);
+        hold  = $urandom_range(1, 0) ? 4 : $urandom_range(64, 4);
+        for (int i = 0; i < 4; i++) add_stream_pattern(i, 4, 1'b0, i == 3);
+      end
       "random": begin
         int unsigned lengths[3];
         setup = $urandom_range(1, 0) ? 4 : $urandom_range(64, 4);
@@ -767,6 +887,7 @@ module tb_scan_sequencer;
     void'($value$plusargs("hold=%d", hold));
     cfg.se_setup           = LNL_SE_W'(setup);
     cfg.se_hold            = LNL_SE_W'(hold);
+    cfg.se_pipe            = LNL_SE_PIPE_W'(pipe);
     session.lbist_patterns = 16'(lbist_count);
     session.lbist_only     = lbist_only;
     session.lbist_geometry = lbist_geometry;
@@ -786,8 +907,9 @@ module tb_scan_sequencer;
     record_queue.delete();
     expect_queue.delete();
     shift_checks.delete();
-    producing  = 1'b1;
-    stop_cycle = 0;
+    slices_made = 0;
+    producing   = 1'b1;
+    stop_cycle  = 0;
     if (compare_from != 0) repeat ($urandom_range(restart_delay_max, 0)) @(posedge clk);
     do @(posedge clk); while (phase != LNL_PHASE_START - 1);
     @(posedge clk);
@@ -801,7 +923,26 @@ module tb_scan_sequencer;
 
     fork
       begin
-        if (error_at_launch) begin
+        if (name == "stop_near_launch") begin
+          // The commit in C = L - Q - 1 (the decision in L - 2 for Q = 0)
+          // fixes L, and the error cycle is L + stop_offset
+          int unsigned seen;
+          int unsigned launch;
+          repeat ($urandom_range(
+              2, 0
+          )) begin
+            if (pipe == 0) @(launch_decided);
+            else @(launch_commit_seen);
+          end
+          if (pipe == 0) @(launch_decided);
+          else @(launch_commit_seen);
+          seen   = cycle_at($realtime);
+          launch = pipe == 0 ? seen + 2 : seen + pipe + 1;
+          repeat (int'(launch) + stop_offset + 1 - int'(seen)) @(posedge clk);
+          #1;
+          stop_cycle   = cycle_at($realtime) - 1;
+          session.stop = 1'b1;
+        end else if (error_at_launch) begin
           // An error in the cycle that decides a launch cancels its pulse
           repeat ($urandom_range(2, 0)) @(launch_decided);
           @(launch_decided);
@@ -852,8 +993,9 @@ module tb_scan_sequencer;
     record_queue.delete();
     expect_queue.delete();
     shift_checks.delete();
-    producing  = 1'b1;
-    stop_cycle = 0;
+    slices_made = 0;
+    producing   = 1'b1;
+    stop_cycle  = 0;
     do @(posedge clk); while (phase != LNL_PHASE_START - 1);
     @(posedge clk);
     #1;
@@ -876,6 +1018,7 @@ module tb_scan_sequencer;
     for (int unsigned n = reset_cycle + 1; n < reset_cycle + HORIZON; n++) begin
       exp_pulse[n]  = '1;
       exp_enable[n] = 1'b0;
+      exp_ending[n] = 1'b0;
     end
     for (int unsigned n = reset_cycle; n < reset_cycle + 200; n++) begin
       exp_take[n]    = 1'b0;
@@ -896,15 +1039,23 @@ module tb_scan_sequencer;
   initial begin
     int mode;
     int repeats;
-    shifts_total           = 0;
-    stalls_total           = 0;
-    samples_checked        = 0;
-    patterns_done          = 0;
-    los_launches           = 0;
-    loc_captures           = 0;
-    overlaps               = 0;
-    alone_unloads          = 0;
-    los_checked            = 0;
+    shifts_total    = 0;
+    stalls_total    = 0;
+    samples_checked = 0;
+    patterns_done   = 0;
+    los_launches    = 0;
+    loc_captures    = 0;
+    overlaps        = 0;
+    alone_unloads   = 0;
+    los_checked     = 0;
+    launch_stalls   = 0;
+    commits         = 0;
+    slices_made     = 0;
+    if (!$value$plusargs("pipe=%d", pipe)) pipe = 0;
+    if (!$value$plusargs("pipe_cycle=%d", pipe_cycle)) pipe_cycle = 0;
+    if (!$value$plusargs("ready_offset=%d", ready_offset)) ready_offset = -1;
+    if (!$value$plusargs("ready_lead=%d", ready_lead)) ready_lead = 1;
+    if (!$value$plusargs("stop_offset=%d", stop_offset)) stop_offset = 0;
     restart_early          = 1'b0;
     restart_delay_max      = 0;
     compare_from           = 0;
@@ -928,6 +1079,7 @@ module tb_scan_sequencer;
       exp_sample[n]  = 1'b0;
       exp_shift[n]   = 1'b0;
       exp_stall[n]   = 1'b0;
+      exp_ending[n]  = 1'b0;
     end
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "stalls";
     if (!$value$plusargs("mode=%d", mode)) mode = -1;
@@ -950,6 +1102,8 @@ module tb_scan_sequencer;
     producing = 1'b0;
 
     for (int r = 0; r < repeats; r++) begin
+      // Q changes between sessions: 4, then 0, then 2
+      if (pipe_cycle != 0) pipe = (r % 3 == 0) ? 4 : (r % 3 == 1) ? 0 : 2;
       if (scenario == "reset_mid_pattern") begin
         run_reset($urandom_range(300, 20));
         run_session("stalls", -1);
@@ -971,6 +1125,7 @@ module tb_scan_sequencer;
              scenario, shifts_total, stalls_total, samples_checked, patterns_done, loc_captures,
              los_launches);
     $display("overlaps %0d alone %0d los_checked %0d", overlaps, alone_unloads, los_checked);
+    $display("pipe %0d launch_stalls %0d commits %0d", pipe, launch_stalls, commits);
     if (shifts_total == 0) fail("no shift seen");
     lnl_unit_pkg::verdict();
     $finish;

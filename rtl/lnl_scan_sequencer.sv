@@ -62,8 +62,6 @@ module lnl_scan_sequencer
   logic        [     LNL_SE_PIPE_W-1:0] pipe_q;
   logic        [     LNL_SE_PIPE_MAX:1] se_copy;
   logic        [     LNL_SE_PIPE_MAX:0] se_stage;
-  logic                                 se_flops;
-  logic                                 flops_next;
   logic        [             AGE_W-1:0] setup_port;
   logic        [             AGE_W-1:0] hold_port;
   logic        [            EDGE_W-1:0] stop_age;
@@ -181,7 +179,11 @@ module lnl_scan_sequencer
   end
 
   assign se_stage = {se_copy, scan_enable};
-  assign se_flops = se_stage[pipe_q];
+
+  // Scan enable at the flops in the next cycle, given the port's next value
+  function automatic logic flops_after(logic enable);
+    return (pipe_q == '0) ? enable : se_stage[pipe_q-1'b1];
+  endfunction
 
   // Tick decision
   assign decide = (state == SEQ_SHIFT) && (session.phase == LNL_PHASE_DECIDE) && !session.stop
@@ -263,7 +265,6 @@ module lnl_scan_sequencer
     state_next  = state;
     enable_next = scan_enable;
     gated_next  = gated_q;
-    flops_next  = se_flops;
 
     unique case (state)
       SEQ_IDLE: begin
@@ -316,8 +317,7 @@ module lnl_scan_sequencer
         if (hold_done) begin
           enable_next = 1'b0;
         end
-        flops_next = (pipe_q == '0) ? enable_next : se_stage[pipe_q-1'b1];
-        if (!flops_next) begin
+        if (!flops_after(enable_next)) begin
           gated_next = 1'b0;
           state_next = SEQ_IDLE;
         end
@@ -342,8 +342,7 @@ module lnl_scan_sequencer
       if (stop_age >= EDGE_W'(hold_port)) begin
         enable_next = 1'b0;
       end
-      flops_next = (pipe_q == '0) ? enable_next : se_stage[pipe_q-1'b1];
-      if (stop_age >= EDGE_W'(hold_cycles) && !flops_next) begin
+      if (stop_age >= EDGE_W'(hold_cycles) && !flops_after(enable_next)) begin
         gated_next = 1'b0;
         state_next = SEQ_IDLE;
       end

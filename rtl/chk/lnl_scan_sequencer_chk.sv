@@ -13,7 +13,6 @@ module lnl_scan_sequencer_chk
     input logic              [LNL_SE_PIPE_W-1:0] se_pipe,
     input logic                                  scan_enable,
     input logic              [LNL_SE_PIPE_MAX:1] se_copy,
-    input logic                                  se_flops,
     input logic                                  shift,
     input logic                                  burst_start,
     input lnl_capture_mode_e                     burst_mode,
@@ -57,6 +56,8 @@ module lnl_scan_sequencer_chk
   logic [LNL_SE_PIPE_MAX:0] commit_history;
   logic                     flops_start;
   logic                     commit_arrives;
+  logic [LNL_SE_PIPE_MAX:0] se_stage;
+  logic                     se_flops;
   logic                     launch_lbist;
   logic                     shift_before;
   logic [LNL_SE_PIPE_MAX:1] copy_mask;
@@ -92,6 +93,9 @@ module lnl_scan_sequencer_chk
     end
   end
 
+  // Scan enable at the flops, stage Q of the copy
+  assign se_stage       = {se_copy, scan_enable};
+  assign se_flops       = se_stage[pipe_taken];
   assign flops_start    = start_history[pipe_taken];
   assign commit_arrives = commit_history[pipe_taken];
 
@@ -309,7 +313,6 @@ bind lnl_scan_sequencer lnl_scan_sequencer_chk u_chk (
     .se_pipe         (cfg.se_pipe),
     .scan_enable     (scan_enable),
     .se_copy         (se_copy),
-    .se_flops        (se_flops),
     .shift           (cap.shift),
     .burst_start     (cap.burst_start),
     .burst_mode      (cap.desc.mode),

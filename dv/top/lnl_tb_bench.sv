@@ -5,6 +5,7 @@ module lnl_tb_bench
     parameter realtime CLK_HALF_PERIOD = 1.5ns
 ) (
     output logic               clk,
+    input  logic               rst_n,
     input  int                 cycle,
     input  logic [ CHAINS-1:0] scan_in,
     output logic [ CHAINS-1:0] scan_out,
@@ -16,15 +17,19 @@ module lnl_tb_bench
 
   always #(CLK_HALF_PERIOD) clk = ~clk;
 
+  logic scan_enable_flops;
+
   lnl_tb_partition #(
       .CHAINS(CHAINS),
       .ROWS(ROWS),
       .DOMAINS(DOMAINS)
   ) u_partition (
       .clk(clk),
+      .rst_n(rst_n),
       .scan_in(scan_in),
       .scan_out(scan_out),
       .scan_enable(scan_enable),
+      .scan_enable_flops(scan_enable_flops),
       .domain_clk(domain_clk)
   );
 
@@ -33,7 +38,9 @@ module lnl_tb_bench
       .DOMAINS(DOMAINS)
   ) u_monitor (
       .clk(clk),
+      .rst_n(rst_n),
       .scan_enable(scan_enable),
+      .scan_enable_flops(scan_enable_flops),
       .domain_clk(domain_clk),
       .scan_in(scan_in),
       .cycle(cycle)

@@ -98,8 +98,11 @@ def first_shift_from(earliest):
     return earliest + (7 - earliest % 4) % 4
 
 
-def stub_case(directory, chain_count=64, chain_length=16, setup=4, hold=4, seed=1):
-    """One uncompressed LOC pattern as the stand-in top runs it."""
+def stub_case(directory, chain_count=64, chain_length=16, setup=4, hold=4, seed=1, pipe=0):
+    """One uncompressed LOC pattern as the stand-in top runs it. The stand-in
+    always shifts first in S + 7, so Q + U must be at most 6."""
+    if pipe + setup > 6:
+        raise ValueError("the stand-in top needs Q + U of 6 or less")
     rng = np.random.default_rng(seed)
     case = TopCase()
     x_chains = lnl_cloud.x_chains_after([[0], [1], [2], [3]], chain_count)
@@ -108,7 +111,7 @@ def stub_case(directory, chain_count=64, chain_length=16, setup=4, hold=4, seed=
     mask[chain_count:] = 1
 
     case.write_reg(case.config, REG_PROF_GEOMETRY, chain_count | chain_length << 16)
-    case.write_reg(case.config, REG_SE_TIMING, setup | hold << 8)
+    case.write_reg(case.config, REG_SE_TIMING, setup | hold << 8 | pipe << 16)
     for word in range(8):
         bits = mask[32 * word:32 * word + 32]
         case.write_reg(case.config, REG_STATIC_MASK + word, int(bits @ (1 << np.arange(32))))
@@ -122,7 +125,7 @@ def stub_case(directory, chain_count=64, chain_length=16, setup=4, hold=4, seed=
 
     case.first_count = chain_count
     case.first_length = chain_length
-    case.events.append((1, "se 1 1"))
+    case.events.append((1 + pipe, f"se {1 + pipe} 1"))
     load_end = 4 * chain_length + 3
     for j in range(chain_length):
         case.events.append((4 * j + 7, f"shift {4 * j + 7}"))

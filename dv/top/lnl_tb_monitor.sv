@@ -1,10 +1,12 @@
-// Checks of domain clocks, scan enable, outputs in reset and loaded chain contents against the case.
+// Checks of domain clocks, scan enable at the port and the flops, outputs in reset and loaded chain contents.
 module lnl_tb_monitor #(
     parameter int unsigned CHAINS  = 256,
     parameter int unsigned DOMAINS = 4
 ) (
     input logic               clk,
+    input logic               rst_n,
     input logic               scan_enable,
+    input logic               scan_enable_flops,
     input logic [DOMAINS-1:0] domain_clk,
     input logic [ CHAINS-1:0] scan_in,
     input int                 cycle
@@ -15,6 +17,8 @@ module lnl_tb_monitor #(
   localparam realtime SAMPLE_DELAY = 0.5ns;
 
   logic expected_se = 1'b0;
+  logic expected_port = 1'b0;
+  logic edge_in_reset;
 
   // Pulse edges must line up with clk edges so that no pulse is cut short
   for (genvar domain = 0; domain < DOMAINS; domain++) begin : g_edges
@@ -114,22 +118,38 @@ module lnl_tb_monitor #(
     partition_length = length;
   endtask
 
+  // The stages clear at the first clk edge that sees the core in reset
+  always @(posedge clk) begin
+    edge_in_reset = !rst_n;
+    #(SAMPLE_DELAY);
+    if (edge_in_reset) begin
+      check_count++;
+      if (scan_enable_flops !== 1'b0) begin
+        fail($sformatf("cycle %0d in reset: scan enable at the flops is %b", cycle,
+                       scan_enable_flops));
+      end
+    end
+  end
+
   // Pulses and scan enable, cycle by cycle in the session window
   always @(posedge clk) begin
     #(SAMPLE_DELAY);
     if (cycle == start_cycle) begin
       expected_se = 1'b0;
+      expected_port = active_case == null ? 1'b0 : active_case.se_at(se_stages);
       shift_pulses_seen = 0;
       capture_pulses_seen = 0;
       loads_checked = 0;
     end
     if (reset_checks) begin
       check_count++;
-      if (domain_clk !== '1 || scan_enable !== 1'b0 || scan_in !== '0) begin
+      if (domain_clk !== '1 || scan_enable !== 1'b0 || scan_enable_flops !== 1'b0 ||
+          scan_in !== '0) begin
         fail($sformatf(
-             "in reset: domain_clk %b, scan_enable %b, scan_in %0s",
+             "in reset: domain_clk %b, scan_enable %b (flops %b), scan_in %0s",
              domain_clk,
              scan_enable,
+             scan_enable_flops,
              scan_in === '0 ? "zero" : "not zero"
              ));
       end
@@ -150,8 +170,13 @@ module lnl_tb_monitor #(
              domain_clk
              ));
       end
-      if (scan_enable !== 1'b0) begin
-        fail($sformatf("cycle %0d outside a session: scan_enable is high", cycle));
+      if (scan_enable !== 1'b0 || scan_enable_flops !== 1'b0) begin
+        fail($sformatf(
+             "cycle %0d outside a session: scan_enable %b, at the flops %b",
+             cycle,
+             scan_enable,
+             scan_enable_flops
+             ));
       end
     end
   end
@@ -159,7 +184,7 @@ module lnl_tb_monitor #(
   // A light case is checked by its pulse and cycle counts only
   function automatic void count_pulse();
     if (domain_clk == 0) return;
-    if (scan_enable) shift_pulses_seen++;
+    if (scan_enable_flops) shift_pulses_seen++;
     else capture_pulses_seen++;
   endfunction
 
@@ -167,10 +192,12 @@ module lnl_tb_monitor #(
   task automatic check_tail_cycle(int offset);
     logic [DOMAINS-1:0] expected;
     logic se;
+    logic port;
     expected = '0;
     if (tail_case.shift_mask.exists(offset)) expected |= tail_case.shift_mask[offset];
     if (tail_case.capture_mask.exists(offset)) expected |= tail_case.capture_mask[offset];
     se = tail_case.se_at(offset);
+    port = tail_case.se_at(offset + se_stages);
     check_count++;
     if (domain_clk !== expected) begin
       fail($sformatf(
@@ -182,19 +209,30 @@ module lnl_tb_monitor #(
            ));
     end
     check_count++;
-    if (scan_enable !== se) begin
+    if (scan_enable_flops !== se) begin
+      fail($sformatf(
+           "cycle S+%0d of the previous session (S+%0d of the next): scan enable at the flops %b, expected %b",
+           offset,
+           cycle - start_cycle,
+           scan_enable_flops,
+           se
+           ));
+    end
+    check_count++;
+    if (scan_enable !== port) begin
       fail($sformatf(
            "cycle S+%0d of the previous session (S+%0d of the next): scan_enable %b, expected %b",
            offset,
            cycle - start_cycle,
            scan_enable,
-           se
+           port
            ));
     end
   endtask
 
   task automatic check_session_cycle(int offset);
     logic [DOMAINS-1:0] expected;
+    logic flops;
     string kind;
     expected = '0;
     kind = "no pulse";
@@ -207,14 +245,42 @@ module lnl_tb_monitor #(
       kind = "capture";
     end
     if (active_case.se_value.exists(offset)) expected_se = active_case.se_value[offset];
+    if (active_case.se_value.exists(offset + se_stages)) begin
+      expected_port = active_case.se_value[offset+se_stages];
+    end
+    flops = expected_se;
+    // A start in the previous session's hold: its port values are still in the stages
+    if (tail_case != null && tail_start >= 0 && offset <= se_stages) begin
+      flops = tail_case.se_at(cycle - tail_start);
+    end
     check_count++;
     if (domain_clk !== expected) begin
       fail($sformatf(
            "cycle S+%0d: domain_clk %b, expected %b (%s)", offset, domain_clk, expected, kind));
     end
     check_count++;
-    if (scan_enable !== expected_se) begin
-      fail($sformatf("cycle S+%0d: scan_enable %b, expected %b", offset, scan_enable, expected_se));
+    if (scan_enable_flops !== flops) begin
+      fail($sformatf(
+           "cycle S+%0d: scan enable at the flops %b, expected %b", offset, scan_enable_flops, flops
+           ));
+    end
+    check_count++;
+    if (scan_enable !== expected_port) begin
+      fail($sformatf(
+           "cycle S+%0d: scan_enable %b, expected %b (Q = %0d)",
+           offset,
+           scan_enable,
+           expected_port,
+           se_stages
+           ));
+    end
+    check_count++;
+    if (domain_clk != 0 && scan_enable_flops === 1'b1 && kind != "shift") begin
+      fail($sformatf(
+           "cycle S+%0d: domain_clk %b while scan enable at the flops is high outside a shift",
+           offset,
+           domain_clk
+           ));
     end
     // A launch-on-shift pulse meets scan_enable already low, so count by the expected kind
     if (domain_clk != 0) begin

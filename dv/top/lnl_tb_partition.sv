@@ -6,9 +6,11 @@ module lnl_tb_partition #(
     parameter int unsigned X_SOURCES = 4
 ) (
     input  logic               clk,
+    input  logic               rst_n,
     input  logic [ CHAINS-1:0] scan_in,
     output logic [ CHAINS-1:0] scan_out,
     input  logic               scan_enable,
+    output logic               scan_enable_flops,
     input  logic [DOMAINS-1:0] domain_clk
 );
 
@@ -17,6 +19,8 @@ module lnl_tb_partition #(
   import lnl_tb_pkg::partition_length;
   import lnl_tb_pkg::fault_active;
   import lnl_tb_pkg::fault_chain;
+  import lnl_tb_pkg::se_stages;
+  import lnl_pkg::LNL_SE_PIPE_MAX;
 
   localparam int unsigned DOMAIN_CHAINS = CHAINS / DOMAINS;
 
@@ -28,6 +32,8 @@ module lnl_tb_partition #(
   longint unsigned capture_pulses[DOMAINS];
   logic [DOMAINS-1:0] handled = '0;
   realtime evaluated_at = -1.0;
+  logic rst;
+  logic [LNL_SE_PIPE_MAX:1] se_stage;
 
   initial begin
     string path;
@@ -38,6 +44,21 @@ module lnl_tb_partition #(
       capture_pulses[domain] = 0;
     end
   end
+
+  // Scan-enable stages on clk, reset with the core as the integration guide asks
+  lnl_reset_sync u_reset_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .rst  (rst)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) se_stage <= '0;
+    else se_stage <= {se_stage[LNL_SE_PIPE_MAX-1:1], scan_enable};
+  end
+
+  // The stage count follows the case, and changes only between sessions
+  assign scan_enable_flops = se_stages == 0 ? scan_enable : se_stage[se_stages];
 
   // Cloud values from the state before this edge, with fresh X-source values
   function automatic void evaluate_once();
@@ -60,7 +81,7 @@ module lnl_tb_partition #(
     for (int domain = 0; domain < DOMAINS; domain++) begin
       if (domain_clk[domain] && !handled[domain]) begin
         handled[domain] = 1'b1;
-        if (scan_enable) begin
+        if (scan_enable_flops) begin
           for (
               int chain = domain * DOMAIN_CHAINS; chain < (domain + 1) * DOMAIN_CHAINS; chain++
           ) begin

@@ -93,6 +93,8 @@ package lnl_tb_pkg;
     int done_from = -1;
     // Checked by its pulse and cycle counts only
     bit light = 0;
+    // Scan-enable stages, from the SE_TIMING write of config.txt
+    int pipe = 0;
 
     function new(string directory);
       this.directory = directory;
@@ -260,14 +262,23 @@ package lnl_tb_pkg;
       return value;
     endfunction
 
+    local function void read_pipe();
+      foreach (config_ops[n]) begin
+        if (config_ops[n].kind == OP_WRITE && config_ops[n].addr == lnl_pkg::LNL_REG_SE_TIMING) begin
+          pipe = int'(config_ops[n].data[lnl_pkg::LNL_SE_TIMING_PIPE_LSB+:lnl_pkg::LNL_SE_PIPE_W]);
+        end
+      end
+    endfunction
+
     function void read();
       read_ops("config.txt", config_ops);
+      read_pipe();
       read_ops("final.txt", final_ops);
       read_stream();
       read_events();
-      $display("case %s: %0d config ops, %0d stream words, %0d shifts, %0d loads, end %0d",
+      $display("case %s: %0d config ops, %0d stream words, %0d shifts, %0d loads, end %0d, Q %0d",
                directory, config_ops.size(), stream_word.size(), shift_mask.size(),
-               load_checks.size(), end_cycle);
+               load_checks.size(), end_cycle, pipe);
     endfunction
   endclass
 
@@ -293,6 +304,8 @@ package lnl_tb_pkg;
   int loads_checked = 0;
   int unsigned partition_count = CHAINS;
   int unsigned partition_length = ROWS;
+  // Scan-enable stages built into the partition, set before each session
+  int unsigned se_stages = 0;
 
   // Planted response fault: scan_out of one chain inverted at one unload shift,
   // or at every unload shift of the pattern when fault_shift is negative

@@ -22,7 +22,8 @@ def testbench_sources():
 
 def build_stub():
     """Testbench around the stand-in top, for bring-up of the models."""
-    sources = [str(ROOT / "rtl" / "lnl_pkg.sv"), str(HERE / "stub" / "lnl_top_tester.sv")]
+    sources = [str(ROOT / "rtl" / name) for name in ("lnl_pkg.sv", "lnl_reset_sync.sv")]
+    sources.append(str(HERE / "stub" / "lnl_top_tester.sv"))
     return sim.build("top_stub", "lnl_tb_top", sources + testbench_sources(),
                      extra=["--timescale", "1ns/1ps"])
 

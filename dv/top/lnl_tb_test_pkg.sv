@@ -113,6 +113,9 @@ package lnl_tb_test_pkg;
                           write_cycle);
       join_none
       tick = (write_cycle + 2) / 4;
+      if (next_case.pipe != the_case.pipe) begin
+        $fatal(1, "TEST FAILED: a restart in the hold needs the same Q in both cases");
+      end
 
       // The tester computes a tick's value at its phase-0 edge
       wait_cycle(write_cycle - 3);
@@ -146,7 +149,7 @@ package lnl_tb_test_pkg;
       jtag.run_timed_op('{kind: OP_WRITE, addr: 12'h009, data: timing, mask: 32'h0},
                         start_cycle + the_case.done_from);
       finish_session(the_case);
-      jtag.run_op('{kind: OP_READ, addr: 12'h009, data: timing, mask: 32'h0000_7F7F});
+      jtag.run_op('{kind: OP_READ, addr: 12'h009, data: timing, mask: 32'h0007_7F7F});
     endtask
 
     // Configure and arm, then run the case to its final register checks
@@ -157,6 +160,7 @@ package lnl_tb_test_pkg;
       sync_tick = -1;
       start_cycle = -1;
       free_running_checks = 1'b1;
+      se_stages = the_case.pipe;
       jtag.run_ops(the_case.config_ops);
 
       tick = (pins.cycle + 1) / 4 + SYNC_MARGIN_TICKS;

@@ -44,6 +44,7 @@ module lnl_tb_top;
 
   lnl_tb_bench u_bench (
       .clk(pins.clk),
+      .rst_n(pins.rst_n),
       .cycle(pins.cycle),
       .scan_in(pins.scan_in),
       .scan_out(scan_out),

@@ -187,6 +187,7 @@ package lnl_tb_infield_test_pkg;
       sm_checks = 1'b0;
       free_running_checks = 1'b1;
       irq_cleared_from = -1;
+      se_stages = the_case.pipe;
       apb.run_ops(the_case.config_ops);
       apb.write_reg(REG_IRQ_STATUS, 32'h1F, result);
       apb.write_reg(REG_IRQ_ENABLE, 32'(the_case.irq_enable), result);
@@ -287,6 +288,9 @@ package lnl_tb_infield_test_pkg;
     task restart_after_done(string kind);
       apb_result_t result;
       int pulse;
+      if (second.pipe != first.pipe) begin
+        $fatal(1, "TEST FAILED: a restart in the hold needs the same Q in both cases");
+      end
       start_session(first);
       pulse = start_cycle + first.done_cycle + (kind == "apb" ? 1 : 0);
       if (kind == "apb") begin

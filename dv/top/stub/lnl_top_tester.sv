@@ -166,6 +166,7 @@ module lnl_top_tester (
   int free_from;
   int setup;
   int hold;
+  int pipe;
   int length;
   logic [255:0] mask;
   logic [255:0] sampled;
@@ -212,6 +213,7 @@ module lnl_top_tester (
         rel <= 0;
         setup  = int'(regs[9][6:0]);
         hold   = int'(regs[9][14:8]);
+        pipe   = int'(regs[9][18:16]);
         length = int'(regs[8'h91][26:16]);
         for (int n = 0; n < 8; n++) mask[32*n+:32] <= regs[8'h18+n];
         load_end <= 4 * length + 3;
@@ -226,9 +228,10 @@ module lnl_top_tester (
         rel <= rel + 1;
         gate_enable <= rel + 1 + 1 >= free_from ? 4'hF : pulses_at(rel + 2);
         if (rel + 1 == 1) scan_enable <= 1'b1;
-        if (rel + 1 == load_end + hold) scan_enable <= 1'b0;
-        if (rel + 1 == capture_first + 3 + hold) scan_enable <= 1'b1;
-        if (rel + 1 == unload_last + hold) scan_enable <= 1'b0;
+        // Edges go out Q cycles ahead of the flops, except the start rise
+        if (rel + 1 == load_end + hold - pipe) scan_enable <= 1'b0;
+        if (rel + 1 == capture_first + 3 + hold - pipe) scan_enable <= 1'b1;
+        if (rel + 1 == unload_last + hold - pipe) scan_enable <= 1'b0;
         if (phase == 2'd0) scan_in <= rel + 2 <= load_end ? {16{last_word}} : '0;
         unload_pending <= 1'b0;
         if (pulses_at(rel + 1) == 4'hF && rel + 1 >= unload_first) begin

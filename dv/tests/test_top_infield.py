@@ -12,9 +12,11 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
 
 from dv import sim  # noqa: E402
+from dv.top import lnl_tb_cases  # noqa: E402
 from dv.top_infield import lnl_tb_infield_cases, lnl_tb_infield_run  # noqa: E402
 from lnl_model import cases as cases_tool  # noqa: E402
 from lnl_model import infield  # noqa: E402
+from lnl_model import profile  # noqa: E402
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield.json").read_text())
 READER_CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield_reader.json").read_text())
@@ -462,3 +464,97 @@ def test_infield_restart_in_scan_enable_hold(design, cases, scenario):
 
 def test_infield_hold_write_after_done(design, cases):
     run(design, RESTART_CASE, scenario="hold_write")
+
+
+
+# Pipelined scan enable. Each case is written by the model for its own Q, and
+# the partition builds the Q stages that the case writes into SE_TIMING.
+PIPE = json.loads((ROOT / "dv" / "tests" / "cases" / "top_se_pipe.json").read_text())["infield"]
+LOS_CODES = (1, 3)
+
+
+def pipe_case(label, spec):
+    """Write a case once for every worker; return the model's outcome."""
+    return sim.shared(f"top_infield_case_{label}", lambda: generate(label, spec)[1])
+
+
+def launches(label):
+    captures = set(event_cycles(label, "capture"))
+    return [k for k in event_cycles(label, "shift") if k + 1 in captures]
+
+
+def flops_events(label):
+    lines = (CASE_DIR / label / "events.txt").read_text().splitlines()
+    return [(int(line.split()[1]), int(line.split()[2])) for line in lines if line.startswith("se ")]
+
+
+def lbist_capture_code(label):
+    for line in (CASE_DIR / label / "config.txt").read_text().splitlines():
+        fields = line.split()
+        if fields[0] == "write" and int(fields[1], 16) == profile.REG_LBIST:
+            return int(fields[2], 16) >> 24 & 0xF
+    raise AssertionError("the case writes no LBIST register")
+
+
+@pytest.mark.parametrize("pipe", [0, 1, 2, 4])
+@pytest.mark.parametrize("name", list(PIPE["sessions"]))
+def test_infield_pipe_session(design, name, pipe):
+    label = f"{name}_q{pipe}"
+    pipe_case(label, {**PIPE["sessions"][name], "pipe": pipe})
+    assert launches(label), "the case needs LOS patterns"
+    assert flops_events(label)[0] == (1 + pipe, 1)
+    run(design, label)
+
+
+# LBIST LOS at 256 chains never stalls at any Q, and only the first shift moves
+@pytest.mark.parametrize("pipe", [0, 1, 2, 3, 4])
+def test_infield_pipe_lbist_los(design, pipe):
+    label = f"infield_c256_l16_lbist_los_q{pipe}"
+    outcome = pipe_case(label, {**PIPE["lbist_los"], "pipe": pipe})
+    assert lbist_capture_code(label) in LOS_CODES
+    assert event_cycles(label, "shift")[0] == (7 if pipe <= 2 else 11)
+    if pipe:
+        reference = pipe_case("infield_c256_l16_lbist_los_q0", {**PIPE["lbist_los"], "pipe": 0})
+        assert outcome.cycles == reference.cycles + (4 if pipe >= 3 else 0)
+    run(design, label)
+
+
+STOPS = [(kind, pipe, offset) for kind in ("watchdog", "abort") for pipe in PIPE["stop_pipes"]
+         for offset in range(-pipe - 2, 2)]
+
+
+# A timeout or abort in every cycle from L - Q - 2 to L + 1 around a committed
+# launch, checked against the Errors section and then cycle by cycle
+@pytest.mark.parametrize("kind,pipe,offset", STOPS, ids=[f"{k}_q{p}_L{o:+d}" for k, p, o in STOPS])
+def test_infield_pipe_stop_near_launch(design, kind, pipe, offset):
+    base = f"infield_c64_l8_stop_base_q{pipe}"
+    pipe_case(base, {**PIPE["stop_base"], "pipe": pipe})
+    captures = set(event_cycles(base, "capture"))
+    shifts = event_cycles(base, "shift")
+    launch = next(k for k in launches(base) if k + 2 in captures and k - 4 in shifts)
+    error = launch + offset
+    label = f"infield_c64_l8_stop_q{pipe}_{kind}_L{offset:+d}"
+    outcome = pipe_case(label, {**PIPE["stop_base"], "pipe": pipe, kind: error})
+    assert outcome.error_code == (5 if kind == "watchdog" else 6) and outcome.error_cycle == error
+    fall, free = lnl_tb_cases.expected_stop(launch, pipe, PIPE["stop_base"]["hold"], error, shifts + sorted(captures))
+    se = flops_events(label)
+    assert se[-1] == (fall, 0) and all(c < fall for c, _ in se[:-1]), (se[-3:], fall)
+    assert event_cycles(label, "free") == [free], (event_cycles(label, "free"), free)
+    run(design, label)
+
+
+# A core reset falling in cycle L - Q, just after the LOS commit, while the
+# stages still hold a 1
+def test_infield_pipe_reset_after_commit(design):
+    label = "infield_c130_l24_pipe_q4"
+    pipe_case(label, {**PIPE["sessions"]["infield_c130_l24_pipe"], "pipe": 4})
+    run(design, label, scenario="reset_capture", event_offset=launches(label)[1] - 4)
+
+
+# Q changed between sessions, 4 then 0 then 2
+def test_infield_pipe_changed_between_sessions(design):
+    name = "infield_c130_l24_pipe"
+    labels = [f"{name}_q{pipe}" for pipe in (4, 0, 2)]
+    for label, pipe in zip(labels, (4, 0, 2)):
+        pipe_case(label, {**PIPE["sessions"][name], "pipe": pipe})
+    run(design, labels[0], scenario="three_sessions", second=CASE_DIR / labels[1], third=CASE_DIR / labels[2])

@@ -17,14 +17,14 @@ sys.path.insert(0, str(ROOT))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from dv import sim  # noqa: E402
-from dv.top import lnl_tb_run  # noqa: E402
+from dv.top import lnl_tb_cases, lnl_tb_run  # noqa: E402
 from lnl_model.cases import place_of_stop, stop_near_unload  # noqa: E402
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_sessions.json").read_text())
 CASE_DIR = sim.BUILD_ROOT / "top" / "cases"
 FULL = os.environ.get("LNL_TOP_FULL") == "1"
 DESCRIPTORS = [0x001C801E, 0x001C801F, 0x0043622A, 0x001C9C37]
-VALUE_FLAGS = ("lbist", "setup", "hold", "fail_every", "dense_fail", "error", "probe", "watchdog",
+VALUE_FLAGS = ("lbist", "setup", "hold", "pipe", "fail_every", "dense_fail", "error", "probe", "watchdog",
                "abort_cycle", "watchdog_at_error", "error_pattern", "flip_words")
 SWITCHES = ("swap", "compare", "fail_last", "end_groups", "split_swap", "probe_patterns")
 
@@ -331,3 +331,155 @@ def test_top_restart_in_scan_enable_hold(design, cases):
 
 def test_top_hold_write_after_done(design, cases):
     lnl_tb_run.run_case(design, cases[RESTART_CASE], scenario="hold_write_after_done")
+
+
+# Pipelined scan enable. Every case is written by the model for its own Q, and
+# the partition builds the Q stages that the case writes into SE_TIMING.
+PIPE = json.loads((ROOT / "dv" / "tests" / "cases" / "top_se_pipe.json").read_text())
+LOS_CODES = (1, 3)
+REG_LBIST = 0x008
+
+
+def session_spec(name, pipe):
+    spec = {key: value for key, value in PIPE["sessions"][name].items() if key != "pipes"}
+    return {**spec, "pipe": pipe}
+
+
+def pipe_case(label, spec):
+    return sim.shared(f"top_case_{label}", lambda: write_case(spec, CASE_DIR / label))
+
+
+def status_of(case_dir):
+    return json.loads((case_dir / "status.json").read_text())
+
+
+def scan_enable_events(case_dir):
+    lines = (case_dir / "events.txt").read_text().splitlines()
+    return [(int(line.split()[1]), int(line.split()[2])) for line in lines if line.startswith("se ")]
+
+
+def launches(case_dir):
+    """LOS launches: load shifts followed by a capture pulse in the next cycle."""
+    captures = set(event_cycles(case_dir, "capture"))
+    return [k for k in event_cycles(case_dir, "shift") if k + 1 in captures]
+
+
+def loc_captures(case_dir):
+    shifts = set(event_cycles(case_dir, "shift"))
+    captures = event_cycles(case_dir, "capture")
+    return [c for c in captures if c - 1 not in shifts and c - 1 not in captures]
+
+
+SESSIONS = [(name, pipe) for name, spec in PIPE["sessions"].items() for pipe in spec["pipes"]]
+
+
+@pytest.mark.parametrize("name,pipe", SESSIONS, ids=[f"{n}_q{p}" for n, p in SESSIONS])
+def test_top_pipe_session(design, name, pipe):
+    case = pipe_case(f"{name}_q{pipe}", session_spec(name, pipe))
+    status = status_of(case)
+    assert status["pipe"] == pipe
+    assert launches(case) and loc_captures(case), "the case needs LOC and LOS patterns"
+    # the start rise reaches the flops Q cycles after S + 1
+    assert scan_enable_events(case)[0] == (1 + pipe, 1)
+    lnl_tb_run.run_case(design, case)
+
+
+def lbist_los_case(pipe):
+    spec = PIPE["lbist_los_full"] if FULL else PIPE["lbist_los"]
+    return pipe_case(f"top_c256_lbist_los_q{pipe}{'_full' if FULL else ''}", {**spec, "pipe": pipe})
+
+
+def lbist_capture_code(case_dir):
+    for line in (case_dir / "config.txt").read_text().splitlines():
+        fields = line.split()
+        if fields[0] == "write" and int(fields[1], 16) == REG_LBIST:
+            return int(fields[2], 16) >> 24 & 0xF
+    raise AssertionError("the case writes no LBIST register")
+
+
+# LBIST never stalls at any Q. With U = 4 the first shift is in S + 7 for Q up
+# to 2 and in S + 11 for Q of 3 and 4, and nothing else moves. At Q = 2 the
+# first pattern's last slice is just in time (one cluster missing at C), and at
+# Q = 4 the assembler runs a slice ahead.
+@pytest.mark.parametrize("pipe", PIPE["lbist_pipes"])
+def test_top_pipe_lbist_los(design, pipe):
+    case = lbist_los_case(pipe)
+    status = status_of(case)
+    assert lbist_capture_code(case) in LOS_CODES
+    lbist = (PIPE["lbist_los_full"] if FULL else PIPE["lbist_los"])["lbist"]
+    lbist_launches = launches(case)[:lbist]
+    assert len(lbist_launches) == lbist
+    assert not [c for c in status["stall_decisions"] if c <= lbist_launches[-1]], status["stall_decisions"]
+    assert event_cycles(case, "shift")[0] == (7 if pipe <= 2 else 11)
+    if pipe:
+        reference = status_of(lbist_los_case(0))
+        assert status["cycles"] == reference["cycles"] + (4 if pipe >= 3 else 0)
+    lnl_tb_run.run_case(design, case, timeout=3600)
+
+
+def stop_base(pipe):
+    return pipe_case(f"top_c64_l8_stop_base_q{pipe}", {**PIPE["stop_base"], "pipe": pipe})
+
+
+def stop_launch(case_dir):
+    """The first LOS launch past the earliest timed access whose burst has a
+    second pulse in L + 2, with a load shift in L - 4."""
+    captures = set(event_cycles(case_dir, "capture"))
+    shifts = set(event_cycles(case_dir, "shift"))
+    return next(L for L in launches(case_dir)
+                if L - 8 > EARLIEST_TIMED_ACCESS and L + 2 in captures and L - 4 in shifts)
+
+
+STOPS = [(kind, pipe, offset) for kind, pipes in PIPE["stop_kinds"].items()
+         for pipe in (PIPE["stop_pipes"] if FULL else pipes) for offset in range(-pipe - 2, 2)]
+if not FULL:
+    STOPS += [("abort", pipe, offset) for pipe, offset in PIPE["ci_aborts"]]
+
+
+# A timeout or abort in every cycle from L - Q - 2 (scan_enable still high, so
+# nothing is committed) to L + 1 around a committed launch. The hold of 10 puts
+# the fall of L - Q - 2 after L. The test checks the fall at the flops and the
+# gates' return against the Errors section before the testbench compares every
+# cycle. The in-field build runs the whole sweep at every Q.
+@pytest.mark.parametrize("kind,pipe,offset", STOPS, ids=[f"{k}_q{p}_L{o:+d}" for k, p, o in STOPS])
+def test_top_pipe_stop_near_launch(design, kind, pipe, offset):
+    base = stop_base(pipe)
+    launch = stop_launch(base)
+    error = launch + offset
+    hold = PIPE["stop_base"]["hold"]
+    pulses = event_cycles(base, "shift") + event_cycles(base, "capture")
+    spec = {**PIPE["stop_base"], "pipe": pipe}
+    spec.update({"watchdog": error, "probe": 2} if kind == "timeout" else {"abort_cycle": error})
+    case = pipe_case(f"top_c64_l8_stop_q{pipe}_{kind}_L{offset:+d}", spec)
+    status = status_of(case)
+    assert status["error_code"] == (5 if kind == "timeout" else 6) and status["error_cycle"] == error
+    fall, free = lnl_tb_cases.expected_stop(launch, pipe, hold, error, pulses)
+    if offset == -pipe - 2:
+        assert fall > launch
+    se = scan_enable_events(case)
+    assert se[-1] == (fall, 0) and all(c < fall for c, _ in se[:-1]), (se[-3:], fall)
+    assert event_cycles(case, "free") == [free], (event_cycles(case, "free"), free)
+    assert max(event_cycles(case, "shift") + event_cycles(case, "capture")) <= error + 1
+    lnl_tb_run.run_case(design, case)
+
+
+# A core reset while the stages hold a 1: in a load shift run, and right after
+# the LOS commit, when scan_enable is already low and the flops are still high.
+# Scan enable at the flops must be low from the first edge in reset.
+@pytest.mark.parametrize("where", ["shift_run", "after_commit"])
+def test_top_pipe_core_reset_with_stages_high(design, where):
+    pipe = PIPE["reset_pipe"]
+    case = pipe_case(f"top_c193_l24_pipe_compare_q{pipe}", session_spec("top_c193_l24_pipe_compare", pipe))
+    if where == "shift_run":
+        shifts = event_cycles(case, "shift")
+        offset = shifts[len(shifts) // 3] - 1
+    else:
+        offset = launches(case)[len(launches(case)) // 2] - pipe - 1
+    lnl_tb_run.run_case(design, case, scenario="core_reset", event_offset=offset)
+
+
+# Q changes between sessions, 4 then 0 then 2, each session against its own case
+def test_top_pipe_changed_between_sessions(design):
+    name = "top_c64_l16_pipe"
+    dirs = [pipe_case(f"{name}_q{pipe}", session_spec(name, pipe)) for pipe in PIPE["pipe_sequence"]]
+    lnl_tb_run.run_case(design, dirs[0], scenario="three_sessions", next_case=dirs[1], third_case=dirs[2])

@@ -93,6 +93,20 @@ class TopCase:
         return path
 
 
+def expected_stop(launch, pipe, hold, error, pulses):
+    """Scan-enable fall at the flops (a) and the first cycle with domain_clk
+    following clk (m + 1) for a stop in cycle error near a committed LOS launch,
+    by the stop rules of the interface specification. pulses are the pulse
+    cycles of the same session without the stop."""
+    last = max(p for p in pulses if p <= error + 1)
+    if error <= launch - pipe - 2:
+        # nothing committed yet, and scan_enable still high in e + 1
+        fall = max(error + 2 + pipe, last + hold)
+    else:
+        fall = launch
+    return fall, max(fall, error + 2, last + hold) + 1
+
+
 def first_shift_from(earliest):
     """First phase-2 cycle (S + 3 mod 4) at or after a cycle counted from S."""
     return earliest + (7 - earliest % 4) % 4

@@ -80,6 +80,8 @@ package lnl_tb_pkg;
     logic [3:0] shift_mask[int];
     logic [3:0] capture_mask[int];
     logic se_value[int];
+    // The model's own port edges, given with Q above 0
+    logic se_port_value[int];
     out_check_t out_checks[int];
     load_check_t load_checks[int];
     logic [CHAINS-1:0] load_slices[int][$];
@@ -201,6 +203,10 @@ package lnl_tb_pkg;
             void'($sscanf(line, "%s %d %d", word, cycle, value));
             se_value[cycle] = value[0];
           end
+          "se_port": begin
+            void'($sscanf(line, "%s %d %d", word, cycle, value));
+            se_port_value[cycle] = value[0];
+          end
           "out": begin
             void'($sscanf(line, "%s %d %d %h %h", word, cycle, last, out_value, out_enable));
             out_checks[cycle] = '{value: out_value, enable: out_enable, last: last};
@@ -270,12 +276,42 @@ package lnl_tb_pkg;
       end
     endfunction
 
+    // The monitor expects the port at flops - Q, so the model's port edges must agree
+    local function void check_port_events();
+      int change;
+      logic value;
+      if (se_port_value.size() == 0) return;
+      if (se_port_value.first(change)) begin
+        do begin
+          if (se_at(change + pipe) !== se_port_value[change]) begin
+            $fatal(1, "TEST FAILED: %s: port edge %0d to %b is not a flops edge Q = %0d later",
+                   directory, change, se_port_value[change], pipe);
+          end
+        end while (se_port_value.next(
+            change
+        ));
+      end
+      if (se_value.first(change)) begin
+        do begin
+          value = 1'b0;
+          foreach (se_port_value[port]) if (port <= change - pipe) value = se_port_value[port];
+          if (value !== se_value[change]) begin
+            $fatal(1, "TEST FAILED: %s: flops edge %0d to %b has no port edge Q = %0d earlier",
+                   directory, change, se_value[change], pipe);
+          end
+        end while (se_value.next(
+            change
+        ));
+      end
+    endfunction
+
     function void read();
       read_ops("config.txt", config_ops);
       read_pipe();
       read_ops("final.txt", final_ops);
       read_stream();
       read_events();
+      check_port_events();
       $display("case %s: %0d config ops, %0d stream words, %0d shifts, %0d loads, end %0d, Q %0d",
                directory, config_ops.size(), stream_word.size(), shift_mask.size(),
                load_checks.size(), end_cycle, pipe);

@@ -39,11 +39,13 @@ def build_design():
 
 
 def run_case(binary, case_dir, scenario="normal", seed=3, event_offset=None, timeout=1800,
-             plusargs=(), next_case=None):
+             plusargs=(), next_case=None, third_case=None):
     args = [f"+case={case_dir}", f"+scenario={scenario}", f"+cloud_table={cloud_table()}",
             *plusargs]
     if next_case is not None:
         args.append(f"+next_case={next_case}")
+    if third_case is not None:
+        args.append(f"+third_case={third_case}")
     if event_offset is not None:
         args.append(f"+event_offset={event_offset}")
     return sim.run(binary, args, timeout=timeout, seed=seed)

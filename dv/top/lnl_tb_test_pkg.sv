@@ -17,6 +17,7 @@ package lnl_tb_test_pkg;
     lnl_tb_jtag jtag;
     lnl_tb_case the_case;
     lnl_tb_case next_case;
+    lnl_tb_case third_case;
 
     function new(virtual lnl_tb_if pins, lnl_tb_case the_case, lnl_tb_case next_case);
       this.pins = pins;
@@ -344,6 +345,13 @@ package lnl_tb_test_pkg;
           run_session(next_case, -1, "");
         end
         "tap_reset_in_request": run_session(the_case, event_offset, "request");
+        // Q may change between sessions, so each case brings its own stage count
+        "three_sessions": begin
+          if (third_case == null) $fatal(1, "TEST FAILED: three_sessions needs +third_case=DIR");
+          run_session(the_case, -1, "");
+          run_session(next_case, -1, "");
+          run_session(third_case, -1, "");
+        end
         "restart_after_done": restart_after_done();
         "hold_write_after_done": hold_write_after_done();
         "reset_access": begin

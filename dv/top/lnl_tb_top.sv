@@ -85,6 +85,7 @@ module lnl_tb_top;
   initial begin
     string case_dir;
     string next_dir;
+    string third_dir;
     string scenario;
     int event_offset;
     real lead;
@@ -109,6 +110,10 @@ module lnl_tb_top;
       next_case.read();
     end
     test = new(pins, the_case, next_case);
+    if ($value$plusargs("third_case=%s", third_dir)) begin
+      test.third_case = new(third_dir);
+      test.third_case.read();
+    end
     test.run(scenario, event_offset);
 
     $display("%0d checks, %0d errors, %0d register accesses", check_count, error_count,

@@ -19,7 +19,7 @@ DEFAULT_IRQ_ENABLE = 0x7
 
 # Options of the model's case tool, with its defaults
 SESSION_DEFAULTS = dict(chains=256, length=64, patterns=4, lbist=0, swap=False, fail_last=False, compare=False,
-                        setup=4, hold=4, capture="cloud", x_chains="", error=None, error_pattern=None,
+                        setup=4, hold=4, pipe=0, capture="cloud", x_chains="", error=None, error_pattern=None,
                         flip_expect=False, flip_words="", cubes=None, fail_every=4, dense_fail=0, raw_fail=0,
                         end_groups=False, split_swap=False, watchdog=0, abort_cycle=None, probe=0)
 

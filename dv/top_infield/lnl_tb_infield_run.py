@@ -26,10 +26,12 @@ def build_design():
 
 
 def run_case(binary, case_dir, scenario="session", seed=3, event_offset=None, second=None, timeout=1800,
-             plusargs=()):
+             plusargs=(), third=None):
     args = [f"+case={case_dir}", f"+scenario={scenario}", f"+cloud_table={cloud_table()}", *plusargs]
     if event_offset is not None:
         args.append(f"+event_offset={event_offset}")
     if second is not None:
         args.append(f"+second_case={second}")
+    if third is not None:
+        args.append(f"+third_case={third}")
     return sim.run(binary, args, timeout=timeout, seed=seed)

@@ -37,6 +37,7 @@ package lnl_tb_infield_test_pkg;
     lnl_tb_apb apb;
     lnl_tb_infield_case first;
     lnl_tb_infield_case second;
+    lnl_tb_infield_case third;
     int start_phase = -1;
     string start_override = "";
 
@@ -484,6 +485,12 @@ package lnl_tb_infield_test_pkg;
         "two_sessions": begin
           run_session(first);
           run_session(second);
+        end
+        "three_sessions": begin
+          if (third == null) $fatal(1, "TEST FAILED: three_sessions needs +third_case=DIR");
+          run_session(first);
+          run_session(second);
+          run_session(third);
         end
         "drain_refusal": drain_then_second_session();
         "restart_sm": restart_after_done("sm");

@@ -161,6 +161,7 @@ module lnl_tb_infield_top;
   initial begin
     string case_dir;
     string second_dir;
+    string third_dir;
     string scenario;
     int event_offset;
     lnl_tb_infield_case first;
@@ -178,6 +179,10 @@ module lnl_tb_infield_top;
       second = first;
     end
     test = new(pins, first, second);
+    if ($value$plusargs("third_case=%s", third_dir)) begin
+      test.third = new(third_dir);
+      test.third.read();
+    end
     test.run(scenario, event_offset);
     if (flop_output_checks) begin
       $display("%0d changes of the APB and AXI outputs checked", flop_output_changes);

@@ -247,6 +247,60 @@ The interface specification gives the rules under Errors.
        test_model_errors.py::test_decode_error_after_a_stream_error_is_ignored
      - ``make test``
 
+Pipelined scan enable at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench partition builds as many scan-enable stages on clk as the case
+writes into SE_TIMING.pipe (Q), reset from its own lnl_reset_sync on rst_n.
+The monitor checks scan enable at the flops against the model's events in
+every cycle of a session and scan_enable against the same events Q cycles
+later. It also fails any domain_clk pulse while scan enable at the flops is
+high outside a scheduled shift, and scan enable at the flops high at any clk
+edge that sees the core in reset. Every case is written by the model for its
+own Q.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement
+     - Shown by
+     - Target
+   * - Zero deviation at Q = 0, 1, 2 and 4 with LOC and LOS patterns
+       (schedule, scan enable at the flops and the port, pulses)
+     - test_top_sessions.py::test_top_pipe_session,
+       test_top_infield.py::test_infield_pipe_session
+     - ``make test``
+   * - LBIST LOS at 256 chains never stalls at any Q from 0 to 4, and only the
+       first shift moves (S + 7 up to Q = 2, S + 11 from Q = 3). Q = 2 with
+       U = 4 has the first pattern's last slice just in time
+     - test_top_sessions.py::test_top_pipe_lbist_los (16 cells in CI, 1,024
+       with LNL_TOP_FULL=1), test_top_infield.py::test_infield_pipe_lbist_los
+     - ``make test``
+   * - A timeout or abort in every cycle from L - Q - 2 to L + 1 around a
+       committed launch, against the stop table of the Errors section. With a
+       hold of 10, a stop in L - Q - 2 (nothing committed) moves the fall at
+       the flops past L
+     - test_top_infield.py::test_infield_pipe_stop_near_launch (both kinds,
+       every Q), test_top_sessions.py::test_top_pipe_stop_near_launch (every
+       cycle at Q = 4 for the timeout, L - 6 and L for the abort, every Q and
+       both kinds with LNL_TOP_FULL=1)
+     - ``make test``
+   * - A core reset while the stages hold a 1 (in a shift run, and in L - Q
+       after the commit) leaves scan enable at the flops low from the reset
+       edge, and domain_clk follows clk
+     - test_top_sessions.py::test_top_pipe_core_reset_with_stages_high,
+       test_top_infield.py::test_infield_pipe_reset_after_commit,
+       test_top_bringup.py::test_top_bringup_pipelined (stand-in top)
+     - ``make test``
+   * - Q changed between sessions (4, then 0, then 2)
+     - test_top_sessions.py::test_top_pipe_changed_between_sessions,
+       test_top_infield.py::test_infield_pipe_changed_between_sessions
+     - ``make test``
+   * - Stall overhead at Q = 4 within the 20% target, with the Q = 0 figure
+       beside it
+     - test_top_stall.py::test_stall_overhead
+     - ``make stall``
+
 Formal properties
 ~~~~~~~~~~~~~~~~~
 

@@ -519,24 +519,29 @@ def test_infield_pipe_lbist_los(design, pipe):
     run(design, label)
 
 
-STOPS = [(kind, pipe, offset) for kind in ("watchdog", "abort") for pipe in PIPE["stop_pipes"]
+STOP_HOLD = PIPE["stop_base"]["hold"]
+STOPS = [(kind, pipe, offset, STOP_HOLD) for kind in ("watchdog", "abort") for pipe in PIPE["stop_pipes"]
          for offset in range(-pipe - 2, 2)]
+STOPS += [(kind, pipe, -pipe - 2, PIPE["short_hold"]) for kind in ("watchdog", "abort") for pipe in PIPE["stop_pipes"]]
 
 
 # A timeout or abort in every cycle from L - Q - 2 to L + 1 around a committed
-# launch, checked against the Errors section and then cycle by cycle
-@pytest.mark.parametrize("kind,pipe,offset", STOPS, ids=[f"{k}_q{p}_L{o:+d}" for k, p, o in STOPS])
-def test_infield_pipe_stop_near_launch(design, kind, pipe, offset):
-    base = f"infield_c64_l8_stop_base_q{pipe}"
-    pipe_case(base, {**PIPE["stop_base"], "pipe": pipe})
+# launch, checked against the Errors section and then cycle by cycle. With the
+# hold of 10 the fall after a stop in L - Q - 2 comes from k + H, and with a
+# hold of 4 from e + 2 + Q.
+@pytest.mark.parametrize("kind,pipe,offset,hold", STOPS, ids=[f"{k}_q{p}_L{o:+d}_h{h}" for k, p, o, h in STOPS])
+def test_infield_pipe_stop_near_launch(design, kind, pipe, offset, hold):
+    spec = {**PIPE["stop_base"], "pipe": pipe, "hold": hold}
+    base = f"infield_c64_l8_stop_base_q{pipe}_h{hold}"
+    pipe_case(base, spec)
     captures = set(event_cycles(base, "capture"))
     shifts = event_cycles(base, "shift")
     launch = next(k for k in launches(base) if k + 2 in captures and k - 4 in shifts)
     error = launch + offset
-    label = f"infield_c64_l8_stop_q{pipe}_{kind}_L{offset:+d}"
-    outcome = pipe_case(label, {**PIPE["stop_base"], "pipe": pipe, kind: error})
+    label = f"infield_c64_l8_stop_q{pipe}_h{hold}_{kind}_L{offset:+d}"
+    outcome = pipe_case(label, {**spec, kind: error})
     assert outcome.error_code == (5 if kind == "watchdog" else 6) and outcome.error_cycle == error
-    fall, free = lnl_tb_cases.expected_stop(launch, pipe, PIPE["stop_base"]["hold"], error, shifts + sorted(captures))
+    fall, free = lnl_tb_cases.expected_stop(launch, pipe, hold, error, shifts + sorted(captures))
     se = flops_events(label)
     assert se[-1] == (fall, 0) and all(c < fall for c, _ in se[:-1]), (se[-3:], fall)
     assert event_cycles(label, "free") == [free], (event_cycles(label, "free"), free)

@@ -430,17 +430,19 @@ def stop_launch(case_dir):
                 if L - 8 > EARLIEST_TIMED_ACCESS and L + 2 in captures and L - 4 in shifts)
 
 
-STOPS = [(kind, pipe, offset) for kind, pipes in PIPE["stop_kinds"].items()
-         for pipe in (PIPE["stop_pipes"] if FULL else pipes) for offset in range(-pipe - 2, 2)]
-if not FULL:
-    STOPS += [("abort", pipe, offset) for pipe, offset in PIPE["ci_aborts"]]
+if FULL:
+    STOPS = [(kind, pipe, offset) for kind in ("timeout", "abort") for pipe in PIPE["stop_pipes"]
+             for offset in range(-pipe - 2, 2)]
+else:
+    STOPS = [tuple(stop) for stop in PIPE["ci_stops"]]
 
 
-# A timeout or abort in every cycle from L - Q - 2 (scan_enable still high, so
-# nothing is committed) to L + 1 around a committed launch. The hold of 10 puts
-# the fall of L - Q - 2 after L. The test checks the fall at the flops and the
-# gates' return against the Errors section before the testbench compares every
-# cycle. The in-field build runs the whole sweep at every Q.
+# A timeout or abort from L - Q - 2 (scan_enable still high, so nothing is
+# committed) to L + 1 around a committed launch. The hold of 10 puts the fall
+# of L - Q - 2 after L. The test checks the fall at the flops and the gates'
+# return against the Errors section before the testbench compares every cycle.
+# CI runs a few cycles at Q = 4 here, and the in-field build runs every cycle
+# at every Q. LNL_TOP_FULL=1 runs every cycle at every Q here too.
 @pytest.mark.parametrize("kind,pipe,offset", STOPS, ids=[f"{k}_q{p}_L{o:+d}" for k, p, o in STOPS])
 def test_top_pipe_stop_near_launch(design, kind, pipe, offset):
     base = stop_base(pipe)

@@ -25,12 +25,20 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_queues.sv" -match "*'rec_full
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_queues.sv" -match "*'expect_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_decode_queues.sv" -match "*'expect_write_ptr'*"
 
+// The AXI reader and the failure log have no use for the entry behind their
+// FIFOs' heads
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lnl_axi_reader.sv" -match "*'next'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lnl_fail_log.sv" -match "*'next'*"
+
+// The launch forecast reads only the kind and count of the entry behind the
+// command FIFO's head
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_cmd_if.sv" -match "*'next_cmd'*"
+
 // The LFSR state output of the PRPG is observed only by its checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_slice_assembler.sv" -match "*'prpg_state'*"
 
 // Register layouts carry reserved bits, which writes ignore
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_regfile.sv" -match "*'new_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_regfile.sv" -match "*'se_timing_reset'*"
 
 // Taken and dropped ticks are probed by the testbench, not used in the build
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'tick_*'*"

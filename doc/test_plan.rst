@@ -285,6 +285,18 @@ own Q.
        cycle at Q = 4 for the timeout, L - 6 and L for the abort, every Q and
        both kinds with LNL_TOP_FULL=1)
      - ``make test``
+   * - Stream-phase LOS with the launch slice ready in L - Q - 2, L - Q - 1,
+       L - Q and L - Q + 1 for Q from 1 to 4: launches in L, L, L and L + 4
+       (L, L, L + 4 and L + 4 at Q = 1), the late ones as stall ticks
+     - test_top_sessions.py::test_top_pipe_launch_corner (the model's named
+       corners, test_model_pipe.py::test_named_corner_is_reached keeps each
+       on its row; CI runs the cases holding L - Q or L - Q + 1)
+     - ``make test``
+   * - A stop from C to C + 3 of a launch that is not committed: the flops
+       fall at max(e + 2 + Q, k + H)
+     - test_top_sessions.py::test_top_pipe_stop_while_launch_not_committed
+       (C and C + 3 in CI, every cycle with LNL_TOP_FULL=1)
+     - ``make test``
    * - A core reset while the stages hold a 1 (in a shift run, and in L - Q
        after the commit) leaves scan enable at the flops low from the reset
        edge, and domain_clk follows clk

@@ -485,3 +485,74 @@ def test_top_pipe_changed_between_sessions(design):
     name = "top_c64_l16_pipe"
     dirs = [pipe_case(f"{name}_q{pipe}", session_spec(name, pipe)) for pipe in PIPE["pipe_sequence"]]
     lnl_tb_run.run_case(design, dirs[0], scenario="three_sessions", next_case=dirs[1], third_case=dirs[2])
+
+
+# The model's named launch corners of the stream phase: the launch slice ready
+# in L - Q - 2, L - Q - 1, L - Q or L - Q + 1 for each Q from 1 to 4. Several
+# names share one case. CI runs the cases that hold an L - Q or L - Q + 1
+# corner, where the launch waits a tick or not depending on Q.
+CORNERS = json.loads((ROOT / "dv" / "tests" / "cases" / "launch_corners.json").read_text())
+
+
+def corner_groups():
+    groups = {}
+    for name, corner in CORNERS.items():
+        groups.setdefault(tuple(corner["args"]), []).append(name)
+    return [names for names in groups.values() if FULL or any(CORNERS[n]["row"] >= 0 for n in names)]
+
+
+def corner_case(name):
+    out = CASE_DIR / name
+
+    def make():
+        res = subprocess.run([sys.executable, "-m", "lnl_model.cases", "named", name, "--out", str(out)],
+                             cwd=ROOT / "dv" / "model", capture_output=True, text=True)
+        assert res.returncode == 0, res.stdout + res.stderr
+        return out
+    return sim.shared(f"top_case_{name}", make)
+
+
+@pytest.mark.parametrize("names", corner_groups(), ids=lambda names: "+".join(names))
+def test_top_pipe_launch_corner(design, names):
+    case = corner_case(names[0])
+    status = status_of(case)
+    assert status["pipe"] == CORNERS[names[0]]["pipe"] and not status["error_code"]
+    if any(CORNERS[n]["row"] == 1 for n in names):
+        assert status["stall_ticks"] > 0, "an uncommitted launch is a stall tick"
+    lnl_tb_run.run_case(design, case)
+
+
+# A timeout in each cycle from C to C + 3 of a launch that is not committed
+# (the corner with its last slice ready in L - Q + 1 at Q = 4). scan_enable is
+# still high in e + 1, so the flops fall at max(e + 2 + Q, k + H).
+UNCOMMITTED = "los_pipe4_ready_two_after_c"
+UNCOMMITTED_OFFSETS = [0, 1, 2, 3] if FULL else [0, 3]
+
+
+@pytest.mark.parametrize("offset", UNCOMMITTED_OFFSETS, ids=lambda offset: f"C{offset:+d}")
+def test_top_pipe_stop_while_launch_not_committed(design, offset):
+    from lnl_model import launches
+    corner = CORNERS[UNCOMMITTED]
+    forecast = launches.find_forecast(launches.case_result(corner["args"]), corner)
+    assert forecast is not None and not forecast.committed
+    clean = corner_case(UNCOMMITTED)
+    pulses = event_cycles(clean, "shift") + event_cycles(clean, "capture")
+    error = forecast.commit_cycle + offset
+    label = f"{UNCOMMITTED}_timeout_C{offset:+d}"
+    out = CASE_DIR / label
+
+    def make():
+        args = [sys.executable, "-m", "lnl_model.cases", *corner["args"], "--capture", "cloud",
+                "--watchdog", str(error), "--probe", "2", "--out", str(out)]
+        res = subprocess.run(args, cwd=ROOT / "dv" / "model", capture_output=True, text=True)
+        assert res.returncode == 0, res.stdout + res.stderr
+        return out
+    case = sim.shared(f"top_case_{label}", make)
+    status = status_of(case)
+    assert status["error_code"] == 5 and status["error_cycle"] == error
+    pipe, hold = corner["pipe"], 4
+    last = max(p for p in pulses if p <= error + 1)
+    fall = max(error + 2 + pipe, last + hold)
+    assert scan_enable_events(case)[-1] == (fall, 0)
+    assert event_cycles(case, "free") == [max(fall, error + 2, last + hold) + 1]
+    lnl_tb_run.run_case(design, case)

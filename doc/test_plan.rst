@@ -304,6 +304,11 @@ own Q.
        test_top_infield.py::test_infield_pipe_reset_after_commit,
        test_top_bringup.py::test_top_bringup_pipelined (stand-in top)
      - ``make test``
+   * - A start in the previous session's scan-enable hold at Q = 4, with the
+       old session's values still in the stages in S + 1 to S + Q
+     - test_top_sessions.py::test_top_pipe_restart_in_scan_enable_hold,
+       test_top_infield.py::test_infield_pipe_restart_in_scan_enable_hold
+     - ``make test``
    * - Q changed between sessions (4, then 0, then 2)
      - test_top_sessions.py::test_top_pipe_changed_between_sessions,
        test_top_infield.py::test_infield_pipe_changed_between_sessions

@@ -563,3 +563,10 @@ def test_infield_pipe_changed_between_sessions(design):
     for label, pipe in zip(labels, (4, 0, 2)):
         pipe_case(label, {**PIPE["sessions"][name], "pipe": pipe})
     run(design, labels[0], scenario="three_sessions", second=CASE_DIR / labels[1], third=CASE_DIR / labels[2])
+
+
+# A start in the previous session's hold at Q = 4, by sm_start
+def test_infield_pipe_restart_in_scan_enable_hold(design):
+    label = f"{RESTART_CASE}_q4"
+    pipe_case(label, {**CASES[RESTART_CASE], "pipe": 4})
+    run(design, label, scenario="restart_sm")

@@ -556,3 +556,14 @@ def test_top_pipe_stop_while_launch_not_committed(design, offset):
     assert scan_enable_events(case)[-1] == (fall, 0)
     assert event_cycles(case, "free") == [max(fall, error + 2, last + hold) + 1]
     lnl_tb_run.run_case(design, case)
+
+
+# A start in the previous session's hold at Q = 4. The stages still carry the
+# old session's scan_enable in S + 1 to S + Q, and the new session's rules hold
+# from S + 1 on.
+def test_top_pipe_restart_in_scan_enable_hold(design):
+    pipe = PIPE["reset_pipe"]
+    case = pipe_case(f"{RESTART_CASE}_q{pipe}", {**CASES[RESTART_CASE], "pipe": pipe})
+    status = status_of(case)
+    assert status["gates_open"] - 1 > status["cycles"] + 1 + 9
+    lnl_tb_run.run_case(design, case, scenario="restart_after_done")

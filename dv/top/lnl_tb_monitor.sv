@@ -219,6 +219,14 @@ module lnl_tb_monitor #(
            ));
     end
     check_count++;
+    if (domain_clk != 0 && scan_enable_flops === 1'b1 && !tail_case.shift_mask.exists(offset)) begin
+      fail($sformatf(
+           "cycle S+%0d of the previous session: domain_clk %b while scan enable at the flops is high outside a shift",
+           offset,
+           domain_clk
+           ));
+    end
+    check_count++;
     if (scan_enable !== port) begin
       fail($sformatf(
            "cycle S+%0d of the previous session (S+%0d of the next): scan_enable %b, expected %b",

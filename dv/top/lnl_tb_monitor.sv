@@ -125,8 +125,8 @@ module lnl_tb_monitor #(
     if (edge_in_reset) begin
       check_count++;
       if (scan_enable_flops !== 1'b0) begin
-        fail($sformatf("cycle %0d in reset: scan enable at the flops is %b", cycle,
-                       scan_enable_flops));
+        fail($sformatf(
+             "cycle %0d in reset: scan enable at the flops is %b", cycle, scan_enable_flops));
       end
     end
   end
@@ -196,7 +196,7 @@ module lnl_tb_monitor #(
     expected = '0;
     if (tail_case.shift_mask.exists(offset)) expected |= tail_case.shift_mask[offset];
     if (tail_case.capture_mask.exists(offset)) expected |= tail_case.capture_mask[offset];
-    se = tail_case.se_at(offset);
+    se   = tail_case.se_at(offset);
     port = tail_case.se_at(offset + se_stages);
     check_count++;
     if (domain_clk !== expected) begin

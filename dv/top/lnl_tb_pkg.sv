@@ -278,7 +278,7 @@ package lnl_tb_pkg;
 
     // The monitor expects the port at flops - Q, so the model's port edges must agree
     local function void check_port_events();
-      int change;
+      int   change;
       logic value;
       if (se_port_value.size() == 0) return;
       if (se_port_value.first(change)) begin

@@ -45,7 +45,7 @@ module lnl_tb_partition #(
     end
   end
 
-  // Scan-enable stages on clk, reset with the core as the integration guide asks
+  // Scan-enable stages on clk, reset with the core
   lnl_reset_sync u_reset_sync (
       .clk  (clk),
       .rst_n(rst_n),

@@ -20,7 +20,7 @@ module lnl_tb_partition #(
   import lnl_tb_pkg::fault_active;
   import lnl_tb_pkg::fault_chain;
   import lnl_tb_pkg::se_stages;
-  import lnl_pkg::LNL_SE_PIPE_MAX;
+  import lnl_tb_pkg::SE_PIPE_MAX;
 
   localparam int unsigned DOMAIN_CHAINS = CHAINS / DOMAINS;
 
@@ -33,7 +33,7 @@ module lnl_tb_partition #(
   logic [DOMAINS-1:0] handled = '0;
   realtime evaluated_at = -1.0;
   logic rst;
-  logic [LNL_SE_PIPE_MAX:1] se_stage;
+  logic [SE_PIPE_MAX:1] se_stage;
 
   initial begin
     string path;
@@ -54,7 +54,7 @@ module lnl_tb_partition #(
 
   always_ff @(posedge clk) begin
     if (rst) se_stage <= '0;
-    else se_stage <= {se_stage[LNL_SE_PIPE_MAX-1:1], scan_enable};
+    else se_stage <= {se_stage[SE_PIPE_MAX-1:1], scan_enable};
   end
 
   // The stage count follows the case, and changes only between sessions

@@ -9,6 +9,10 @@ package lnl_tb_pkg;
   localparam logic [15:0] SYNC_WORD = 16'hB38F;
   localparam realtime CLK_PERIOD = 3ns;
   localparam realtime TCK_PERIOD = 10ns;
+  localparam int unsigned SE_PIPE_MAX = 4;
+  localparam logic [11:0] REG_SE_TIMING = 12'h009;
+  localparam int unsigned SE_TIMING_PIPE_LSB = 16;
+  localparam int unsigned SE_TIMING_PIPE_W = 3;
 
   // Register-request crossing: a request is handed over at the rising tck
   // edge that leaves Update-DR, and the core performs it in cycle u + 2, edge u
@@ -270,8 +274,8 @@ package lnl_tb_pkg;
 
     local function void read_pipe();
       foreach (config_ops[n]) begin
-        if (config_ops[n].kind == OP_WRITE && config_ops[n].addr == lnl_pkg::LNL_REG_SE_TIMING) begin
-          pipe = int'(config_ops[n].data[lnl_pkg::LNL_SE_TIMING_PIPE_LSB+:lnl_pkg::LNL_SE_PIPE_W]);
+        if (config_ops[n].kind == OP_WRITE && config_ops[n].addr == REG_SE_TIMING) begin
+          pipe = int'(config_ops[n].data[SE_TIMING_PIPE_LSB+:SE_TIMING_PIPE_W]);
         end
       end
     endfunction

@@ -16,14 +16,15 @@ def cloud_table():
     return ROOT / "build" / "cloud" / "cloud_gates.txt"
 
 
-def testbench_sources():
-    return sim.file_list("dv/top/lnl_tb.f")
+def testbench_sources(design=()):
+    """The testbench list without the design's own files, which the partition's
+    reset synchronizer shares with an RTL build. A netlist build keeps it."""
+    return [path for path in sim.file_list("dv/top/lnl_tb.f") if path not in design]
 
 
 def build_stub():
     """Testbench around the stand-in top, for bring-up of the models."""
-    sources = [str(ROOT / "rtl" / name) for name in ("lnl_pkg.sv", "lnl_reset_sync.sv")]
-    sources.append(str(HERE / "stub" / "lnl_top_tester.sv"))
+    sources = [str(ROOT / "rtl" / "lnl_pkg.sv"), str(HERE / "stub" / "lnl_top_tester.sv")]
     return sim.build("top_stub", "lnl_tb_top", sources + testbench_sources(),
                      extra=["--timescale", "1ns/1ps"])
 
@@ -34,7 +35,7 @@ def build_design():
     checkers = ROOT / "rtl" / "chk" / "lnl_chk.f"
     if checkers.exists():
         sources += sim.file_list("rtl/chk/lnl_chk.f")
-    return sim.build("top_tester", "lnl_tb_top", sources + testbench_sources(),
+    return sim.build("top_tester", "lnl_tb_top", sources + testbench_sources(sources),
                      extra=["--timescale", "1ns/1ps"])
 
 

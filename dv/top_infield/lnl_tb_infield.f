@@ -1,3 +1,4 @@
+rtl/lnl_reset_sync.sv
 dv/cloud/lnl_tb_cloud_pkg.sv
 dv/top/lnl_tb_pkg.sv
 dv/top_infield/lnl_tb_infield_if.sv

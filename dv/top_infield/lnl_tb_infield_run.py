@@ -21,7 +21,9 @@ def build_design():
     sources = sim.file_list(DESIGN_LIST)
     if (ROOT / CHECKER_LIST).exists():
         sources += sim.file_list(CHECKER_LIST)
-    return sim.build("top_infield", "lnl_tb_infield_top", sources + sim.file_list("dv/top_infield/lnl_tb_infield.f"),
+    # the partition's reset synchronizer is in both lists
+    testbench = [path for path in sim.file_list("dv/top_infield/lnl_tb_infield.f") if path not in sources]
+    return sim.build("top_infield", "lnl_tb_infield_top", sources + testbench,
                      extra=["--timescale", "1ns/1ps"])
 
 

@@ -292,6 +292,9 @@ own Q.
        corners, test_model_pipe.py::test_named_corner_is_reached keeps each
        on its row; CI runs the cases holding L - Q or L - Q + 1)
      - ``make test``
+   * - Framing, bus and underrun errors at Q = 4, in-field
+     - test_top_infield.py::test_infield_pipe_error
+     - ``make test``
    * - A stop from C to C + 3 of a launch that is not committed: the flops
        fall at max(e + 2 + Q, k + H)
      - test_top_sessions.py::test_top_pipe_stop_while_launch_not_committed

@@ -570,3 +570,16 @@ def test_infield_pipe_restart_in_scan_enable_hold(design):
     label = f"{RESTART_CASE}_q4"
     pipe_case(label, {**CASES[RESTART_CASE], "pipe": 4})
     run(design, label, scenario="restart_sm")
+
+
+# Decode and stream errors at Q = 4, wherever their cases put them
+@pytest.mark.parametrize("name,code", [
+    ("infield_c130_l24_framing", 1),
+    ("infield_c130_l24_slverr", 3),
+    ("infield_c130_l24_underrun_point", 4),
+])
+def test_infield_pipe_error(design, name, code):
+    label = f"{name}_q4"
+    outcome = pipe_case(label, {**CASES[name], "pipe": 4})
+    assert outcome.error_code == code
+    run(design, label)

@@ -9,6 +9,10 @@ package lnl_tb_pkg;
   localparam logic [15:0] SYNC_WORD = 16'hB38F;
   localparam realtime CLK_PERIOD = 3ns;
   localparam realtime TCK_PERIOD = 10ns;
+  localparam int unsigned SE_PIPE_MAX = 4;
+  localparam logic [11:0] REG_SE_TIMING = 12'h009;
+  localparam int unsigned SE_TIMING_PIPE_LSB = 16;
+  localparam int unsigned SE_TIMING_PIPE_W = 3;
 
   // Register-request crossing: a request is handed over at the rising tck
   // edge that leaves Update-DR, and the core performs it in cycle u + 2, edge u
@@ -80,6 +84,8 @@ package lnl_tb_pkg;
     logic [3:0] shift_mask[int];
     logic [3:0] capture_mask[int];
     logic se_value[int];
+    // The model's own port edges, given with Q above 0
+    logic se_port_value[int];
     out_check_t out_checks[int];
     load_check_t load_checks[int];
     logic [CHAINS-1:0] load_slices[int][$];
@@ -93,6 +99,8 @@ package lnl_tb_pkg;
     int done_from = -1;
     // Checked by its pulse and cycle counts only
     bit light = 0;
+    // Scan-enable stages, from the SE_TIMING write of config.txt
+    int pipe = 0;
 
     function new(string directory);
       this.directory = directory;
@@ -199,6 +207,10 @@ package lnl_tb_pkg;
             void'($sscanf(line, "%s %d %d", word, cycle, value));
             se_value[cycle] = value[0];
           end
+          "se_port": begin
+            void'($sscanf(line, "%s %d %d", word, cycle, value));
+            se_port_value[cycle] = value[0];
+          end
           "out": begin
             void'($sscanf(line, "%s %d %d %h %h", word, cycle, last, out_value, out_enable));
             out_checks[cycle] = '{value: out_value, enable: out_enable, last: last};
@@ -260,14 +272,53 @@ package lnl_tb_pkg;
       return value;
     endfunction
 
+    local function void read_pipe();
+      foreach (config_ops[n]) begin
+        if (config_ops[n].kind == OP_WRITE && config_ops[n].addr == REG_SE_TIMING) begin
+          pipe = int'(config_ops[n].data[SE_TIMING_PIPE_LSB+:SE_TIMING_PIPE_W]);
+        end
+      end
+    endfunction
+
+    // The monitor expects the port at flops - Q, so the model's port edges must agree
+    local function void check_port_events();
+      int   change;
+      logic value;
+      if (se_port_value.size() == 0) return;
+      if (se_port_value.first(change)) begin
+        do begin
+          if (se_at(change + pipe) !== se_port_value[change]) begin
+            $fatal(1, "TEST FAILED: %s: port edge %0d to %b is not a flops edge Q = %0d later",
+                   directory, change, se_port_value[change], pipe);
+          end
+        end while (se_port_value.next(
+            change
+        ));
+      end
+      if (se_value.first(change)) begin
+        do begin
+          value = 1'b0;
+          foreach (se_port_value[port]) if (port <= change - pipe) value = se_port_value[port];
+          if (value !== se_value[change]) begin
+            $fatal(1, "TEST FAILED: %s: flops edge %0d to %b has no port edge Q = %0d earlier",
+                   directory, change, se_value[change], pipe);
+          end
+        end while (se_value.next(
+            change
+        ));
+      end
+    endfunction
+
     function void read();
       read_ops("config.txt", config_ops);
+      read_pipe();
       read_ops("final.txt", final_ops);
       read_stream();
       read_events();
-      $display("case %s: %0d config ops, %0d stream words, %0d shifts, %0d loads, end %0d",
+      check_port_events();
+      $display("case %s: %0d config ops, %0d stream words, %0d shifts, %0d loads, end %0d, Q %0d",
                directory, config_ops.size(), stream_word.size(), shift_mask.size(),
-               load_checks.size(), end_cycle);
+               load_checks.size(), end_cycle, pipe);
     endfunction
   endclass
 
@@ -293,6 +344,8 @@ package lnl_tb_pkg;
   int loads_checked = 0;
   int unsigned partition_count = CHAINS;
   int unsigned partition_length = ROWS;
+  // Scan-enable stages built into the partition, set before each session
+  int unsigned se_stages = 0;
 
   // Planted response fault: scan_out of one chain inverted at one unload shift,
   // or at every unload shift of the pattern when fault_shift is negative

@@ -14,6 +14,8 @@ from .capture import standin_capture
 from .profile import Descriptor, clusters_per_slice, last_width
 from .session import SessionConfig, build_stream, run_session
 
+SE_TIMING_PIPE_LSB = 16
+
 DESCRIPTORS = [
     Descriptor(),
     Descriptor(los=True),
@@ -60,8 +62,8 @@ def make_session(args):
     config = SessionConfig(stream_seed=stream_seed, lbist_seed=lbist_seed, lbist_patterns=args.lbist,
                            lbist_cell=(int(rng.integers(0, 64)), int(rng.integers(0, 2))),
                            lbist_capture=int(rng.integers(0, len(DESCRIPTORS))),
-                           setup=args.setup, hold=args.hold, descriptors=descriptors, static_mask=static_mask,
-                           watchdog=args.watchdog)
+                           setup=args.setup, hold=args.hold, pipe=getattr(args, "pipe", 0), descriptors=descriptors,
+                           static_mask=static_mask, watchdog=args.watchdog)
 
     if getattr(args, "cubes", None):
         patterns = cubes.cube_set(args.cubes, args.patterns, args.chains, args.length)
@@ -246,7 +248,7 @@ def register_writes(config, profiles, result):
     writes.append((profile.REG_LBIST, config.lbist_patterns | tap << 16 | inverted << 22 | config.lbist_capture << 24))
     if getattr(config, "watchdog", 0):
         writes.append((profile.REG_WATCHDOG, config.watchdog))
-    writes.append((profile.REG_SE_TIMING, config.setup | config.hold << 8))
+    writes.append((profile.REG_SE_TIMING, config.setup | config.hold << 8 | config.pipe << SE_TIMING_PIPE_LSB))
     for address, value in ((profile.REG_LBIST_SEED, config.lbist_seed), (profile.REG_STREAM_SEED, config.stream_seed),
                            (profile.REG_GOLDEN_LBIST, result.misr_lbist), (profile.REG_GOLDEN_FINAL, result.misr_final)):
         writes += [(address, value & 0xFFFFFFFF), (address + 1, value >> 32)]
@@ -291,6 +293,7 @@ def summary(args, patterns, encoding, result):
         "stream_bound_ticks": timing.stream_bound_ticks,
         "decoder_bound_ticks": timing.decoder_bound_ticks,
         "registers": timing.registers,
+        "pipe": timing.pipe,
     }
 
 
@@ -433,6 +436,8 @@ def timed_accesses(args, timing):
 def top_events(result):
     timing = result.timing
     events = [(cycle, f"se {cycle} {value}") for cycle, value in timing.scan_enable]
+    if timing.pipe:
+        events += [(cycle, f"se_port {cycle} {value}") for cycle, value in timing.scan_enable_port]
     events += [(pulse, f"shift {pulse}") for pulse, _, _ in timing.shifts]
     by_cycle = {}
     first_capture = {}
@@ -497,12 +502,7 @@ def named_cases():
     return json.loads((cubes.CASES / "model_cases.json").read_text())
 
 
-def main(argv=None):
-    argv = list(argv) if argv is not None else sys.argv[1:]
-    if argv[:1] == ["named"]:
-        if len(argv) != 4 or argv[2] != "--out":
-            raise SystemExit("usage: lnl_model.cases named NAME --out DIR")
-        return main(named_cases()[argv[1]] + ["--out", argv[3]])
+def case_parser():
     parser = argparse.ArgumentParser(prog="lnl_model.cases")
     commands = parser.add_subparsers(dest="command", required=True)
     for name in ("chain", "top"):
@@ -517,6 +517,7 @@ def main(argv=None):
         sub.add_argument("--compare", action="store_true")
         sub.add_argument("--setup", type=int, default=4)
         sub.add_argument("--hold", type=int, default=4)
+        sub.add_argument("--pipe", type=int, default=0, help="SE_TIMING.pipe, scan-enable stages from 0 to 4")
         sub.add_argument("--capture", default="cloud" if name == "top" else "standin",
                          help="standin, cloud or module:function")
         sub.add_argument("--x-chains", default="", help="comma-separated chains that can capture X")
@@ -537,7 +538,18 @@ def main(argv=None):
         sub.add_argument("--probe", type=int, default=0, help="read STATUS this many cycles after an error")
         sub.add_argument("--probe-patterns", action="store_true", help="read PATTERNS in place of STATUS")
         sub.add_argument("--out", required=True)
-    args = parser.parse_args(argv)
+    return parser
+
+
+def main(argv=None):
+    argv = list(argv) if argv is not None else sys.argv[1:]
+    if argv[:1] == ["named"]:
+        if len(argv) != 4 or argv[2] != "--out":
+            raise SystemExit("usage: lnl_model.cases named NAME --out DIR")
+        corners = json.loads((cubes.CASES / "launch_corners.json").read_text())
+        named = named_cases()[argv[1]] if argv[1] in named_cases() else corners[argv[1]]["args"]
+        return main(named + ["--out", argv[3]])
+    args = case_parser().parse_args(argv)
     result = (write_chain if args.command == "chain" else write_top)(args)
     timing = result.timing
     ending = f"error {timing.error_code} in cycle {timing.error_cycle}" if timing.error_code \

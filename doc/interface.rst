@@ -820,9 +820,11 @@ Responses and session end
   k + H and domain_clk follows clk again from cycle k + H + 1.
 * A new session can start before cycle k + H (or m after an error, see
   Errors). The ended session's rules then hold up to and including the new
-  start cycle S and the new session's rules from S + 1 on, so scan enable
-  stays high, the gates stay closed and the first shift still waits for
-  S + 1 + Q + U.
+  start cycle S and the new session's rules from S + 1 on, so the gates stay
+  closed and the first shift still waits for S + 1 + Q + U. Scan enable at
+  the flops stays high when S is before k + H - Q. With S from k + H - Q to
+  k + H - 1 the port has already fallen, so scan enable at the flops is low
+  from k + H and high again from S + 1 + Q. With Q = 0 that range is empty.
 
 Compaction
 ~~~~~~~~~~

@@ -262,9 +262,12 @@ def test_pattern_command_heads_the_fifo_at_c():
 
 # Named corners of the stream phase
 
-@pytest.mark.parametrize("name", sorted(launches.named_corners()))
+NAMED = {**launches.named_corners(), **launches.named_pattern_heads()}
+
+
+@pytest.mark.parametrize("name", sorted(NAMED))
 def test_named_corner_is_reached(name):
-    corner = launches.named_corners()[name]
+    corner = NAMED[name]
     result = launches.case_result(corner["args"])
     timing = result.timing
     assert timing.pipe == corner["pipe"] and timing.error_code == 0

@@ -548,8 +548,11 @@ def main(argv=None):
     if argv[:1] == ["named"]:
         if len(argv) != 4 or argv[2] != "--out":
             raise SystemExit("usage: lnl_model.cases named NAME --out DIR")
-        corners = json.loads((cubes.CASES / "launch_corners.json").read_text())
-        named = named_cases()[argv[1]] if argv[1] in named_cases() else corners[argv[1]]["args"]
+        named = named_cases()
+        for listing in ("launch_corners.json", "launch_pattern_heads.json"):
+            named.update({name: corner["args"] for name, corner in
+                          json.loads((cubes.CASES / listing).read_text()).items()})
+        named = named[argv[1]]
         return main(named + ["--out", argv[3]])
     args = case_parser().parse_args(argv)
     result = (write_chain if args.command == "chain" else write_top)(args)

@@ -106,7 +106,12 @@ def search(pipe, seeds, base, wanted):
 
 
 def named_corners():
+    """Ready-cycle rows in launch_corners.json, chain-length-1 pattern heads in launch_pattern_heads.json."""
     return json.loads((cubes.CASES / "launch_corners.json").read_text())
+
+
+def named_pattern_heads():
+    return json.loads((cubes.CASES / "launch_pattern_heads.json").read_text())
 
 
 def main(argv=None):

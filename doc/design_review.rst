@@ -498,9 +498,8 @@ registered at the loop block's edge. The first later-work feature, the
 pipelined scan enable, was planned at the same time. One reviewer read both
 changes against the requirements. In the rows on the pipelined scan enable,
 D is the number of flop stages that the integrator puts into the scan-enable
-tree, and L is the launch cycle at the scan flops. That feature is not built
-yet, so its rows name the test that its plan calls for, which does not exist
-yet either.
+tree, called Q in the specification and the code, and L is the launch cycle
+at the scan flops.
 
 .. list-table::
    :header-rows: 1
@@ -523,8 +522,11 @@ yet either.
        clusters that the last slice still lacks fit in the cycles left at
        one a cycle, and their source (the PRPG, or entries in the command
        FIFO) is already there. At D = 0 the rule is release 1.0's.
-     - Not yet built: an LBIST session with LOS at 256 chains for each D from
-       0 to 4, with no stall and the model's cycle count
+     - test_top_sessions.py::test_top_pipe_lbist_los and
+       test_top_infield.py::test_infield_pipe_lbist_los (256 chains, Q = 0
+       to 4, no stall, the model's cycle count),
+       test_model_pipe.py::test_lbist_los_never_stalls and
+       ::test_lbist_los_just_in_time_at_pipe_two
    * - 2
      - A decoder-bound LOS pattern whose last slice is ready at L - 2
        launches at L with D = 0 and at L + 4 with D = 3, so the schedule
@@ -536,8 +538,11 @@ yet either.
        The schedule depends on D through this rule alone, and the model, the
        tester programs and the golden cycle counts are made for the D of the
        integrated part.
-     - Not yet built: top-level LOS cases with the last slice ready in each
-       cycle from L - D - 2 to L - D + 1, for each D, at zero deviation
+     - test_top_sessions.py::test_top_pipe_launch_corner (the cases
+       los_pipe1 to los_pipe4, last slice ready from L - Q - 2 to
+       L - Q + 1), ::test_top_pipe_launch_pattern_head, and
+       test_model_pipe.py, which checks that each case still reaches its
+       corner
    * - 3
      - D = 4 and LOS. The fall is driven at L - 4 and an error stops the
        session at L - 3. No launch follows, but the 0 still reaches the flops
@@ -548,9 +553,11 @@ yet either.
        pass-through, the session end and every stop wait on its last stage.
        An edge already driven completes, and the fall after a stop is timed
        at the flops.
-     - Not yet built: a stop by error, abort and timeout in every cycle from
-       L - D - 1 to L + 1, for each D, with the partition model's scan-enable
-       and pulse checks
+     - test_top_sessions.py::test_top_pipe_stop_near_launch and
+       ::test_top_pipe_stop_while_launch_not_committed,
+       test_top_infield.py::test_infield_pipe_stop_near_launch and
+       ::test_infield_pipe_error, with the partition model's scan-enable and
+       pulse checks, and test_model_pipe.py::test_stop_near_the_launch
    * - 4
      - Three layout runs side by side at about 12 GB each need 36 GB on a
        24 GB machine. A 40,000-cell limit counted after synthesis also lets a
@@ -584,7 +591,6 @@ yet either.
      - The in-field delivery period and the scan-enable pipeline depth were
        both called P.
      - Minor
-     - The pipeline depth is called D. Note that the specification already
-       uses D for the in-field start delay, so the feature's own
-       specification still has to give the depth a free name.
+     - The pipeline depth is called Q (SE_TIMING.pipe), because the
+       specification already uses D for the in-field start delay.
      - None needed

@@ -522,6 +522,19 @@ def test_top_pipe_launch_corner(design, names):
     lnl_tb_run.run_case(design, case)
 
 
+# LOS patterns of chain length 1 whose pattern command heads the command FIFO
+# in the commit cycle
+PATTERN_HEADS = json.loads((ROOT / "dv" / "tests" / "cases" / "launch_pattern_heads.json").read_text())
+
+
+@pytest.mark.parametrize("name", sorted(PATTERN_HEADS))
+def test_top_pipe_launch_pattern_head(design, name):
+    case = corner_case(name)
+    status = status_of(case)
+    assert status["pipe"] == PATTERN_HEADS[name]["pipe"] and not status["error_code"]
+    lnl_tb_run.run_case(design, case)
+
+
 # A timeout in each cycle from C to C + 3 of a launch that is not committed
 # (the corner with its last slice ready in L - Q + 1 at Q = 4). scan_enable is
 # still high in e + 1, so the flops fall at max(e + 2 + Q, k + H).

@@ -410,6 +410,9 @@ What the partition must meet
   period of the launch edge. Without stages in the scan-enable tree this is
   the path from scan_enable, of which the SDC leaves the partition 1,500 ps.
   With stages it is the path from the last stage (see Scan-enable pipeline).
+  The shipped SDCs keep the constraint without stages on scan_enable, which
+  is stricter than a part with stages needs. With stages, time scan_enable
+  to the first stage as an ordinary output on clk instead.
 * The core samples scan_out at the same clk edge that starts each shift
   pulse. For hold, the SDC takes scan_out as valid until 100 ps after its
   domain clock edge at the port, and lets scan_in and scan_enable change as

@@ -93,7 +93,11 @@ clock-gate cell mapping, which `make synth` checks.
   fill from the PRPG and reseed at the LBIST-to-stream hand-over.
 - Scan sequencer with load and unload overlap, whole-tick stalls, compare
   unloads, scan-enable setup and hold of 4 to 64 cycles, the LOS scan-enable
-  fall at the launch edge, and LBIST-only sessions.
+  fall at the launch edge, and LBIST-only sessions. For a partition that
+  puts 0 to 4 flop stages into its scan-enable tree (SE_TIMING.pipe, Q), it
+  drives every edge Q cycles early, commits each LOS launch Q + 1 cycles
+  ahead from the slice assembler's fill forecast, and keeps a copy of the
+  stages so that stops and the session end wait for the flops.
 - Capture clock controller with four glitch-free clock gates, LOC and LOS,
   1 to 4 pulses per domain, programmable domain order and gap. The clock
   gates map to the library's integrated clock-gate cell in synthesis.
@@ -108,9 +112,9 @@ clock-gate cell mapping, which `make synth` checks.
   sources and a safety-manager port (in-field build). A write with partial
   strobes reaches the register file with a refuse bit and is answered with
   PSLVERR.
-- Release 1.0, from one constant in lnl_pkg, in a read-only VERSION register
-  (0x03F) of both builds and in the IDCODE version field, which holds the
-  major number.
+- Release 1.1, from one constant in lnl_pkg, in a read-only VERSION register
+  (0x03F, 0x00010001) of both builds and in the IDCODE version field, which
+  holds the major number.
 - A C register header for both builds, checked against the RTL package by a
   test.
 
@@ -493,9 +497,6 @@ the same tree.
 - The write-mask polarity of the register-file macro is not stated in its
   Liberty view. The model and the FIFOs take a 1 as write-enable, and the
   gate-level runs use the same model, so they do not check it either.
-- In launch-on-shift the scan-enable fall must reach every scan flop of the
-  partition within one period. A partition of 262,144 scan flops will likely
-  need a pipelined scan enable, which the block does not provide.
 - A request waiting for ARREADY outlives the drain limit, as AXI requires, so
   the next session's first burst waits behind it, and a slave that never
   accepts it makes that session underrun. The latency bound in the
@@ -529,8 +530,6 @@ the same tree.
 - Under pytest-xdist, a test that rewrites a case folder that other tests
   read must go through `sim.shared` or be listed in dv/tests/conftest.py to
   run on one worker.
-- The specification uses D both for the in-field start delay and, in the
-  plan of the pipelined scan enable, for the pipeline depth.
 
 ## Repository layout
 

@@ -69,11 +69,14 @@ export LNL_FEEDS = $(call run,FEEDS)
 export LNL_CONSTANTS = $(call run,CONSTANTS)
 export LNL_TIED = $(call run,TIED)
 export LNL_LOOP_REGS = $(call run,LOOP)
+export LNL_BUFFER_PERCENT = $(call run,BUFFERS)
 
-# Reset exceptions before placement, the grid check, and our timing reports
+# Reset exceptions before placement, the grid check, the hold buffer limit
+# and our timing reports
 export PRE_FLOORPLAN_TCL = $(PNR_DIR)/reset_untimed.tcl
 export POST_PDN_TCL = $(PNR_DIR)/grid_check.tcl
 export PRE_CTS_TCL = $(PNR_DIR)/reset_timed.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)/buffer_limit.tcl
 export POST_CTS_TCL = $(PNR_DIR)/report_cts.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/report_final.tcl
 export LNL_PNR_DIR = $(PNR_DIR)

@@ -5,3 +5,5 @@ if { [llength $lnl_reset_ports] > 0 } {
   unset_path_exceptions -from $lnl_reset_ports
   puts "lnl reset paths timed from [lmap port $lnl_reset_ports {get_full_name $port}]"
 }
+
+source $::env(LNL_PNR_DIR)/buffer_limit.tcl

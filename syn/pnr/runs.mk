@@ -9,6 +9,9 @@
 #   PAD        cell padding in sites on each side, in global and detailed
 #              placement, for units whose M2 pin access is crowded
 #   MACROS     1 where the unit holds register-file macros
+#   BUFFERS    the buffer limit of hold repair in percent of the instances, for
+#              units whose inputs reach many flops or outputs through short
+#              paths (the resizer's default is 20%, and at least 100 buffers)
 #   PORTS      {port fraction} pairs that replace the SDC's default: the time
 #              an input arrives, or an output must be valid, as a fraction of
 #              the period after the edge
@@ -156,9 +159,13 @@ lnl_slice_assembler_FEEDS := {* cmd.pop}
 
 # Compactor
 # Half the period belongs to the partition, so scan_out arrives at 0.5.
+# Every scan_out bit reaches its capture flop through one gate, and hold
+# repair needs about two buffers on each of over 300 such paths, more than
+# the resizer's default limit.
 lnl_xmask_compactor_MODULE := lnl_xmask_compactor
 lnl_xmask_compactor_LIST := tester
 lnl_xmask_compactor_UTIL := 40
+lnl_xmask_compactor_BUFFERS := 40
 lnl_xmask_compactor_PORTS := {unload.sample 0.5} {scan_out 0.5}
 
 # Capture clocks, with their clock gates
@@ -204,9 +211,12 @@ lnl_jtag_tap_UTIL := 40
 lnl_jtag_tap_TIED := bus.refuse
 
 # APB slave, combinational between the APB pins and the register bus
+# Each of its paths needs the whole hold margin in buffers, about two on each
+# of 79 paths, which is more than the resizer's floor of 100.
 lnl_apb_slave_MODULE := lnl_apb_slave
 lnl_apb_slave_LIST := infield
 lnl_apb_slave_AREA := 0 0 20 20
+lnl_apb_slave_BUFFERS := 300
 lnl_apb_slave_PORTS := {bus.req 0.37} {bus.write 0.37} {bus.addr 0.37} {bus.wdata 0.37} \
   {bus.refuse 0.37} {prdata 0.37} {pready 0.37} {pslverr 0.37}
 lnl_apb_slave_FEEDS := {paddr bus.addr} {pwdata bus.wdata} {pwrite bus.write} \

@@ -147,8 +147,10 @@ def run_row(run):
         row["loop setup WC"] = number(final, "loop setup WC", final_path)
         if row["loop setup WC"] < 0:
             failures.append(f"decoder loop {row['loop setup WC']:.1f} ps")
+    # A unit without flops (the APB slave) has no skew to report
     for key in ("clock skew WC", "clock skew BC"):
-        if field(final, key, final_path) == "none":
+        skew = field(final, key, final_path)
+        if skew == "none" or (skew == "no flops" and field(final, "flops", final_path) != "0"):
             raise Missing(f"{final_path}: {key} not found in the skew report")
 
     # Routing, antennas and the power grid

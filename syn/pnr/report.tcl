@@ -105,6 +105,9 @@ proc lnl_report { stage } {
         set worst [format %.1f $skew]
       }
     }
+    if { $worst eq "none" && [llength [all_registers -edge_triggered -cells]] == 0 } {
+      set worst "no flops"
+    }
     lappend lines "clock skew $scene: $worst"
   }
 

@@ -48,6 +48,9 @@
 #     expect pushes, header accept and swap request 0.55, word room 0.45
 #     (loop block), captured by the queues, the profile tables, the ingress
 #     and the reader
+# The stream settings leave the register file from flops at 0.1 and reach the
+# reader at 0.15, earlier than the default, because the reader compares them
+# with its own counts on the way to the word count and the status.
 
 # Runs of each build, largest first. The runs without a build in their name
 # serve both builds.
@@ -232,7 +235,8 @@ lnl_apb_slave_FEEDS := {paddr bus.addr} {pwdata bus.wdata} {pwrite bus.write} \
 lnl_axi_reader_MODULE := lnl_axi_reader
 lnl_axi_reader_LIST := infield
 lnl_axi_reader_UTIL := 45
-lnl_axi_reader_PORTS := {status 0.35} {words.avail 0.45} {words.room 0.5} {decoder_starved 0.75}
+lnl_axi_reader_PORTS := {cfg 0.15} {status 0.35} {words.avail 0.45} {words.room 0.5} \
+  {decoder_starved 0.75}
 lnl_axi_reader_FEEDS := {cfg status} {session.* status} {cfg words.avail} {session.* words.avail} \
   {rst words.avail}
 lnl_axi_reader_TIED := arburst arcache arprot arsize error_code status words.avail
@@ -264,7 +268,7 @@ lnl_regfile_infield_MODULE := lnl_regfile
 lnl_regfile_infield_LIST := infield
 lnl_regfile_infield_PARAMS := INFIELD 1
 lnl_regfile_infield_UTIL := 45
-lnl_regfile_infield_PORTS := $(LNL_REGFILE_PORTS)
+lnl_regfile_infield_PORTS := $(LNL_REGFILE_PORTS) {stream_cfg 0.1}
 lnl_regfile_infield_FEEDS := $(LNL_REGFILE_FEEDS)
 lnl_regfile_infield_TIED := stream_cfg
 

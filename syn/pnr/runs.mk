@@ -102,7 +102,7 @@ lnl_decode_loop_infield_PAD := 1
 lnl_decode_loop_infield_PORTS := $(LNL_LOOP_PORTS) {word_avail 0.5} {starved 0.7}
 lnl_decode_loop_infield_FEEDS := $(LNL_LOOP_FEEDS)
 lnl_decode_loop_infield_LOOP := *u_bit_window*
-lnl_decode_loop_infield_TIED := $(LNL_LOOP_TIED)
+lnl_decode_loop_infield_TIED := $(LNL_LOOP_TIED) word_room?[12]?
 
 # Decode queues, with the register-file macros of the command FIFO and the
 # literal store

@@ -50,7 +50,7 @@
 #     and the reader
 # The stream settings leave the register file from flops at 0.1 and reach the
 # reader at 0.15, earlier than the default, because the reader compares them
-# with its own counts on the way to the word count and the status.
+# with its own counts on the way to the word count.
 
 # Runs of each build, largest first. The runs without a build in their name
 # serve both builds.
@@ -237,7 +237,7 @@ lnl_axi_reader_LIST := infield
 lnl_axi_reader_UTIL := 45
 lnl_axi_reader_PORTS := {cfg 0.15} {status 0.35} {words.avail 0.45} {words.room 0.5} \
   {decoder_starved 0.75}
-lnl_axi_reader_FEEDS := {cfg status} {session.* status} {cfg words.avail} {session.* words.avail} \
+lnl_axi_reader_FEEDS := {session.* status} {cfg words.avail} {session.* words.avail} \
   {rst words.avail}
 lnl_axi_reader_TIED := arburst arcache arprot arsize error_code status words.avail
 

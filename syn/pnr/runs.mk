@@ -48,9 +48,10 @@
 #     expect pushes, header accept and swap request 0.55, word room 0.45
 #     (loop block), captured by the queues, the profile tables, the ingress
 #     and the reader
-# The stream settings leave the register file from flops at 0.1 and reach the
-# reader at 0.15, earlier than the default, because the reader compares them
-# with its own counts on the way to the word count.
+# The stream settings and the session's start, stop and end leave the
+# register file and the in-field session controller from flops at 0.1 and
+# reach the reader at 0.15, earlier than the default, because the reader
+# decides its word count and draining status from them in the cycle.
 
 # Runs of each build, largest first. The runs without a build in their name
 # serve both builds.
@@ -235,8 +236,8 @@ lnl_apb_slave_FEEDS := {paddr bus.addr} {pwdata bus.wdata} {pwrite bus.write} \
 lnl_axi_reader_MODULE := lnl_axi_reader
 lnl_axi_reader_LIST := infield
 lnl_axi_reader_UTIL := 45
-lnl_axi_reader_PORTS := {cfg 0.15} {status 0.35} {words.avail 0.45} {words.room 0.5} \
-  {decoder_starved 0.75}
+lnl_axi_reader_PORTS := {cfg 0.15} {session.start 0.15} {session.stop 0.15} \
+  {session.ended 0.15} {status 0.35} {words.avail 0.45} {words.room 0.5} {decoder_starved 0.75}
 lnl_axi_reader_FEEDS := {session.* status} {cfg words.avail} {session.* words.avail} \
   {rst words.avail}
 lnl_axi_reader_TIED := arburst arcache arprot arsize error_code status words.avail
@@ -292,5 +293,6 @@ lnl_session_controller_infield_MODULE := lnl_session_controller
 lnl_session_controller_infield_LIST := infield
 lnl_session_controller_infield_PARAMS := INFIELD 1
 lnl_session_controller_infield_AREA := 0 0 42 42
-lnl_session_controller_infield_PORTS := $(LNL_SESSION_PORTS)
+lnl_session_controller_infield_PORTS := $(LNL_SESSION_PORTS) {session.start 0.1} \
+  {session.stop 0.1} {session.ended 0.1}
 lnl_session_controller_infield_FEEDS := $(LNL_SESSION_FEEDS)

@@ -159,10 +159,10 @@ times are in the release section below.
 ## Release 1.0
 
 Release 1.0 has every feature listed above. Its layout sign-off is not met
-yet: fourteen runs signed off on this tree's RTL, but the decode loop
+yet: fifteen runs signed off on this tree's RTL, but the decode loop
 blocks have not finished routing, two small units stop in hold repair, the
-AXI reader misses setup on a default budget, and the sequencer and slice
-assembler have not been laid out on this tree's RTL
+AXI reader misses setup on a default budget, and the slice assembler has
+not been laid out on this tree's RTL
 (see the sign-off table and the known issues). Each figure below names the
 make target that measured it and the tree it was measured on. Synthesis
 figures are after synthesis only, with no placement, clock tree or routing.
@@ -226,29 +226,34 @@ These runs signed off on this tree's RTL for the units they hold, each with
 the run table and SDC template of its time (the later changes to the
 template touch other runs only). Setup is read at WC and hold at BC after
 detailed routing, and every run has a setup and hold TNS of 0.
+The in-field register file and session controller later gave the AXI
+reader its settings and the session's start, stop and end at 0.1 of the
+period instead of 0.25. Their routed databases were timed again against
+that budget (OpenROAD with the routed parasitics): stream_cfg has +74.7 ps,
+and start, stop and end have +34.8, +104.5 and +102.4 ps at WC.
 
-| Run | Cells after CTS | Area um2 | Setup WNS WC | Hold WNS BC | DRC | Antenna | Run time | Peak memory |
-|---|---|---|---|---|---|---|---|---|
-| lnl_decode_queues | 10,033 | 1,777.0 | +15.5 ps | +12.8 ps | 0 | 0 | 29.9 min | 4.1 GB |
-| lnl_profile_tables | 16,102 | 2,209.2 | +85.9 ps | +23.2 ps | 0 | 0 | 59.6 min | 6.0 GB |
-| lnl_fail_log | 3,699 | 542.6 | +106.4 ps | +16.4 ps | 0 | 0 | 17.2 min | 2.4 GB |
-| lnl_regfile_infield | 8,171 | 1,097.5 | +26.3 ps | +17.2 ps | 0 | 0 | 21.6 min | 3.7 GB |
-| lnl_session_controller_infield | 2,329 | 325.3 | +261.1 ps | +20.3 ps | 0 | 0 | 4.5 min | 2.4 GB |
-| lnl_regfile_tester | 7,181 | 973.9 | +5.3 ps | +14.2 ps | 0 | 0 | 19.6 min | 3.5 GB |
-| lnl_command_former | 4,228 | 426.9 | +104.6 ps | +19.5 ps | 0 | 0 | 7.2 min | 2.8 GB |
-| lnl_tester_ingress | 1,737 | 460.4 | +38.9 ps | +12.3 ps | 0 | 0 | 4.0 min | 2.1 GB |
-| lnl_session_controller_tester | 2,353 | 327.0 | +444.2 ps | +17.8 ps | 0 | 0 | 4.7 min | 2.3 GB |
-| lnl_jtag_tap | 1,214 | 201.6 | +556.0 ps | +18.6 ps | 0 | 0 | 3.8 min | 1.8 GB |
-| lnl_capture_clock | 468 | 60.9 | +554.4 ps | +17.8 ps | 0 | 0 | 3.8 min | 1.6 GB |
-| lnl_misr | 418 | 59.7 | +537.0 ps | +22.5 ps | 0 | 0 | 2.7 min | 1.5 GB |
-| lnl_response_checker | 333 | 46.0 | +549.8 ps | +18.7 ps | 0 | 0 | 3.1 min | 1.5 GB |
-| lnl_reset_sync | 14 | 3.0 | +577.8 ps | +22.5 ps | 0 | 0 | 1.8 min | 0.9 GB |
+| Run | Commit | Cells after CTS | Area um2 | Setup WNS WC | Hold WNS BC | DRC | Antenna | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|
+| lnl_decode_queues | 23a854a | 10,033 | 1,777.0 | +15.5 ps | +12.8 ps | 0 | 0 | 29.9 min | 4.1 GB |
+| lnl_profile_tables | 4876605 | 16,102 | 2,209.2 | +85.9 ps | +23.2 ps | 0 | 0 | 59.6 min | 6.0 GB |
+| lnl_scan_sequencer | 0df01bc | 9,531 | 1,240.0 | +133.9 ps | +13.6 ps | 0 | 0 | 42.9 min | 4.2 GB |
+| lnl_fail_log | 9841027 | 3,699 | 542.6 | +106.4 ps | +16.4 ps | 0 | 0 | 17.2 min | 2.4 GB |
+| lnl_regfile_infield | 9841027 | 8,171 | 1,097.5 | +26.3 ps | +17.2 ps | 0 | 0 | 21.6 min | 3.7 GB |
+| lnl_session_controller_infield | a9a43bd | 2,329 | 325.3 | +261.1 ps | +20.3 ps | 0 | 0 | 4.5 min | 2.4 GB |
+| lnl_regfile_tester | 9841027 | 7,181 | 973.9 | +5.3 ps | +14.2 ps | 0 | 0 | 19.6 min | 3.5 GB |
+| lnl_command_former | 9841027 | 4,228 | 426.9 | +104.6 ps | +19.5 ps | 0 | 0 | 7.2 min | 2.8 GB |
+| lnl_tester_ingress | 9841027 | 1,737 | 460.4 | +38.9 ps | +12.3 ps | 0 | 0 | 4.0 min | 2.1 GB |
+| lnl_session_controller_tester | 9841027 | 2,353 | 327.0 | +444.2 ps | +17.8 ps | 0 | 0 | 4.7 min | 2.3 GB |
+| lnl_jtag_tap | 6644556 | 1,214 | 201.6 | +556.0 ps | +18.6 ps | 0 | 0 | 3.8 min | 1.8 GB |
+| lnl_capture_clock | 9841027 | 468 | 60.9 | +554.4 ps | +17.8 ps | 0 | 0 | 3.8 min | 1.6 GB |
+| lnl_misr | 9841027 | 418 | 59.7 | +537.0 ps | +22.5 ps | 0 | 0 | 2.7 min | 1.5 GB |
+| lnl_response_checker | 9841027 | 333 | 46.0 | +549.8 ps | +18.7 ps | 0 | 0 | 3.1 min | 1.5 GB |
+| lnl_reset_sync | 6644556 | 14 | 3.0 | +577.8 ps | +22.5 ps | 0 | 0 | 1.8 min | 0.9 GB |
 
 The other runs have not signed off:
 
 | Run | Result |
 |---|---|
-| lnl_scan_sequencer | Signed off on the sequencer before the start-in-hold fix (9,468 cells, +96.4 ps, +15.4 ps, 0 DRC, 43.8 min, 4.2 GB). Not repeated on this tree's sequencer |
 | lnl_decode_loop_tester, CODE_BITS 12 | Second attempt, at 35% with padding: 36,130 cells after CTS, +56.0 ps setup (decoder loop +187.2 ps) and +20.0 ps hold after CTS, global routing without overflow (48.6% on M2). The kernel's out-of-memory killer ended its first detailed-routing pass at 12.5 GB while simulations shared the machine. Resumed from global routing, the pass was still unfinished after 40 minutes and was stopped. The first attempt, at 45%, was stopped after three passes and 90 minutes at 12,758 violations |
 | lnl_decode_loop_infield, CODE_BITS 12 | First attempt only, at 45%: +16.1 ps and +20.0 ps after CTS, stopped at global routing |
 | lnl_apb_slave | Hold repair after CTS stops at the resizer's buffer limit: 79 endpoints, 101 buffers |
@@ -384,8 +389,7 @@ the same tree.
   every input and output a minimum delay of 0 against a reference register,
   so each such path needs the unit's clock skew plus the 20 ps hold margin
   in buffers. A minimum-delay budget on both sides of each crossing is the
-  next thing to try. The sequencer's run was made before its start-in-hold
-  fix, the slice assembler has not been laid out on this tree's RTL, and the AXI reader misses setup by 576.4 ps after CTS on
+  next thing to try. The slice assembler has not been laid out on this tree's RTL, and the AXI reader misses setup by 576.4 ps after CTS on
   its cfg input's default budget (see the table). The in-field session
   controller's first run missed setup by 4.4 ps on the draining flag's path
   to busy, whose budget was then moved from 0.45 to 0.55 of the period.

@@ -65,6 +65,7 @@ export HOLD_SLACK_MARGIN = 20
 # LNL_PARAMS.
 export LNL_PARAMS = $(call run,PARAMS)
 export LNL_PORTS = $(call run,PORTS)
+export LNL_HOLD = $(call run,HOLD)
 export LNL_FEEDS = $(call run,FEEDS)
 export LNL_CONSTANTS = $(call run,CONSTANTS)
 export LNL_TIED = $(call run,TIED)

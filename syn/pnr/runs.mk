@@ -15,6 +15,9 @@
 #   PORTS      {port fraction} pairs that replace the SDC's default: the time
 #              an input arrives, or an output must be valid, as a fraction of
 #              the period after the edge
+#   HOLD       {port fraction} pairs that replace the minimum delay of 0: the
+#              time after the edge before which an input cannot change, or
+#              an output must not change
 #   FEEDS      {input output} pairs of port patterns with a path through the
 #              unit
 #   CONSTANTS  {port value} pairs for inputs that the build ties off
@@ -215,12 +218,15 @@ lnl_jtag_tap_UTIL := 40
 lnl_jtag_tap_TIED := bus.refuse
 
 # APB slave, combinational between the APB pins and the register bus
-# Each of its paths needs the whole hold margin in buffers, about two on each
-# of 79 paths, which is more than the resizer's floor of 100.
+# Without flops, each of its paths would need the whole hold margin in
+# buffers, more than the resizer allows. So the APB pins keep the build SDC's
+# minimum input delay of 100 ps, and the register file's bus answer holds
+# 0.01 of the period (30 ps) after the edge.
 lnl_apb_slave_MODULE := lnl_apb_slave
 lnl_apb_slave_LIST := infield
 lnl_apb_slave_AREA := 0 0 20 20
-lnl_apb_slave_BUFFERS := 300
+lnl_apb_slave_HOLD := {psel 0.033} {penable 0.033} {pwrite 0.033} {paddr 0.033} \
+  {pwdata 0.033} {pstrb 0.033} {bus.ack 0.01} {bus.error 0.01} {bus.rdata 0.01}
 lnl_apb_slave_PORTS := {bus.req 0.37} {bus.write 0.37} {bus.addr 0.37} {bus.wdata 0.37} \
   {bus.refuse 0.37} {prdata 0.37} {pready 0.37} {pslverr 0.37}
 lnl_apb_slave_FEEDS := {paddr bus.addr} {pwdata bus.wdata} {pwrite bus.write} \
@@ -270,6 +276,7 @@ lnl_regfile_infield_LIST := infield
 lnl_regfile_infield_PARAMS := INFIELD 1
 lnl_regfile_infield_UTIL := 45
 lnl_regfile_infield_PORTS := $(LNL_REGFILE_PORTS) {stream_cfg 0.1}
+lnl_regfile_infield_HOLD := {bus.ack 0.01} {bus.error 0.01} {bus.rdata 0.01}
 lnl_regfile_infield_FEEDS := $(LNL_REGFILE_FEEDS)
 lnl_regfile_infield_TIED := stream_cfg
 

@@ -77,6 +77,16 @@ foreach entry [lnl_table LNL_PORTS] {
   }
 }
 
+# Minimum delays from the run table, where the driver holds its output for
+# longer than the default of 0 after the edge
+set hold_fractions {}
+foreach entry [lnl_table LNL_HOLD] {
+  lassign $entry pattern value
+  foreach port [lnl_ports $pattern] {
+    dict set hold_fractions [get_full_name $port] $value
+  }
+}
+
 set clock_names {}
 foreach port [get_ports -quiet $clock_ports] {
   dict set clock_names [get_full_name $port] 1
@@ -141,6 +151,7 @@ set_load 2.0 [all_outputs]
 # Delays on every other port
 set reference [lnl_reference clk]
 set used {}
+set used_hold {}
 foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
   set name [get_full_name $port]
   if { [dict exists $clock_names $name] || [dict exists $tck_names $name] } {
@@ -161,10 +172,23 @@ foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
     dict set used $name 1
   }
   $command -clock clk {*}$reference -max [expr { $value * $clk_period }] $port
-  $command -clock clk {*}$reference -min [expr { $hold_fraction * $clk_period }] $port
+  set minimum [expr { $hold_fraction * $clk_period }]
+  if { [dict exists $hold_fractions $name] } {
+    set minimum [expr { [dict get $hold_fractions $name] * $clk_period }]
+    if { $command eq "set_output_delay" } {
+      set minimum [expr { -$minimum }]
+    }
+    dict set used_hold $name 1
+  }
+  $command -clock clk {*}$reference -min $minimum $port
 }
 foreach name [dict keys $fraction] {
   if { ![dict exists $used $name] } {
+    error "run table: $name is a clock port"
+  }
+}
+foreach name [dict keys $hold_fractions] {
+  if { ![dict exists $used_hold $name] } {
     error "run table: $name is a clock port"
   }
 }

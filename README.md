@@ -159,10 +159,9 @@ times are in the release section below.
 ## Release 1.0
 
 Release 1.0 has every feature listed above. Its layout sign-off is not met
-yet: fifteen runs signed off on this tree's RTL, but the decode loop
-blocks have not finished routing, two small units stop in hold repair, the
-AXI reader misses setup on a default budget, and the slice assembler has
-not been laid out on this tree's RTL
+yet: sixteen runs signed off on this tree's RTL, but the decode loop
+blocks have not finished routing, two small units stop in hold repair, and
+the AXI reader misses setup on a default budget
 (see the sign-off table and the known issues). Each figure below names the
 make target that measured it and the tree it was measured on. Synthesis
 figures are after synthesis only, with no placement, clock tree or routing.
@@ -237,6 +236,7 @@ and start, stop and end have +34.8, +104.5 and +102.4 ps at WC.
 | lnl_decode_queues | 23a854a | 10,033 | 1,777.0 | +15.5 ps | +12.8 ps | 0 | 0 | 29.9 min | 4.1 GB |
 | lnl_profile_tables | 4876605 | 16,102 | 2,209.2 | +85.9 ps | +23.2 ps | 0 | 0 | 59.6 min | 6.0 GB |
 | lnl_scan_sequencer | 0df01bc | 9,531 | 1,240.0 | +133.9 ps | +13.6 ps | 0 | 0 | 42.9 min | 4.2 GB |
+| lnl_slice_assembler | 0df01bc | 4,816 | 666.2 | +195.1 ps | +17.9 ps | 0 | 0 | 21.6 min | 2.9 GB |
 | lnl_fail_log | 9841027 | 3,699 | 542.6 | +106.4 ps | +16.4 ps | 0 | 0 | 17.2 min | 2.4 GB |
 | lnl_regfile_infield | 9841027 | 8,171 | 1,097.5 | +26.3 ps | +17.2 ps | 0 | 0 | 21.6 min | 3.7 GB |
 | lnl_session_controller_infield | a9a43bd | 2,329 | 325.3 | +261.1 ps | +20.3 ps | 0 | 0 | 4.5 min | 2.4 GB |
@@ -259,7 +259,6 @@ The other runs have not signed off:
 | lnl_apb_slave | Hold repair after CTS stops at the resizer's buffer limit: 79 endpoints, 101 buffers |
 | lnl_xmask_compactor | Hold repair after CTS stops at the resizer's buffer limit: 318 endpoints, 596 buffers |
 | lnl_axi_reader | -576.4 ps setup after CTS (13,944 cells), stopped in detailed routing. The reader's cfg input takes the template's default arrival of 0.3 of the period, which leaves 0.05 for the word-count compare on the way to status and words.avail, although the register file drives cfg from flops. An early cfg budget on both sides is the next thing to try. This run was made before the three-line rewrite of the word offer |
-| lnl_slice_assembler | Not laid out on this tree's RTL |
 Each run shared the machine with simulations and CI runs, so the run times
 are upper bounds.
 
@@ -389,7 +388,7 @@ the same tree.
   every input and output a minimum delay of 0 against a reference register,
   so each such path needs the unit's clock skew plus the 20 ps hold margin
   in buffers. A minimum-delay budget on both sides of each crossing is the
-  next thing to try. The slice assembler has not been laid out on this tree's RTL, and the AXI reader misses setup by 576.4 ps after CTS on
+  next thing to try. The AXI reader misses setup by 576.4 ps after CTS on
   its cfg input's default budget (see the table). The in-field session
   controller's first run missed setup by 4.4 ps on the draining flag's path
   to busy, whose budget was then moved from 0.45 to 0.55 of the period.

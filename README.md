@@ -159,9 +159,9 @@ times are in the release section below.
 ## Release 1.0
 
 Release 1.0 has every feature listed above. Its layout sign-off is not met
-yet: sixteen runs signed off on this tree's RTL, but the decode loop
-blocks have not finished routing, two small units stop in hold repair, and
-the AXI reader misses setup on a default budget
+yet: eighteen runs signed off on this tree's RTL, but the decode loop
+blocks have not finished routing and the AXI reader has not been laid out
+again since its budgets were set
 (see the sign-off table and the known issues). Each figure below names the
 make target that measured it and the tree it was measured on. Synthesis
 figures are after synthesis only, with no placement, clock tree or routing.
@@ -227,9 +227,13 @@ template touch other runs only). Setup is read at WC and hold at BC after
 detailed routing, and every run has a setup and hold TNS of 0.
 The in-field register file and session controller later gave the AXI
 reader its settings and the session's start, stop and end at 0.1 of the
-period instead of 0.25. Their routed databases were timed again against
-that budget (OpenROAD with the routed parasitics): stream_cfg has +74.7 ps,
-and start, stop and end have +34.8, +104.5 and +102.4 ps at WC.
+period instead of 0.25, and the register file's bus answer to the APB slave
+a minimum delay of 0.01 instead of 0. Their routed databases were timed
+again against these budgets (OpenROAD with the routed parasitics):
+stream_cfg has +74.7 ps, and start, stop and end have +34.8, +104.5 and
++102.4 ps at WC, and the bus answer has +10.6 ps of hold at BC. The runs
+of the compactor, the APB slave and the AXI reader take their RTL from
+624351e and the run table of this tree.
 
 | Run | Commit | Cells after CTS | Area um2 | Setup WNS WC | Hold WNS BC | DRC | Antenna | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|
@@ -243,6 +247,8 @@ and start, stop and end have +34.8, +104.5 and +102.4 ps at WC.
 | lnl_regfile_tester | 9841027 | 7,181 | 973.9 | +5.3 ps | +14.2 ps | 0 | 0 | 19.6 min | 3.5 GB |
 | lnl_command_former | 9841027 | 4,228 | 426.9 | +104.6 ps | +19.5 ps | 0 | 0 | 7.2 min | 2.8 GB |
 | lnl_tester_ingress | 9841027 | 1,737 | 460.4 | +38.9 ps | +12.3 ps | 0 | 0 | 4.0 min | 2.1 GB |
+| lnl_xmask_compactor | 624351e | 3,841 | 464.8 | +451.6 ps | +19.0 ps | 0 | 0 | 10.1 min | 2.3 GB |
+| lnl_apb_slave | 624351e | 52 | 7.2 | +25.5 ps | +24.6 ps | 0 | 0 | 2.6 min | 1.0 GB |
 | lnl_session_controller_tester | 9841027 | 2,353 | 327.0 | +444.2 ps | +17.8 ps | 0 | 0 | 4.7 min | 2.3 GB |
 | lnl_jtag_tap | 6644556 | 1,214 | 201.6 | +556.0 ps | +18.6 ps | 0 | 0 | 3.8 min | 1.8 GB |
 | lnl_capture_clock | 9841027 | 468 | 60.9 | +554.4 ps | +17.8 ps | 0 | 0 | 3.8 min | 1.6 GB |
@@ -256,8 +262,6 @@ The other runs have not signed off:
 |---|---|
 | lnl_decode_loop_tester, CODE_BITS 12 | Second attempt, at 35% with padding: 36,130 cells after CTS, +56.0 ps setup (decoder loop +187.2 ps) and +20.0 ps hold after CTS, global routing without overflow (48.6% on M2). The kernel's out-of-memory killer ended its first detailed-routing pass at 12.5 GB while simulations shared the machine. Resumed from global routing, the pass was still unfinished after 40 minutes and was stopped. The first attempt, at 45%, was stopped after three passes and 90 minutes at 12,758 violations |
 | lnl_decode_loop_infield, CODE_BITS 12 | First attempt only, at 45%: +16.1 ps and +20.0 ps after CTS, stopped at global routing |
-| lnl_apb_slave | Hold repair after CTS stops at the resizer's buffer limit: 79 endpoints, 101 buffers |
-| lnl_xmask_compactor | Hold repair after CTS stops at the resizer's buffer limit: 318 endpoints, 596 buffers |
 | lnl_axi_reader | -576.4 ps setup after CTS (13,944 cells), stopped in detailed routing. The reader's cfg input takes the template's default arrival of 0.3 of the period, which leaves 0.05 for the word-count compare on the way to status and words.avail, although the register file drives cfg from flops. An early cfg budget on both sides is the next thing to try. This run was made before the three-line rewrite of the word offer |
 Each run shared the machine with simulations and CI runs, so the run times
 are upper bounds.
@@ -382,14 +386,18 @@ the same tree.
   block's detailed route needs the machine to itself for two hours or more,
   and its memory is above the 10 GB that two side-by-side runs may take each.
   The in-field loop block has had one attempt, stopped at global routing.
-- lnl_apb_slave and lnl_xmask_compactor stop in hold repair after CTS, at
-  the resizer's limit on added buffers. Their inputs reach registers (and,
-  in the APB slave, outputs) through short paths, and the template gives
-  every input and output a minimum delay of 0 against a reference register,
-  so each such path needs the unit's clock skew plus the 20 ps hold margin
-  in buffers. A minimum-delay budget on both sides of each crossing is the
-  next thing to try. The AXI reader misses setup by 576.4 ps after CTS on
-  its cfg input's default budget (see the table). The in-field session
+- The compactor's hold repair adds 1,131 buffers (3,841 cells after CTS
+  against 2,090 after synthesis). Every scan_out bit reaches its capture
+  flop through one gate, and the template gives scan_out a minimum delay of
+  0 against a compactor flop, so each path needs the unit's skew plus the
+  20 ps hold margin in buffers. The run raises the resizer's buffer limit
+  from 20% to 40% of the instances to allow them. A minimum delay for
+  scan_out taken from the partition's clock would save most of them.
+- The AXI reader's last run missed setup by 576.4 ps after CTS, on paths
+  from cfg to status and words.avail at the default cfg budget. The
+  drain-limit compare is now registered, and the stream settings and the
+  session's start, stop and end reach the reader early (see the run
+  table). Its run on this RTL is in the sign-off table. The in-field session
   controller's first run missed setup by 4.4 ps on the draining flag's path
   to busy, whose budget was then moved from 0.45 to 0.55 of the period.
 - When simulations, syntheses or CI share a 24 GB machine with a loop

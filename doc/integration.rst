@@ -527,6 +527,15 @@ these units, in this order:
      - scan_out enters lnl_xmask_compactor at 0.5, because half the period
        belongs to the partition as in the build SDCs
 
+A few crossings take an early or a held budget from the run table. The
+register file and the in-field session controller drive the stream settings
+and the session's start, stop and end from flops by 0.1 of the period, and
+lnl_axi_reader takes them at 0.15, because it decides its word count and
+draining status from them in the cycle. lnl_apb_slave has no flops, so
+every path through it would need the whole hold margin in buffers. Its APB
+pins keep the build SDC's minimum input delay of 100 ps, and the register
+file holds its bus answer for 0.01 of the period (30 ps) after the edge.
+
 Every path from an input to an output of a unit is listed in the run table
 with the reason for it, for example the APB pins through lnl_apb_slave to
 the register bus, and the SDC stops on any path through a unit that is not

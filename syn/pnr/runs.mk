@@ -276,6 +276,8 @@ lnl_regfile_infield_LIST := infield
 lnl_regfile_infield_PARAMS := INFIELD 1
 lnl_regfile_infield_UTIL := 45
 lnl_regfile_infield_PORTS := $(LNL_REGFILE_PORTS) {stream_cfg 0.1}
+# The bus answer comes from flops and holds for 0.01 of the period, which
+# the APB slave takes.
 lnl_regfile_infield_HOLD := {bus.ack 0.01} {bus.error 0.01} {bus.rdata 0.01}
 lnl_regfile_infield_FEEDS := $(LNL_REGFILE_FEEDS)
 lnl_regfile_infield_TIED := stream_cfg

@@ -159,9 +159,8 @@ times are in the release section below.
 ## Release 1.0
 
 Release 1.0 has every feature listed above. Its layout sign-off is not met
-yet: eighteen runs signed off on this tree's RTL, but the decode loop
-blocks have not finished routing and the AXI reader has not been laid out
-again since its budgets were set
+yet: every run but the two decode loop blocks signed off on this tree's
+RTL, and the loop blocks have not finished routing
 (see the sign-off table and the known issues). Each figure below names the
 make target that measured it and the tree it was measured on. Synthesis
 figures are after synthesis only, with no placement, clock tree or routing.
@@ -242,6 +241,7 @@ of the compactor, the APB slave and the AXI reader take their RTL from
 | lnl_scan_sequencer | 0df01bc | 9,531 | 1,240.0 | +133.9 ps | +13.6 ps | 0 | 0 | 42.9 min | 4.2 GB |
 | lnl_slice_assembler | 0df01bc | 4,816 | 666.2 | +195.1 ps | +17.9 ps | 0 | 0 | 21.6 min | 2.9 GB |
 | lnl_fail_log | 9841027 | 3,699 | 542.6 | +106.4 ps | +16.4 ps | 0 | 0 | 17.2 min | 2.4 GB |
+| lnl_axi_reader | 624351e | 15,384 | 2,180.2 | +20.2 ps | +18.1 ps | 0 | 0 | 35.8 min | 5.6 GB |
 | lnl_regfile_infield | 9841027 | 8,171 | 1,097.5 | +26.3 ps | +17.2 ps | 0 | 0 | 21.6 min | 3.7 GB |
 | lnl_session_controller_infield | a9a43bd | 2,329 | 325.3 | +261.1 ps | +20.3 ps | 0 | 0 | 4.5 min | 2.4 GB |
 | lnl_regfile_tester | 9841027 | 7,181 | 973.9 | +5.3 ps | +14.2 ps | 0 | 0 | 19.6 min | 3.5 GB |
@@ -262,7 +262,6 @@ The other runs have not signed off:
 |---|---|
 | lnl_decode_loop_tester, CODE_BITS 12 | Second attempt, at 35% with padding: 36,130 cells after CTS, +56.0 ps setup (decoder loop +187.2 ps) and +20.0 ps hold after CTS, global routing without overflow (48.6% on M2). The kernel's out-of-memory killer ended its first detailed-routing pass at 12.5 GB while simulations shared the machine. Resumed from global routing, the pass was still unfinished after 40 minutes and was stopped. The first attempt, at 45%, was stopped after three passes and 90 minutes at 12,758 violations |
 | lnl_decode_loop_infield, CODE_BITS 12 | First attempt only, at 45%: +16.1 ps and +20.0 ps after CTS, stopped at global routing |
-| lnl_axi_reader | -576.4 ps setup after CTS (13,944 cells), stopped in detailed routing. The reader's cfg input takes the template's default arrival of 0.3 of the period, which leaves 0.05 for the word-count compare on the way to status and words.avail, although the register file drives cfg from flops. An early cfg budget on both sides is the next thing to try. This run was made before the three-line rewrite of the word offer |
 Each run shared the machine with simulations and CI runs, so the run times
 are upper bounds.
 
@@ -393,11 +392,11 @@ the same tree.
   20 ps hold margin in buffers. The run raises the resizer's buffer limit
   from 20% to 40% of the instances to allow them. A minimum delay for
   scan_out taken from the partition's clock would save most of them.
-- The AXI reader's last run missed setup by 576.4 ps after CTS, on paths
-  from cfg to status and words.avail at the default cfg budget. The
-  drain-limit compare is now registered, and the stream settings and the
-  session's start, stop and end reach the reader early (see the run
-  table). Its run on this RTL is in the sign-off table. The in-field session
+- The AXI reader's run before its drain-limit compare was registered missed
+  setup by 576.4 ps after CTS, on paths from cfg to status and words.avail
+  at the default cfg budget. With the compare registered, and with the
+  stream settings and the session's start, stop and end reaching the reader
+  early (see the run table), it signed off. The in-field session
   controller's first run missed setup by 4.4 ps on the draining flag's path
   to busy, whose budget was then moved from 0.45 to 0.55 of the period.
 - When simulations, syntheses or CI share a 24 GB machine with a loop

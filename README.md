@@ -392,13 +392,9 @@ the same tree.
   20 ps hold margin in buffers. The run raises the resizer's buffer limit
   from 20% to 40% of the instances to allow them. A minimum delay for
   scan_out taken from the partition's clock would save most of them.
-- The AXI reader's run before its drain-limit compare was registered missed
-  setup by 576.4 ps after CTS, on paths from cfg to status and words.avail
-  at the default cfg budget. With the compare registered, and with the
-  stream settings and the session's start, stop and end reaching the reader
-  early (see the run table), it signed off. The in-field session
-  controller's first run missed setup by 4.4 ps on the draining flag's path
-  to busy, whose budget was then moved from 0.45 to 0.55 of the period.
+- The in-field session controller's first run missed setup by 4.4 ps on
+  the draining flag's path to busy, whose budget was then moved from 0.45
+  to 0.55 of the period.
 - When simulations, syntheses or CI share a 24 GB machine with a loop
   block's detailed route, the kernel's out-of-memory killer may end the
   route, so layouts need the machine without other large jobs.

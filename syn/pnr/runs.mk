@@ -9,9 +9,15 @@
 #   PAD        cell padding in sites on each side, in global and detailed
 #              placement, for units whose M2 pin access is crowded
 #   MACROS     1 where the unit holds register-file macros
+#   BUFFERS    the buffer limit of hold repair in percent of the instances, for
+#              units whose inputs reach many flops or outputs through short
+#              paths (the resizer's default is 20%, and at least 100 buffers)
 #   PORTS      {port fraction} pairs that replace the SDC's default: the time
 #              an input arrives, or an output must be valid, as a fraction of
 #              the period after the edge
+#   HOLD       {port fraction} pairs that replace the minimum delay of 0: the
+#              time after the edge before which an input cannot change, or
+#              an output must not change
 #   FEEDS      {input output} pairs of port patterns with a path through the
 #              unit
 #   CONSTANTS  {port value} pairs for inputs that the build ties off
@@ -45,6 +51,10 @@
 #     expect pushes, header accept and swap request 0.55, word room 0.45
 #     (loop block), captured by the queues, the profile tables, the ingress
 #     and the reader
+# The stream settings and the session's start, stop and end leave the
+# register file and the in-field session controller from flops at 0.1 and
+# reach the reader at 0.15, earlier than the default, because the reader
+# decides its word count and draining status from them in the cycle.
 
 # Runs of each build, largest first. The runs without a build in their name
 # serve both builds.
@@ -96,7 +106,7 @@ lnl_decode_loop_infield_PAD := 1
 lnl_decode_loop_infield_PORTS := $(LNL_LOOP_PORTS) {word_avail 0.5} {starved 0.7}
 lnl_decode_loop_infield_FEEDS := $(LNL_LOOP_FEEDS)
 lnl_decode_loop_infield_LOOP := *u_bit_window*
-lnl_decode_loop_infield_TIED := $(LNL_LOOP_TIED)
+lnl_decode_loop_infield_TIED := $(LNL_LOOP_TIED) word_room?[12]?
 
 # Decode queues, with the register-file macros of the command FIFO and the
 # literal store
@@ -156,9 +166,13 @@ lnl_slice_assembler_FEEDS := {* cmd.pop}
 
 # Compactor
 # Half the period belongs to the partition, so scan_out arrives at 0.5.
+# Every scan_out bit reaches its capture flop through one gate, and hold
+# repair needs about two buffers on each of over 300 such paths, more than
+# the resizer's default limit.
 lnl_xmask_compactor_MODULE := lnl_xmask_compactor
 lnl_xmask_compactor_LIST := tester
 lnl_xmask_compactor_UTIL := 40
+lnl_xmask_compactor_BUFFERS := 40
 lnl_xmask_compactor_PORTS := {unload.sample 0.5} {scan_out 0.5}
 
 # Capture clocks, with their clock gates
@@ -204,9 +218,15 @@ lnl_jtag_tap_UTIL := 40
 lnl_jtag_tap_TIED := bus.refuse
 
 # APB slave, combinational between the APB pins and the register bus
+# Without flops, each of its paths would need the whole hold margin in
+# buffers, more than the resizer allows. So the APB pins keep the build SDC's
+# minimum input delay of 100 ps, and the register file's bus answer holds
+# 0.01 of the period (30 ps) after the edge.
 lnl_apb_slave_MODULE := lnl_apb_slave
 lnl_apb_slave_LIST := infield
 lnl_apb_slave_AREA := 0 0 20 20
+lnl_apb_slave_HOLD := {psel 0.033} {penable 0.033} {pwrite 0.033} {paddr 0.033} \
+  {pwdata 0.033} {pstrb 0.033} {bus.ack 0.01} {bus.error 0.01} {bus.rdata 0.01}
 lnl_apb_slave_PORTS := {bus.req 0.37} {bus.write 0.37} {bus.addr 0.37} {bus.wdata 0.37} \
   {bus.refuse 0.37} {prdata 0.37} {pready 0.37} {pslverr 0.37}
 lnl_apb_slave_FEEDS := {paddr bus.addr} {pwdata bus.wdata} {pwrite bus.write} \
@@ -222,8 +242,9 @@ lnl_apb_slave_FEEDS := {paddr bus.addr} {pwdata bus.wdata} {pwrite bus.write} \
 lnl_axi_reader_MODULE := lnl_axi_reader
 lnl_axi_reader_LIST := infield
 lnl_axi_reader_UTIL := 45
-lnl_axi_reader_PORTS := {status 0.35} {words.avail 0.45} {words.room 0.5} {decoder_starved 0.75}
-lnl_axi_reader_FEEDS := {cfg status} {session.* status} {cfg words.avail} {session.* words.avail} \
+lnl_axi_reader_PORTS := {cfg 0.15} {session.start 0.15} {session.stop 0.15} \
+  {session.ended 0.15} {status 0.35} {words.avail 0.45} {words.room 0.5} {decoder_starved 0.75}
+lnl_axi_reader_FEEDS := {session.* status} {cfg words.avail} {session.* words.avail} \
   {rst words.avail}
 lnl_axi_reader_TIED := arburst arcache arprot arsize error_code status words.avail
 
@@ -254,7 +275,10 @@ lnl_regfile_infield_MODULE := lnl_regfile
 lnl_regfile_infield_LIST := infield
 lnl_regfile_infield_PARAMS := INFIELD 1
 lnl_regfile_infield_UTIL := 45
-lnl_regfile_infield_PORTS := $(LNL_REGFILE_PORTS)
+lnl_regfile_infield_PORTS := $(LNL_REGFILE_PORTS) {stream_cfg 0.1}
+# The bus answer comes from flops and holds for 0.01 of the period, which
+# the APB slave takes.
+lnl_regfile_infield_HOLD := {bus.ack 0.01} {bus.error 0.01} {bus.rdata 0.01}
 lnl_regfile_infield_FEEDS := $(LNL_REGFILE_FEEDS)
 lnl_regfile_infield_TIED := stream_cfg
 
@@ -278,5 +302,6 @@ lnl_session_controller_infield_MODULE := lnl_session_controller
 lnl_session_controller_infield_LIST := infield
 lnl_session_controller_infield_PARAMS := INFIELD 1
 lnl_session_controller_infield_AREA := 0 0 42 42
-lnl_session_controller_infield_PORTS := $(LNL_SESSION_PORTS)
+lnl_session_controller_infield_PORTS := $(LNL_SESSION_PORTS) {session.start 0.1} \
+  {session.stop 0.1} {session.ended 0.1}
 lnl_session_controller_infield_FEEDS := $(LNL_SESSION_FEEDS)

@@ -158,39 +158,38 @@ times are in the release section below.
 
 ## Release 1.0
 
-Release 1.0 has every feature listed above. Its layout sign-off is not met
-yet: every run but the two decode loop blocks signed off on this tree's
-RTL, and the loop blocks have not finished routing
-(see the sign-off table and the known issues). Each figure below names the
-make target that measured it and the tree it was measured on. Synthesis
-figures are after synthesis only, with no placement, clock tree or routing.
-Figures "on this tree's RTL" were measured on commit 6644556. Since then
-only three lines of the AXI reader's word offer were rewritten with the same
-logic, and its unit tests and the in-field top-level tests were run again.
+Release 1.0 has every feature listed above. Its layout sign-off is not met:
+every unit signed off except the two decode loop blocks, which had two
+attempts each and did not finish detailed routing on this machine (see the
+sign-off table and the known issues). Each figure below names the make
+target that measured it and the tree it was measured on. Synthesis figures
+are after synthesis only, with no placement, clock tree or routing. Figures
+"on this tree's RTL" were measured on commit 624351e, whose RTL is this
+tree's.
 
 ### Targets of the requirements
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Schedule | every stream bit, scan-out bit and capture pulse on the model's cycle | 0 cycles of deviation on every stream word, shift pulse, capture pulse, scan-enable edge, scan-out value and error stop in the top-level cases of both builds | `make test` |
-| Stall overhead, uniform 2% set, 256 x 1,024, 16 patterns | at most 20% | 8.4% (1,454 stall ticks / 17,408 shift ticks, all stream-bound), on the RTL of commit ca75058 | `make stall` |
-| Stall overhead, cone 2% set, 256 x 1,024, 16 patterns | at most 20% | 1.5% (267 / 17,408: 263 stream-bound, 4 decoder-bound), on the RTL of commit ca75058 | `make stall` |
+| Stall overhead, uniform 2% set, 256 x 1,024, 16 patterns | at most 20% | 8.4% (1,454 stall ticks / 17,408 shift ticks, all stream-bound), on this tree's RTL | `make stall` |
+| Stall overhead, cone 2% set, 256 x 1,024, 16 patterns | at most 20% | 1.5% (267 / 17,408: 263 stream-bound, 4 decoder-bound), on this tree's RTL | `make stall` |
 | Capture | launch to capture one 333 MHz period in every domain, no pulse outside the count | every pulse checked by the capture-clock monitor and the partition model in every top-level case | `make test` |
-| Session time, 4,096 LBIST patterns plus 8 top-up patterns at 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles (50.7 ms at 333 MHz), equal to the model, on the RTL of commit ca75058 | `make session-time` |
-| Clock, tester build, flat | 333 MHz at the slow corner | +849 ps worst setup after synthesis, decoder loop +853 ps, on this tree's RTL | `make synth` |
-| Clock, in-field build, flat | 333 MHz at the slow corner | +845 ps worst setup after synthesis, decoder loop +845 ps, on this tree's RTL | `make synth-infield` |
-| Layout | every net routed, no DRC, setup at WC and hold at BC met | not met: see the sign-off table | `make pnr`, `make pnr-infield` |
+| Session time, 4,096 LBIST patterns plus 8 top-up patterns at 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles (50.7 ms at 333 MHz), equal to the model, on this tree's RTL | `make session-time` |
+| Clock, tester build, flat | 333 MHz at the slow corner | +907 ps worst setup after synthesis, decoder loop +911 ps, on this tree's RTL | `make synth` |
+| Clock, in-field build, flat | 333 MHz at the slow corner | +832 ps worst setup after synthesis, decoder loop +892 ps, on this tree's RTL | `make synth-infield` |
+| Layout | every net routed, no DRC, setup at WC and hold at BC met | not met: 21 of 23 runs signed off; the two decode loop blocks did not finish detailed routing after two attempts each (see the sign-off table) | `make pnr`, `make pnr-infield` |
 | Lint | no warning | no warning on both builds, waivers with reasons in syn/lint_waivers.vlt | `make lint` |
 | Elaboration | no unintended latch, loop, undriven or multiply driven net | none on both builds | `make elab` |
-| Tests | all pass | 695 passed, 0 failed, 3 opt-in tests skipped | `make test` (within `make ci`) |
-| Coverage | 90% lines, 90% branches, every cover point | 99.4% of lines (1,757 of 1,767), 98.8% of branches (890 of 901), 211 of 211 cover points, read from the data of the CI run below with the register file's exclusions moved onto their lines | `make coverage` (within `make ci`) |
+| Tests | all pass | 698 passed, 0 failed, 3 opt-in tests skipped | `make test` (within `make ci`) |
+| Coverage | 90% lines, 90% branches, every cover point | 99.4% of lines (1,783 of 1,794), 98.8% of branches (898 of 909), 213 of 213 cover points, in the 2-core CI run below | `make coverage` (within `make ci`) |
 | Formal | every proof passes, bounded proofs state their depth | 52 tasks passed, 0 failed. The bounded proofs and their depths are in the known issues | `make formal` |
 | Planted faults, CI subset | every row killed or waived | 63 rows, 63 killed | `make mutants-ci` (within `make ci`) |
-| Planted faults, whole table | every survivor gets a test or an eqy or mcy proof, at most two waived | 112 rows: 100 killed, 8 proved equivalent (m51, m56, m101, m120, m123 and m127 with eqy, m102 and m128 with an sby proof and eqy), 2 waived (m02, m16), 2 do not build (m73, m124), and m116, whose line is gone, kept and marked so | `make mutants` (never run whole; rows run in groups), `make mutants-eqy` |
+| Planted faults, whole table | every survivor gets a test or an eqy or mcy proof, at most two waived | 116 rows: 103 killed, 8 proved equivalent (m51, m56, m101, m120, m123 and m127 with eqy, m102 and m128 with an sby proof and eqy), 2 waived (m02, m16), 2 do not build (m73, m124), and m116, whose line is gone, kept and marked so | `make mutants` (never run whole; rows run in groups), `make mutants-eqy` |
 | Gate level, tester netlist | reset from X with every control output known, one top-level test | leaves reset from X in Icarus with every control output known and IDCODE read back. top_c1_l8_single_chain (41,250 checks) and top_c255_l16_dense_failed_clusters (23 X chains masked, compare unloads, 76,948 checks) pass with 0 errors, on this tree's RTL | `make gate` |
 | Gate level, in-field netlist | the same | leaves reset from X in Icarus with every output known, with APB reads. infield_c130_l24_stream (28,844 checks) passes with 0 errors, on this tree's RTL | `make gate-infield` |
 | CI run time, 8 cores | within 30 minutes | 20.5 minutes (1,231 s) in a fresh clone of commit 6644556, while layout runs and two syntheses shared the machine. Every stage passed but coverage, which failed only because the register file's exclusions still named its old lines (fixed since). Earlier, 26.7 minutes (1,600 s) on commit f9bbc06 | `.ci/run` (`make ci`) |
-| CI run time, 2 cores | within 100 minutes | 54.3 minutes (`taskset -c 0,1`, fresh clone of commit bb5235c, whose tests, RTL and CI scripts differ from this tree's only by the registered errors and their tests). Every stage passed | `.ci/run` (`make ci`) |
+| CI run time, 2 cores | within 100 minutes | 81.1 minutes (`taskset -c 0,1`, fresh clone of commit 7d1f81c, this tree's RTL and tests, on a machine shared with layout runs and syntheses). Every stage passed but mutants-ci, which failed three rows whose lines had moved (fixed since, see What was run) | `.ci/run` (`make ci`) |
 
 The stall figures come from the design's STALLS and SHIFTS registers, which
 the testbench requires to equal the reference model's prediction. The model
@@ -202,8 +201,8 @@ model gives 8.9% on the uniform set and 0.9% on the cone set.
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Tester build, flat | 104,636 cells, 9,627 flops, 3 register-file macros, 4 ICG cells, 13,689 um2, worst setup +849 ps, decoder loop +853 ps, on this tree's RTL | `make synth` |
-| In-field build, flat | 115,325 cells, 11,762 flops, 2 register-file macros, 4 ICG cells, 15,013 um2, worst setup +845 ps, decoder loop +845 ps, on this tree's RTL | `make synth-infield` |
+| Tester build, flat | 104,060 cells, 9,627 flops, 3 register-file macros, 4 ICG cells, 13,653 um2, worst setup +907 ps, decoder loop +911 ps, on this tree's RTL | `make synth` |
+| In-field build, flat | 116,681 cells, 11,860 flops, 2 register-file macros, 4 ICG cells, 15,146 um2, worst setup +832 ps, decoder loop +892 ps, on this tree's RTL | `make synth-infield` |
 | Window and row decoder alone | 45,219 cells, 797 flops, worst setup +769 ps, loop +774 ps, on an earlier tree with the same decoder | `make synth-decoder` |
 
 Flat synthesis took about 30 minutes each here, side by side and beside
@@ -222,7 +221,10 @@ and at 35% utilization with a site of padding on each side of every cell.
 
 These runs signed off on this tree's RTL for the units they hold, each with
 the run table and SDC template of its time (the later changes to the
-template touch other runs only). Setup is read at WC and hold at BC after
+template touch other runs only). Since the runs at 9841027, the response
+interface lost one signal that the MISR, the response checker and the
+session controllers never read, so their netlists differ only by that
+unconnected input. Setup is read at WC and hold at BC after
 detailed routing, and every run has a setup and hold TNS of 0.
 The in-field register file and session controller later gave the AXI
 reader its settings and the session's start, stop and end at 0.1 of the
@@ -261,68 +263,50 @@ The other runs have not signed off:
 | Run | Result |
 |---|---|
 | lnl_decode_loop_tester, CODE_BITS 12 | Second attempt, at 35% with padding: 36,130 cells after CTS, +56.0 ps setup (decoder loop +187.2 ps) and +20.0 ps hold after CTS, global routing without overflow (48.6% on M2). The kernel's out-of-memory killer ended its first detailed-routing pass at 12.5 GB while simulations shared the machine. Resumed from global routing, the pass was still unfinished after 40 minutes and was stopped. The first attempt, at 45%, was stopped after three passes and 90 minutes at 12,758 violations |
-| lnl_decode_loop_infield, CODE_BITS 12 | First attempt only, at 45%: +16.1 ps and +20.0 ps after CTS, stopped at global routing |
+| lnl_decode_loop_infield, CODE_BITS 12 | Second attempt, at 35% with padding, alone on the machine at first: 35,655 cells after CTS, +19.2 ps setup (decoder loop +118.9 ps) and +20.1 ps hold after CTS, global routing without overflow (48.0% on M2). Its first detailed-routing pass ended at 27,736 violations after 41 minutes at a peak of 13.9 GB, and the second pass was at 23,759 after 13 minutes when it was stopped, because it could not converge within the working session. The first attempt, at 45%, gave +16.1 ps and +20.0 ps after CTS and was stopped at global routing |
 Each run shared the machine with simulations and CI runs, so the run times
 are upper bounds.
 
 ### What was run
 
-- `.ci/run` in a fresh clone of commit 6644556 (this tree but for the
-  README, the register file's coverage exclusions and the session
-  controller's busy budget) on 8 cores with an empty HOME and CI=true, while
-  layout runs, two syntheses and eqy proofs shared the machine: 1,231 s.
-  lint and elab 18 s, formal 52 of 52, 695 tests passed with 3 opt-in
-  skipped, 63 of 63 planted faults killed, 211 of 211 cover points. The
-  coverage stage failed on five register-file exclusions that named the
-  file's lines from before its start-pin change. With them moved, the report
-  on that run's data passes at the figures above.
-- An earlier `.ci/run` on this tree, started while a loop block's detailed
-  route and the syntheses shared the machine, was stopped after the kernel's
-  out-of-memory killer ended several of its compiles.
-- `.ci/run` in a fresh clone of commit f9bbc06 on 8 cores: 1,600 s, and in a
-  fresh clone of bb5235c on 2 cores (`taskset -c 0,1`): 54.3 minutes, every
-  stage passed on both. Those trees lack this tree's RTL fixes and tests.
-- The whole test suite (`pytest -n 3`) on commit fc02200, whose RTL is this
-  tree's: 695 passed, 3 opt-in skipped.
-- `make formal` (52 of 52), `make lint` and `make elab` on this tree's RTL.
-- `make mutants-eqy` rows on this tree, one at a time: m51 proved in 188 s,
-  m56 in 4 s, m120 in 113 s, m123 in 29 s and m127 in 14 s. m101 in 135 s (a first try under a 6 GB address-space limit ran out of memory in SAT).
-  Faults planted in copies of the files that m123.eqy and m127.eqy keep whole
-  (the in-field start pin tied low, the session controller's start_allowed
-  term dropped, the tester core's sync_hit tied high) made eqy fail. The
-  runner, one row at a time, killed m24, m28, m104 to m106 and m108 to m111
-  with their catching test, and m128 survived its whole test list.
-- Since those runs, last_shift has been dropped from the response interface
-  and the compactor. On that RTL we ran `make lint`, `make elab`,
-  test_compactor.py (4 passed), test_fail_log.py, test_session_controller.py,
-  test_prpg_misr.py and test_model_galois.py (17 passed), the error and abort
-  cases of test_top_sessions.py (21 passed), 17 in-field cases of
-  test_top_infield.py (the c130 stream, abort, expect-mismatch and LBIST-only
-  cases, all passed) and formal/lnl_misr.sby (pass). The rest of the suite,
-  coverage and `make formal` were not run on it.
-  The compactor rows m20 and m57 were run again against their catching test
-  and are killed.
-- `dv/mutants/mutants.py prove` on every equivalent row of that tree, one at
-  a time under a 6 GB address-space limit: m51 proved in 263 s, m56 in 5 s,
-  m102 in 25 s, m120 in 73 s, m123 in 38 s, m127 in 17 s and m128 in 130 s.
-  m101 ran out of memory in SAT under that limit, as it did before, so it
-  stands on its earlier run above. Faults planted in copies made the new
-  proofs fail: m128.sby with the decoder's first slot reached on any request,
-  m128.eqy with the invalid-row flag also gated by take, m102.sby with the
-  session start no longer clearing group_left or with the error no longer
-  parking the controller, and m102.eqy with the former loading group_cell on
-  every push but a pattern's, or with its wrapper passing every stage entry
-  through.
+- `.ci/run` in a fresh clone of commit 7d1f81c (this tree's RTL and tests;
+  the README, the layout run table and the fault table's line numbers
+  differ) on 2 cores (`taskset -c 0,1`) with an empty HOME and CI=true,
+  while layout runs, syntheses and simulations shared the machine: 4,867 s
+  (81.1 minutes). lint and elab passed, formal 52 of 52, 698 tests passed
+  with 3 opt-in skipped, coverage 99.4% of lines (1,783 of 1,794) and 98.8%
+  of branches (898 of 909) with 213 of 213 cover points. mutants-ci killed
+  60 of its 63 rows and failed the run on the other three (m41, m117 and
+  m121), whose lines in the AXI reader had moved with its registered
+  drain-limit compare. The table now follows the lines, and those rows are
+  killed again by their catching tests.
+- `.ci/run` in a fresh clone of commit 6644556 on 8 cores: 1,231 s, with every
+  stage passing but coverage, which then named five register-file lines from
+  before a change. That tree lacks this tree's AXI reader fix, the removal of
+  last_shift and their tests.
 - `make synth` and `make synth-infield` side by side, then `make gate` and
-  `make gate-infield`, on commit 6644556, all passing with the figures above.
-- `make stall` and `make session-time` on commit ca75058, before this tree's
-  fixes to the register file, AXI reader, session controller, compactor and
-  sequencer. `make session-time` simulated the design in 510 s and the model
-  in 474 s.
+  `make gate-infield`, `make stall` and `make session-time` (the design
+  simulated in 755 s, the model in 462 s), all on commit 624351e and all
+  passing with the figures above.
+- test_axi_reader.py (91 passed with test_core_word_shape.py),
+  test_top_infield.py (87 passed) and test_top_infield_tags.py (2 passed)
+  on the AXI reader's final RTL, and the reader's new fault rows m130 to m132
+  against their unit tests (all killed).
+- `dv/mutants/mutants.py prove` on every equivalent row, one at a time under
+  a 6 GB address-space limit: m51 proved in 263 s, m56 in 5 s, m102 in 25 s,
+  m120 in 73 s, m123 in 38 s, m127 in 17 s and m128 in 130 s. m101 ran out
+  of memory in SAT under that limit, so it stands on its earlier run (135 s
+  without the limit). Faults planted in copies made the new proofs fail:
+  m128.sby with the decoder's first slot reached on any request, m128.eqy
+  with the invalid-row flag also gated by take, m102.sby with the session
+  start no longer clearing group_left or with the error no longer parking
+  the controller, and m102.eqy with the former loading group_cell on every
+  push but a pattern's, or with its wrapper passing every stage entry
+  through.
 - The layout runs in the sign-off tables.
-- Not run on this tree: `make mutants` as a whole, `make stall`,
-  `make session-time`, `make synth-hier`, `make synth-hier-infield`,
-  `make synth-decoder` and the full-size top-level case (`LNL_TOP_FULL=1`).
+- Not run on this tree: `make mutants` as a whole, `make synth-hier`,
+  `make synth-hier-infield`, `make synth-decoder` and the full-size
+  top-level case (`LNL_TOP_FULL=1`).
 
 ## Planted faults
 
@@ -404,8 +388,9 @@ the same tree.
 
 ## Known issues
 
-- `make pnr` and `make pnr-infield` do not pass yet (see the sign-off
-  table). The tester loop block has had two attempts. At 45% detailed
+- `make pnr` and `make pnr-infield` do not pass (see the sign-off table).
+  Every unit signs off except the two decode loop blocks, which have each
+  had two attempts and are listed as misses. The tester loop block: At 45% detailed
   routing cleared violations slowly (34,396, 13,627, 12,758 after its first
   three passes) and was stopped after 90 minutes. At 35% with a site of cell
   padding its timing after CTS and its global routing are clean, but its
@@ -414,7 +399,13 @@ the same tree.
   before it was stopped. Neither attempt gives a routed figure. A loop
   block's detailed route needs the machine to itself for two hours or more,
   and its memory is above the 10 GB that two side-by-side runs may take each.
-  The in-field loop block has had one attempt, stopped at global routing.
+  The in-field loop block's second attempt, at 35% with padding, was clean
+  after CTS (+19.2 ps setup, +20.1 ps hold) and in global routing, but its
+  detailed route peaked at 13.9 GB and left 27,736 violations after its
+  first pass (41 minutes), so it was stopped in its second pass. A routed
+  loop block needs a smaller block (a lower CODE_BITS, which the run table
+  allows), a machine with more memory, or a longer run than a working
+  session.
 - The compactor's hold repair adds 1,131 buffers (3,841 cells after CTS
   against 2,090 after synthesis). Every scan_out bit reaches its capture
   flop through one gate, and the template gives scan_out a minimum delay of

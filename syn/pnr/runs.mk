@@ -51,6 +51,12 @@
 #     expect pushes, header accept and swap request 0.55, word room 0.45
 #     (loop block), captured by the queues, the profile tables, the ingress
 #     and the reader
+#   launch forecast: command valid, head, count and next entry 0.25 (queues,
+#     from flops), fill cycles 0.65 (assembler), captured by the scan
+#     sequencer in its launch commit
+#   burst ending: halt and gated 0.45 (scan sequencer), burst ending 0.7
+#     (capture clock), captured by the scan sequencer in its early
+#     scan-enable rise
 # The stream settings and the session's start, stop and end leave the
 # register file and the in-field session controller from flops at 0.1 and
 # reach the reader at 0.15, earlier than the default, because the reader
@@ -118,7 +124,8 @@ lnl_decode_queues_UTIL := 40
 lnl_decode_queues_MACROS := 1
 lnl_decode_queues_PORTS := {cmd_push 0.65} {cmd_data 0.65} {literal_push 0.65} \
   {literal_data 0.65} {rec_push 0.6} {rec_data 0.6} {header_accept 0.6} {expect_push 0.6} \
-  {cmd.pop 0.6} {rec.pop 0.85} {expect_q.pop 0.85} {rec.record 0.5}
+  {cmd.pop 0.6} {rec.pop 0.85} {expect_q.pop 0.85} {rec.record 0.5} {cmd.count 0.25} \
+  {cmd.next_cmd 0.25}
 lnl_decode_queues_FEEDS := {active_geometry rec.record}
 
 # Profile tables
@@ -137,12 +144,14 @@ lnl_profile_tables_TIED := cfg.commit_reason?3?
 # Scan sequencer
 # The pops and the slice take are decided in the cycle from the queue heads,
 # the session and the configuration. The capture and unload strobes follow
-# the session's stop and start at once.
+# the session's stop and start at once. The fill forecast and the burst
+# ending only reach flops.
 lnl_scan_sequencer_MODULE := lnl_scan_sequencer
 lnl_scan_sequencer_LIST := tester
 lnl_scan_sequencer_AREA := 0 0 60 60
 lnl_scan_sequencer_PORTS := {rec.record 0.55} {slice.take 0.8} {rec.pop 0.8} \
-  {expect_q.pop 0.8} {shift_tick 0.45} {unload.sample 0.45} {cap.halt 0.45} {cap.gated 0.45}
+  {expect_q.pop 0.8} {shift_tick 0.45} {unload.sample 0.45} {cap.halt 0.45} {cap.gated 0.45} \
+  {slice.fill_cycles 0.7} {cap.burst_ending 0.75}
 lnl_scan_sequencer_FEEDS := {* slice.take} {* rec.pop} {* expect_q.pop} \
   {session.stop shift_tick} {session.stop unload.sample} {session.stop cap.halt} \
   {session.start cap.gated}
@@ -157,12 +166,15 @@ lnl_command_former_FEEDS := {stage *_push} {stage *_data} {prof.active *_data}
 
 # Slice assembler, with its PRPG
 # The command pop is decided in the cycle from the queue head and the
-# session.
+# session. The fill forecast adds up the clusters of the command FIFO's
+# head, next entry and count, and the LBIST geometry sets the slice size.
 lnl_slice_assembler_MODULE := lnl_slice_assembler
 lnl_slice_assembler_LIST := tester
 lnl_slice_assembler_UTIL := 45
-lnl_slice_assembler_PORTS := {slice.take 0.85} {cmd.pop 0.55}
-lnl_slice_assembler_FEEDS := {* cmd.pop}
+lnl_slice_assembler_PORTS := {slice.take 0.85} {cmd.pop 0.55} {cmd.count 0.3} \
+  {cmd.next_cmd 0.3} {slice.fill_cycles 0.65}
+lnl_slice_assembler_FEEDS := {* cmd.pop} {cmd.* slice.fill_cycles} \
+  {session.lbist_geometry slice.fill_cycles}
 
 # Compactor
 # Half the period belongs to the partition, so scan_out arrives at 0.5.
@@ -176,10 +188,14 @@ lnl_xmask_compactor_BUFFERS := 40
 lnl_xmask_compactor_PORTS := {unload.sample 0.5} {scan_out 0.5}
 
 # Capture clocks, with their clock gates
+# The burst ending comes from the burst walker's flops, gated by halt, gated
+# and reset in the cycle.
 lnl_capture_clock_MODULE := lnl_capture_clock
 lnl_capture_clock_LIST := tester
 lnl_capture_clock_AREA := 0 0 24 24
-lnl_capture_clock_PORTS := {cap.halt 0.5} {cap.gated 0.5}
+lnl_capture_clock_PORTS := {cap.halt 0.5} {cap.gated 0.5} {cap.burst_ending 0.7}
+lnl_capture_clock_FEEDS := {cap.halt cap.burst_ending} {cap.gated cap.burst_ending} \
+  {rst cap.burst_ending}
 
 # Failure log, with its FIFO
 lnl_fail_log_MODULE := lnl_fail_log

@@ -117,11 +117,14 @@ lnl_decode_loop_infield_TIED := $(LNL_LOOP_TIED) word_room?[12]?
 # Decode queues, with the register-file macros of the command FIFO and the
 # literal store
 # A record that is forwarded in the cycle of its push takes its geometry and
-# unused-chain mask from the active geometry.
+# unused-chain mask from the active geometry. Push data reaches the macros'
+# write pins, which hold for 50 ps, through short paths, and hold repair
+# needs about 1,850 buffers there, just over the resizer's default limit.
 lnl_decode_queues_MODULE := lnl_decode_queues
 lnl_decode_queues_LIST := tester
 lnl_decode_queues_UTIL := 40
 lnl_decode_queues_MACROS := 1
+lnl_decode_queues_BUFFERS := 30
 lnl_decode_queues_PORTS := {cmd_push 0.65} {cmd_data 0.65} {literal_push 0.65} \
   {literal_data 0.65} {rec_push 0.6} {rec_data 0.6} {header_accept 0.6} {expect_push 0.6} \
   {cmd.pop 0.6} {rec.pop 0.85} {expect_q.pop 0.85} {rec.record 0.5} {cmd.count 0.25} \

@@ -266,6 +266,35 @@ The other runs have not signed off:
 Each run shared the machine with simulations and CI runs, so the run times
 are upper bounds.
 
+### Layout of the pipelined scan enable
+
+The pipelined scan enable changed six units, and each was laid out again on
+the RTL of the commit in the table with the run table of this tree. The
+decode queues' hold repair needed 1,983 buffers, so their run raises the
+resizer's buffer limit to 30% of the instances. Four signals now
+cross between units. Each has a budget on both sides in the run table, and
+the routed slack below was read again from each routed database with its
+parasitics.
+
+| Signal | From, budget | To, budget | Path in the cycle | Routed setup slack at WC |
+|---|---|---|---|---|
+| cmd.count, cmd.next_cmd | decode queues, 0.25 | slice assembler, 0.3 | none, both leave the command FIFO's flops | +385.1 ps and +409.2 ps into fill_cycles |
+| slice.fill_cycles | slice assembler, 0.65 | scan sequencer, 0.7 | sum of the clusters of the command FIFO's head, next entry and count | +207.9 ps out, +306.8 ps in |
+| cap.burst_ending | capture clock, 0.7 | scan sequencer, 0.75 | the burst walker's flops gated by cap.halt and cap.gated, which the sequencer drives at 0.45 | +344.0 ps out, +171.0 ps in |
+
+| Run | Commit | Cells after CTS | Area um2 | Setup WNS WC | Hold WNS BC | DRC | Antenna | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|
+| lnl_capture_clock | 3240524 | 456 | 61.2 | +344.0 ps | +18.3 ps | 0 | 0 | 3.9 min | 1.6 GB |
+| lnl_slice_assembler | 3240524 | 5,035 | 705.7 | +173.7 ps | +16.9 ps | 0 | 0 | 18.2 min | 2.9 GB |
+| lnl_regfile_tester | 3240524 | 7,729 | 1,013.7 | +16.3 ps | +18.8 ps | 0 | 0 | 20.0 min | 3.6 GB |
+| lnl_regfile_infield | 3240524 | 7,796 | 1,050.3 | -1.8 ps, not met | +19.4 ps | 0 | 0 | 18.8 min | 4.2 GB |
+| lnl_scan_sequencer | 3240524 | 10,421 | 1,312.1 | +62.7 ps | +16.8 ps | 0 | 0 | 16.5 min | 4.3 GB |
+| lnl_decode_queues | 3240524 | 10,322 | 1,796.5 | +20.7 ps | +13.9 ps | 0 | 0 | 19.2 min | 4.2 GB |
+
+The sequencer's worst path is still rec.record to the pops, now through the
+launch hold as well, at +62.7 ps against +133.9 ps before the feature. The
+in-field register file misses setup (see the known issues).
+
 ### What was run
 
 - `.ci/run` in a fresh clone of commit 6644556 (this tree but for the
@@ -433,6 +462,14 @@ the same tree.
 - When simulations, syntheses or CI share a 24 GB machine with a loop
   block's detailed route, the kernel's out-of-memory killer may end the
   route, so layouts need the machine without other large jobs.
+- On the RTL of the pipelined scan enable, the in-field register file
+  misses setup at WC by 1.8 ps from prof_cfg.rdata (0.87 of the period) to
+  the bus.rdata flops. The profile read data enters the register read mux
+  at its deepest level, six gates from the flop. On the release RTL the
+  same budget met with +26.3 ps for the whole unit, and the tester build's
+  register file meets it with +16.3 ps. Selecting the profile read data
+  against the other registers' value right at the bus.rdata flop would
+  leave one gate after the late input.
 - The per-unit budgets are matched across runs by hand in syn/pnr/runs.mk,
   and nothing in the repository checks that both sides of a crossing agree.
   A one-off script that read both builds' nets with Yosys found one slip

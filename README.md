@@ -188,7 +188,7 @@ tree's.
 | Planted faults, whole table | every survivor gets a test or an eqy or mcy proof, at most two waived | 116 rows: 103 killed, 8 proved equivalent (m51, m56, m101, m120, m123 and m127 with eqy, m102 and m128 with an sby proof and eqy), 2 waived (m02, m16), 2 do not build (m73, m124), and m116, whose line is gone, kept and marked so | `make mutants` (never run whole; rows run in groups), `make mutants-eqy` |
 | Gate level, tester netlist | reset from X with every control output known, one top-level test | leaves reset from X in Icarus with every control output known and IDCODE read back. top_c1_l8_single_chain (41,250 checks) and top_c255_l16_dense_failed_clusters (23 X chains masked, compare unloads, 76,948 checks) pass with 0 errors, on this tree's RTL | `make gate` |
 | Gate level, in-field netlist | the same | leaves reset from X in Icarus with every output known, with APB reads. infield_c130_l24_stream (28,844 checks) passes with 0 errors, on this tree's RTL | `make gate-infield` |
-| CI run time, 8 cores | within 30 minutes | 20.5 minutes (1,231 s) in a fresh clone of commit 6644556, while layout runs and two syntheses shared the machine. Every stage passed but coverage, which failed only because the register file's exclusions still named its old lines (fixed since). Earlier, 26.7 minutes (1,600 s) on commit f9bbc06 | `.ci/run` (`make ci`) |
+| CI run time, 8 cores | within 30 minutes | 20.5 minutes (1,231 s) in a fresh clone of commit 6644556, while layout runs and two syntheses shared the machine. Every stage passed but coverage, which failed only because the register file's exclusions still named its old lines (fixed since). Earlier, 26.7 minutes (1,600 s) on commit f9bbc06. The 8-core run on this tree did not finish its test pass under the machine's load before the release (see What was run) | `.ci/run` (`make ci`) |
 | CI run time, 2 cores | within 100 minutes | 81.1 minutes (`taskset -c 0,1`, fresh clone of commit 7d1f81c, this tree's RTL and tests, on a machine shared with layout runs and syntheses). Every stage passed but mutants-ci, which failed three rows whose lines had moved (fixed since, see What was run) | `.ci/run` (`make ci`) |
 
 The stall figures come from the design's STALLS and SHIFTS registers, which
@@ -280,6 +280,13 @@ are upper bounds.
   m121), whose lines in the AXI reader had moved with its registered
   drain-limit compare. The table now follows the lines, and those rows are
   killed again by their catching tests.
+- `.ci/run` in a fresh clone of commit 62d2640 (this tree but for this
+  README) on 8 cores, started while two layout runs, a synthesis and
+  simulations shared the machine: lint and elab passed in 24 s, formal 52
+  of 52 by 508 s, and mutants-ci killed 63 of 63 rows. Its coverage pass,
+  which is also the test pass, was about a third done after 41 minutes
+  under that load when the release was cut, so this run gives no CI time
+  and no test or coverage figure.
 - `.ci/run` in a fresh clone of commit 6644556 on 8 cores: 1,231 s, with every
   stage passing but coverage, which then named five register-file lines from
   before a change. That tree lacks this tree's AXI reader fix, the removal of

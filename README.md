@@ -286,14 +286,16 @@ parasitics.
 |---|---|---|---|---|---|---|---|---|---|
 | lnl_capture_clock | 3240524 | 456 | 61.2 | +344.0 ps | +18.3 ps | 0 | 0 | 3.9 min | 1.6 GB |
 | lnl_slice_assembler | 3240524 | 5,035 | 705.7 | +173.7 ps | +16.9 ps | 0 | 0 | 18.2 min | 2.9 GB |
-| lnl_regfile_tester | 3240524 | 7,729 | 1,013.7 | +16.3 ps | +18.8 ps | 0 | 0 | 20.0 min | 3.6 GB |
+| lnl_regfile_tester | 126aae5 | 7,231 | 960.4 | +37.2 ps | +17.5 ps | 0 | 0 | 27.8 min | 3.4 GB |
 | lnl_regfile_infield | 3240524 | 7,796 | 1,050.3 | -1.8 ps, not met | +19.4 ps | 0 | 0 | 18.8 min | 4.2 GB |
 | lnl_scan_sequencer | 3240524 | 10,421 | 1,312.1 | +62.7 ps | +16.8 ps | 0 | 0 | 16.5 min | 4.3 GB |
 | lnl_decode_queues | 3240524 | 10,322 | 1,796.5 | +20.7 ps | +13.9 ps | 0 | 0 | 19.2 min | 4.2 GB |
 
 The sequencer's worst path is still rec.record to the pops, now through the
 launch hold as well, at +62.7 ps against +133.9 ps before the feature. The
-in-field register file misses setup (see the known issues).
+in-field register file missed setup on 3240524, and its run on 126aae5,
+whose register file takes the profile read data in the last read-mux level,
+had not finished (see the known issues).
 
 ### What was run
 
@@ -462,14 +464,15 @@ the same tree.
 - When simulations, syntheses or CI share a 24 GB machine with a loop
   block's detailed route, the kernel's out-of-memory killer may end the
   route, so layouts need the machine without other large jobs.
-- On the RTL of the pipelined scan enable, the in-field register file
-  misses setup at WC by 1.8 ps from prof_cfg.rdata (0.87 of the period) to
-  the bus.rdata flops. The profile read data enters the register read mux
-  at its deepest level, six gates from the flop. On the release RTL the
-  same budget met with +26.3 ps for the whole unit, and the tester build's
-  register file meets it with +16.3 ps. Selecting the profile read data
-  against the other registers' value right at the bus.rdata flop would
-  leave one gate after the late input.
+- The in-field register file has no met layout on the RTL of the pipelined
+  scan enable. On 3240524 it missed setup at WC by 1.8 ps from
+  prof_cfg.rdata (0.87 of the period) to the bus.rdata flops, because the
+  profile read data entered the read mux six gates from the flop. Commit
+  126aae5 moves it to the last mux level. Its run on that RTL stood at
+  -46.8 ps after repair at global routing, on bus.addr (0.42) through the
+  address decode to prof_cfg.commit and prof_cfg.activate (0.57), and was
+  still in detailed routing when these figures were taken. The tester
+  build's register file meets on 126aae5 with +37.2 ps.
 - The per-unit budgets are matched across runs by hand in syn/pnr/runs.mk,
   and nothing in the repository checks that both sides of a crossing agree.
   A one-off script that read both builds' nets with Yosys found one slip

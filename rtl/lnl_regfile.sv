@@ -158,7 +158,6 @@ module lnl_regfile
   logic                                       lbist_setting_ok;
 
   logic                 [         DATA_W-1:0] read_value;
-  logic                 [         DATA_W-1:0] register_value;
   logic                                       write_ok;
   logic                                       profile_refused;
   logic                                       write_error;
@@ -402,72 +401,70 @@ module lnl_regfile
     stream_status_reg.delivered = reader_status.delivered[DELIVERED_W-1:0];
   end
 
-  // Read mux. The profile tables answer late in the cycle, so their data
-  // joins the other registers' value in the last mux level.
+  // Read mux
   always_comb begin
-    register_value = '0;
+    read_value = '0;
     unique case (area)
       AREA_RO: begin
         unique case (addr)
-          LNL_REG_ID: register_value = LNL_BLOCK_ID;
-          LNL_REG_VERSION: register_value = LNL_VERSION;
-          LNL_REG_STATUS: register_value = status_reg;
-          LNL_REG_CYCLES_LO: register_value = status.cycles[31:0];
-          LNL_REG_CYCLES_HI: register_value = status.cycles[63:32];
-          LNL_REG_PATTERNS: register_value = status.patterns;
-          LNL_REG_STALLS: register_value = status.stalls;
-          LNL_REG_SHIFTS: register_value = status.shifts;
-          LNL_REG_MISR_LO: register_value = status.misr[31:0];
-          LNL_REG_MISR_HI: register_value = status.misr[63:32];
-          LNL_REG_LBIST_MISR_LO: register_value = status.lbist_misr[31:0];
-          LNL_REG_LBIST_MISR_HI: register_value = status.lbist_misr[63:32];
-          LNL_REG_FAIL_LOG0: register_value = fail_log0_reg;
-          LNL_REG_FAIL_LOG1: register_value = DATA_W'(status.fail_log_head.pattern);
-          LNL_REG_FAIL_LOG_STATUS: register_value = fail_log_status_reg;
-          LNL_REG_PROFILE_STATUS: register_value = profile_status_reg;
-          LNL_REG_STREAM_STATUS: register_value = stream_status_reg;
-          LNL_REG_BUS_ERROR_LO: register_value = reader_status.error_addr[DATA_W-1:0];
+          LNL_REG_ID: read_value = LNL_BLOCK_ID;
+          LNL_REG_VERSION: read_value = LNL_VERSION;
+          LNL_REG_STATUS: read_value = status_reg;
+          LNL_REG_CYCLES_LO: read_value = status.cycles[31:0];
+          LNL_REG_CYCLES_HI: read_value = status.cycles[63:32];
+          LNL_REG_PATTERNS: read_value = status.patterns;
+          LNL_REG_STALLS: read_value = status.stalls;
+          LNL_REG_SHIFTS: read_value = status.shifts;
+          LNL_REG_MISR_LO: read_value = status.misr[31:0];
+          LNL_REG_MISR_HI: read_value = status.misr[63:32];
+          LNL_REG_LBIST_MISR_LO: read_value = status.lbist_misr[31:0];
+          LNL_REG_LBIST_MISR_HI: read_value = status.lbist_misr[63:32];
+          LNL_REG_FAIL_LOG0: read_value = fail_log0_reg;
+          LNL_REG_FAIL_LOG1: read_value = DATA_W'(status.fail_log_head.pattern);
+          LNL_REG_FAIL_LOG_STATUS: read_value = fail_log_status_reg;
+          LNL_REG_PROFILE_STATUS: read_value = profile_status_reg;
+          LNL_REG_STREAM_STATUS: read_value = stream_status_reg;
+          LNL_REG_BUS_ERROR_LO: read_value = reader_status.error_addr[DATA_W-1:0];
           LNL_REG_BUS_ERROR_HI:
-          register_value = DATA_W'(reader_status.error_addr[LNL_AXI_ADDR_W-1:DATA_W]);
-          default: register_value = '0;
+          read_value = DATA_W'(reader_status.error_addr[LNL_AXI_ADDR_W-1:DATA_W]);
+          default: read_value = '0;
         endcase
       end
       AREA_CONFIG: begin
         unique case (addr)
-          LNL_REG_LBIST: register_value = lbist_reg;
-          LNL_REG_SE_TIMING: register_value = se_timing_reg;
-          LNL_REG_WATCHDOG: register_value = cfg_q.watchdog;
-          LNL_REG_LBIST_SEED_LO: register_value = cfg_q.lbist_seed[31:0];
-          LNL_REG_LBIST_SEED_HI: register_value = cfg_q.lbist_seed[63:32];
-          LNL_REG_STREAM_SEED_LO: register_value = cfg_q.stream_seed[31:0];
-          LNL_REG_STREAM_SEED_HI: register_value = cfg_q.stream_seed[63:32];
-          LNL_REG_GOLDEN_LBIST_LO: register_value = cfg_q.golden_lbist[31:0];
-          LNL_REG_GOLDEN_LBIST_HI: register_value = cfg_q.golden_lbist[63:32];
-          LNL_REG_GOLDEN_FINAL_LO: register_value = cfg_q.golden_final[31:0];
-          LNL_REG_GOLDEN_FINAL_HI: register_value = cfg_q.golden_final[63:32];
-          default: register_value = '0;
+          LNL_REG_LBIST: read_value = lbist_reg;
+          LNL_REG_SE_TIMING: read_value = se_timing_reg;
+          LNL_REG_WATCHDOG: read_value = cfg_q.watchdog;
+          LNL_REG_LBIST_SEED_LO: read_value = cfg_q.lbist_seed[31:0];
+          LNL_REG_LBIST_SEED_HI: read_value = cfg_q.lbist_seed[63:32];
+          LNL_REG_STREAM_SEED_LO: read_value = cfg_q.stream_seed[31:0];
+          LNL_REG_STREAM_SEED_HI: read_value = cfg_q.stream_seed[63:32];
+          LNL_REG_GOLDEN_LBIST_LO: read_value = cfg_q.golden_lbist[31:0];
+          LNL_REG_GOLDEN_LBIST_HI: read_value = cfg_q.golden_lbist[63:32];
+          LNL_REG_GOLDEN_FINAL_LO: read_value = cfg_q.golden_final[31:0];
+          LNL_REG_GOLDEN_FINAL_HI: read_value = cfg_q.golden_final[63:32];
+          default: read_value = '0;
         endcase
       end
-      AREA_STATIC_MASK: register_value = cfg_q.static_mask[mask_word*DATA_W+:DATA_W];
-      AREA_DESC: register_value = DATA_W'(cfg_q.desc[desc_index]);
+      AREA_STATIC_MASK: read_value = cfg_q.static_mask[mask_word*DATA_W+:DATA_W];
+      AREA_DESC: read_value = DATA_W'(cfg_q.desc[desc_index]);
+      AREA_PROFILE_DATA: read_value = prof_cfg.rdata;
       AREA_STREAM: begin
         unique case (addr)
-          LNL_REG_STREAM_BASE_LO: register_value = stream_q.base[DATA_W-1:0];
-          LNL_REG_STREAM_BASE_HI: register_value = DATA_W'(stream_q.base[LNL_AXI_ADDR_W-1:DATA_W]);
-          LNL_REG_STREAM_WORDS: register_value = stream_q.words;
-          LNL_REG_STREAM_BURST: register_value = stream_burst_reg;
-          LNL_REG_STREAM_TIMING: register_value = stream_timing_reg;
-          LNL_REG_STREAM_DRAIN: register_value = DATA_W'(stream_q.drain_limit);
-          default: register_value = '0;
+          LNL_REG_STREAM_BASE_LO: read_value = stream_q.base[DATA_W-1:0];
+          LNL_REG_STREAM_BASE_HI: read_value = DATA_W'(stream_q.base[LNL_AXI_ADDR_W-1:DATA_W]);
+          LNL_REG_STREAM_WORDS: read_value = stream_q.words;
+          LNL_REG_STREAM_BURST: read_value = stream_burst_reg;
+          LNL_REG_STREAM_TIMING: read_value = stream_timing_reg;
+          LNL_REG_STREAM_DRAIN: read_value = DATA_W'(stream_q.drain_limit);
+          default: read_value = '0;
         endcase
       end
-      AREA_IRQ_ENABLE: register_value = DATA_W'(irq_enable);
-      AREA_IRQ_STATUS: register_value = DATA_W'(irq_status);
-      default: register_value = '0;
+      AREA_IRQ_ENABLE: read_value = DATA_W'(irq_enable);
+      AREA_IRQ_STATUS: read_value = DATA_W'(irq_status);
+      default: read_value = '0;
     endcase
   end
-
-  assign read_value = (area == AREA_PROFILE_DATA) ? prof_cfg.rdata : register_value;
 
   // Configuration registers
   always_ff @(posedge clk) begin

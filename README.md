@@ -173,10 +173,7 @@ The figures of release 1.0 below stand for the units the feature left
 unchanged. These are the figures of the feature and of the units it
 changed (the sequencer, the slice assembler, the decode queues, the
 register file and the capture clock). They were measured on commit 6e3c06b,
-whose RTL is this tree's but for the register file's read mux, whose
-profile-data input moved to the last level afterwards (126aae5) for the
-in-field register file's layout. That change was run with the register
-file, header, TAP and version tests (15 passed).
+whose RTL and tests are this tree's.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
@@ -184,11 +181,11 @@ file, header, TAP and version tests (15 passed).
 | Stall overhead at Q = 4 with LOS captures, 256 x 1,024, 16 patterns | at most 20% | uniform set 8.4% (1,454 / 17,408, 8.4% at Q = 0), cone set 1.5% (266 / 17,408, 1.5% at Q = 0) | `make stall` |
 | Clock, tester build, flat | 333 MHz at the slow corner | +821 ps worst setup after synthesis, decoder loop +821 ps (105,179 cells, 9,638 flops, 13,795 um2) | `make synth` |
 | Clock, in-field build, flat | 333 MHz at the slow corner | +798 ps worst setup after synthesis, decoder loop +892 ps (117,620 cells, 11,871 flops, 15,289 um2) | `make synth-infield` |
-| Layout of the changed units | every net routed, no DRC, setup at WC and hold at BC met | LAYOUT | `make pnr`, `make pnr-infield` |
+| Layout of the changed units | every net routed, no DRC, setup at WC and hold at BC met | 5 of the 6 changed units signed off (capture clock, slice assembler, scan sequencer, decode queues, tester register file). The in-field register file misses setup at WC by 1.8 ps after two attempts (see the known issues) | `make pnr`, `make pnr-infield` |
 | Tests | all pass | 1,071 passed, 0 failed, 5 opt-in tests skipped (`pytest -n 3`) | `make test` |
 | Formal | every proof passes | 53 tasks passed, 0 failed, among them the capture clock's new burst-ending task and the assembler and FIFO proofs with the fill forecast and the next entry | `make formal` |
 | Gate level, tester netlist | reset from X, one top-level test | top_c1_l8_single_chain (41,804 checks) and top_c255_l16_dense_failed_clusters (82,318 checks) pass with 0 errors, the scan enable checked at the partition's flops | `make gate` |
-| Planted faults of the changed units | every row killed or proved | m133 to m136 drawn for the changed units and killed, and the moved rows of those units killed again | `make mutants` rows |
+| Planted faults of the changed units | every row killed or proved | m133 to m136 drawn for the changed units and killed. Of the rows that only moved, the register file's and the capture clock's were run again and killed, the sequencer's m31, m32, m49, m50, m52 and m53 were killed by their first test, and the CI subset's rows of the changed units were run with their catching test | `make mutants` rows |
 
 ## Release 1.0
 
@@ -323,16 +320,15 @@ parasitics.
 |---|---|---|---|---|---|---|---|---|---|
 | lnl_capture_clock | 3240524 | 456 | 61.2 | +344.0 ps | +18.3 ps | 0 | 0 | 3.9 min | 1.6 GB |
 | lnl_slice_assembler | 3240524 | 5,035 | 705.7 | +173.7 ps | +16.9 ps | 0 | 0 | 18.2 min | 2.9 GB |
-| lnl_regfile_tester | 126aae5 | 7,231 | 960.4 | +37.2 ps | +17.5 ps | 0 | 0 | 27.8 min | 3.4 GB |
+| lnl_regfile_tester | 3240524 | 7,729 | 1,013.7 | +16.3 ps | +18.8 ps | 0 | 0 | 20.0 min | 3.6 GB |
 | lnl_regfile_infield | 3240524 | 7,796 | 1,050.3 | -1.8 ps, not met | +19.4 ps | 0 | 0 | 18.8 min | 4.2 GB |
 | lnl_scan_sequencer | 3240524 | 10,421 | 1,312.1 | +62.7 ps | +16.8 ps | 0 | 0 | 16.5 min | 4.3 GB |
 | lnl_decode_queues | 3240524 | 10,322 | 1,796.5 | +20.7 ps | +13.9 ps | 0 | 0 | 19.2 min | 4.2 GB |
 
-The sequencer's worst path is still rec.record to the pops, now through the
-launch hold as well, at +62.7 ps against +133.9 ps before the feature. The
-in-field register file missed setup on 3240524, and its run on 126aae5,
-whose register file takes the profile read data in the last read-mux level,
-had not finished (see the known issues).
+The RTL of commit 3240524 is this tree's. The sequencer's worst path is
+still rec.record to the pops, now through the launch hold as well, at
++62.7 ps against +133.9 ps before the feature. The in-field register file
+misses setup after two attempts (see the known issues).
 
 ### What was run
 
@@ -494,14 +490,17 @@ the same tree.
   block's detailed route, the kernel's out-of-memory killer may end the
   route, so layouts need the machine without other large jobs.
 - The in-field register file has no met layout on the RTL of the pipelined
-  scan enable. On 3240524 it missed setup at WC by 1.8 ps from
-  prof_cfg.rdata (0.87 of the period) to the bus.rdata flops, because the
-  profile read data entered the read mux six gates from the flop. Commit
-  126aae5 moves it to the last mux level. Its run on that RTL stood at
-  -46.8 ps after repair at global routing, on bus.addr (0.42) through the
-  address decode to prof_cfg.commit and prof_cfg.activate (0.57), and was
-  still in detailed routing when these figures were taken. The tester
-  build's register file meets on 126aae5 with +37.2 ps.
+  scan enable, after two attempts. On this tree's RTL (3240524) it misses
+  setup at WC by 1.8 ps from prof_cfg.rdata (0.87 of the period) to the
+  bus.rdata flops, because the profile read data enters the read mux six
+  gates from the flop. A second attempt with the profile read data moved to
+  the last mux level (commit 126aae5) stood at -46.8 ps after repair at
+  global routing on another path, bus.addr (0.42) through the address
+  decode to prof_cfg.commit and prof_cfg.activate (0.57), while the tester
+  build's register file met on it with +37.2 ps. That change was taken out
+  again, so the tree keeps the RTL of the better figure. The address decode
+  leaves 0.15 of the period before the profile strobes, and registering it
+  or moving the strobes' budget is the next thing to try.
 - The per-unit budgets are matched across runs by hand in syn/pnr/runs.mk,
   and nothing in the repository checks that both sides of a crossing agree.
   A one-off script that read both builds' nets with Yosys found one slip

@@ -62,10 +62,10 @@
 #define LNL_ID_VALUE 0x4C4E4C31u
 #define LNL_IDCODE_VALUE 0x1A4E1C01u
 
-/* VERSION, release 1.0; the IDCODE version field (bits 31:28) holds the major number */
+/* VERSION, release 1.1; the IDCODE version field (bits 31:28) holds the major number */
 #define LNL_VERSION_MAJOR(v) (((v) >> 16) & 0xFFFFu)
 #define LNL_VERSION_MINOR(v) ((v) & 0xFFFFu)
-#define LNL_VERSION_VALUE 0x00010000u
+#define LNL_VERSION_VALUE 0x00010001u
 
 /* CTRL */
 #define LNL_CTRL_START (1u << 0)
@@ -98,8 +98,12 @@
    (((capture_code) & 0xFu) << 24))
 #define LNL_LBIST_ONLY (1u << 31)
 
-/* SE_TIMING, setup and hold 4 to 64 cycles */
+/* SE_TIMING, setup and hold 4 to 64 cycles. OR in LNL_SE_TIMING_PIPE for the
+   scan-enable pipeline stages of the integrated part, 0 to LNL_SE_PIPE_MAX */
 #define LNL_SE_TIMING(setup, hold) (((setup) & 0x7Fu) | (((hold) & 0x7Fu) << 8))
+#define LNL_SE_TIMING_PIPE(stages) (((stages) & 0x7u) << 16)
+#define LNL_SE_TIMING_PIPE_OF(v) (((v) >> 16) & 0x7u)
+#define LNL_SE_PIPE_MAX 4u
 #define LNL_SE_TIMING_RESET 0x00000404u
 
 /* Capture descriptor */

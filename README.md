@@ -93,7 +93,11 @@ clock-gate cell mapping, which `make synth` checks.
   fill from the PRPG and reseed at the LBIST-to-stream hand-over.
 - Scan sequencer with load and unload overlap, whole-tick stalls, compare
   unloads, scan-enable setup and hold of 4 to 64 cycles, the LOS scan-enable
-  fall at the launch edge, and LBIST-only sessions.
+  fall at the launch edge, and LBIST-only sessions. For a partition that
+  puts 0 to 4 flop stages into its scan-enable tree (SE_TIMING.pipe, Q), it
+  drives every edge Q cycles early, commits each LOS launch Q + 1 cycles
+  ahead from the slice assembler's fill forecast, and keeps a copy of the
+  stages so that stops and the session end wait for the flops.
 - Capture clock controller with four glitch-free clock gates, LOC and LOS,
   1 to 4 pulses per domain, programmable domain order and gap. The clock
   gates map to the library's integrated clock-gate cell in synthesis.
@@ -108,9 +112,9 @@ clock-gate cell mapping, which `make synth` checks.
   sources and a safety-manager port (in-field build). A write with partial
   strobes reaches the register file with a refuse bit and is answered with
   PSLVERR.
-- Release 1.0, from one constant in lnl_pkg, in a read-only VERSION register
-  (0x03F) of both builds and in the IDCODE version field, which holds the
-  major number.
+- Release 1.1, from one constant in lnl_pkg, in a read-only VERSION register
+  (0x03F, 0x00010001) of both builds and in the IDCODE version field, which
+  holds the major number.
 - A C register header for both builds, checked against the RTL package by a
   test.
 
@@ -156,6 +160,33 @@ times are in the release section below.
 | `make gate-infield` | Reset from unknown state in Icarus with APB register reads, then one session on the synthesized in-field netlist |
 | `make pnr`, `make pnr-infield` | Layout of each build unit by unit with the stock OpenROAD flow (runs in syn/pnr/runs.mk, one config and one SDC template), at most two runs at once, then the sign-off table (syn/signoff.py) |
 
+## Release 1.1
+
+Release 1.1 adds the pipelined scan enable for launch-on-shift. The
+partition may put Q flop stages (0 to 4, SE_TIMING.pipe) into its
+scan-enable tree. The sequencer then drives every edge Q cycles early,
+commits each LOS launch in cycle L - Q - 1 on the slice assembler's fill
+forecast (a launch that cannot be committed stalls its tick), and waits on
+its own copy of the stages before the gates return to clk, at the session
+end and at every stop. With Q = 0 the block runs release 1.0's schedule.
+The figures of release 1.0 below stand for the units the feature left
+unchanged. These are the figures of the feature and of the units it
+changed (the sequencer, the slice assembler, the decode queues, the
+register file and the capture clock). They were measured on commit 6e3c06b,
+whose RTL and tests are this tree's.
+
+| Target | Required | Measured | Measured by |
+|---|---|---|---|
+| Schedule at every Q | every stream bit, scan-out bit, scan-enable edge at the flops and the port, and capture pulse on the model's cycle | 0 cycles of deviation in the top-level cases at Q = 0, 1, 2 and 4 in LOC and LOS, LBIST LOS at 256 chains for Q = 0 to 4 with no stall, the launch corners with the last slice ready from L - Q - 2 to L - Q + 1, and stops by error, abort and timeout from L - Q - 2 to L + 1, in both builds | `make test` |
+| Stall overhead at Q = 4 with LOS captures, 256 x 1,024, 16 patterns | at most 20% | uniform set 8.4% (1,454 / 17,408, 8.4% at Q = 0), cone set 1.5% (266 / 17,408, 1.5% at Q = 0) | `make stall` |
+| Clock, tester build, flat | 333 MHz at the slow corner | +821 ps worst setup after synthesis, decoder loop +821 ps (105,179 cells, 9,638 flops, 13,795 um2) | `make synth` |
+| Clock, in-field build, flat | 333 MHz at the slow corner | +798 ps worst setup after synthesis, decoder loop +892 ps (117,620 cells, 11,871 flops, 15,289 um2) | `make synth-infield` |
+| Layout of the changed units | every net routed, no DRC, setup at WC and hold at BC met | 5 of the 6 changed units signed off (capture clock, slice assembler, scan sequencer, decode queues, tester register file). The in-field register file misses setup at WC by 1.8 ps after two attempts (see the known issues) | `make pnr`, `make pnr-infield` |
+| Tests | all pass | 1,071 passed, 0 failed, 5 opt-in tests skipped (`pytest -n 3`) | `make test` |
+| Formal | every proof passes | 53 tasks passed, 0 failed, among them the capture clock's new burst-ending task and the assembler and FIFO proofs with the fill forecast and the next entry | `make formal` |
+| Gate level, tester netlist | reset from X, one top-level test | top_c1_l8_single_chain (41,804 checks) and top_c255_l16_dense_failed_clusters (82,318 checks) pass with 0 errors, the scan enable checked at the partition's flops | `make gate` |
+| Planted faults of the changed units | every row killed or proved | m133 to m136 drawn for the changed units and killed. Of the rows that only moved, the register file's and the capture clock's were run again and killed, the sequencer's m31, m32, m49, m50, m52 and m53 were killed by their first test, and the CI subset's rows of the changed units were run with their catching test | `make mutants` rows |
+
 ## Release 1.0
 
 Release 1.0 has every feature listed above. Its layout sign-off is not met:
@@ -164,20 +195,22 @@ attempts each and did not finish detailed routing on this machine (see the
 sign-off table and the known issues). Each figure below names the make
 target that measured it and the tree it was measured on. Synthesis figures
 are after synthesis only, with no placement, clock tree or routing. Figures
-"on this tree's RTL" were measured on commit 624351e, whose RTL is this
-tree's.
+"on release 1.0's RTL" were measured on commit 624351e, the RTL of release
+1.0. Release 1.1 changed the sequencer, the slice assembler, the decode
+queues, the register file and the capture clock, and its own figures are in
+the section above.
 
 ### Targets of the requirements
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Schedule | every stream bit, scan-out bit and capture pulse on the model's cycle | 0 cycles of deviation on every stream word, shift pulse, capture pulse, scan-enable edge, scan-out value and error stop in the top-level cases of both builds | `make test` |
-| Stall overhead, uniform 2% set, 256 x 1,024, 16 patterns | at most 20% | 8.4% (1,454 stall ticks / 17,408 shift ticks, all stream-bound), on this tree's RTL | `make stall` |
-| Stall overhead, cone 2% set, 256 x 1,024, 16 patterns | at most 20% | 1.5% (267 / 17,408: 263 stream-bound, 4 decoder-bound), on this tree's RTL | `make stall` |
+| Stall overhead, uniform 2% set, 256 x 1,024, 16 patterns | at most 20% | 8.4% (1,454 stall ticks / 17,408 shift ticks, all stream-bound), on release 1.0's RTL | `make stall` |
+| Stall overhead, cone 2% set, 256 x 1,024, 16 patterns | at most 20% | 1.5% (267 / 17,408: 263 stream-bound, 4 decoder-bound), on release 1.0's RTL | `make stall` |
 | Capture | launch to capture one 333 MHz period in every domain, no pulse outside the count | every pulse checked by the capture-clock monitor and the partition model in every top-level case | `make test` |
-| Session time, 4,096 LBIST patterns plus 8 top-up patterns at 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles (50.7 ms at 333 MHz), equal to the model, on this tree's RTL | `make session-time` |
-| Clock, tester build, flat | 333 MHz at the slow corner | +907 ps worst setup after synthesis, decoder loop +911 ps, on this tree's RTL | `make synth` |
-| Clock, in-field build, flat | 333 MHz at the slow corner | +832 ps worst setup after synthesis, decoder loop +892 ps, on this tree's RTL | `make synth-infield` |
+| Session time, 4,096 LBIST patterns plus 8 top-up patterns at 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles (50.7 ms at 333 MHz), equal to the model, on release 1.0's RTL | `make session-time` |
+| Clock, tester build, flat | 333 MHz at the slow corner | +907 ps worst setup after synthesis, decoder loop +911 ps, on release 1.0's RTL | `make synth` |
+| Clock, in-field build, flat | 333 MHz at the slow corner | +832 ps worst setup after synthesis, decoder loop +892 ps, on release 1.0's RTL | `make synth-infield` |
 | Layout | every net routed, no DRC, setup at WC and hold at BC met | not met: 21 of 23 runs signed off; the two decode loop blocks did not finish detailed routing after two attempts each (see the sign-off table) | `make pnr`, `make pnr-infield` |
 | Lint | no warning | no warning on both builds, waivers with reasons in syn/lint_waivers.vlt | `make lint` |
 | Elaboration | no unintended latch, loop, undriven or multiply driven net | none on both builds | `make elab` |
@@ -186,10 +219,10 @@ tree's.
 | Formal | every proof passes, bounded proofs state their depth | 52 tasks passed, 0 failed. The bounded proofs and their depths are in the known issues | `make formal` |
 | Planted faults, CI subset | every row killed or waived | 63 rows, 63 killed | `make mutants-ci` (within `make ci`) |
 | Planted faults, whole table | every survivor gets a test or an eqy or mcy proof, at most two waived | 116 rows: 103 killed, 8 proved equivalent (m51, m56, m101, m120, m123 and m127 with eqy, m102 and m128 with an sby proof and eqy), 2 waived (m02, m16), 2 do not build (m73, m124), and m116, whose line is gone, kept and marked so | `make mutants` (never run whole; rows run in groups), `make mutants-eqy` |
-| Gate level, tester netlist | reset from X with every control output known, one top-level test | leaves reset from X in Icarus with every control output known and IDCODE read back. top_c1_l8_single_chain (41,250 checks) and top_c255_l16_dense_failed_clusters (23 X chains masked, compare unloads, 76,948 checks) pass with 0 errors, on this tree's RTL | `make gate` |
-| Gate level, in-field netlist | the same | leaves reset from X in Icarus with every output known, with APB reads. infield_c130_l24_stream (28,844 checks) passes with 0 errors, on this tree's RTL | `make gate-infield` |
-| CI run time, 8 cores | within 30 minutes | 20.5 minutes (1,231 s) in a fresh clone of commit 6644556, while layout runs and two syntheses shared the machine. Every stage passed but coverage, which failed only because the register file's exclusions still named its old lines (fixed since). Earlier, 26.7 minutes (1,600 s) on commit f9bbc06. The 8-core run on this tree did not finish its test pass under the machine's load before the release (see What was run) | `.ci/run` (`make ci`) |
-| CI run time, 2 cores | within 100 minutes | 81.1 minutes (`taskset -c 0,1`, fresh clone of commit 7d1f81c, this tree's RTL and tests, on a machine shared with layout runs and syntheses). Every stage passed but mutants-ci, which failed three rows whose lines had moved (fixed since, see What was run) | `.ci/run` (`make ci`) |
+| Gate level, tester netlist | reset from X with every control output known, one top-level test | leaves reset from X in Icarus with every control output known and IDCODE read back. top_c1_l8_single_chain (41,250 checks) and top_c255_l16_dense_failed_clusters (23 X chains masked, compare unloads, 76,948 checks) pass with 0 errors, on release 1.0's RTL | `make gate` |
+| Gate level, in-field netlist | the same | leaves reset from X in Icarus with every output known, with APB reads. infield_c130_l24_stream (28,844 checks) passes with 0 errors, on release 1.0's RTL | `make gate-infield` |
+| CI run time, 8 cores | within 30 minutes | 20.5 minutes (1,231 s) in a fresh clone of commit 6644556, while layout runs and two syntheses shared the machine. Every stage passed but coverage, which failed only because the register file's exclusions still named its old lines (fixed since). Earlier, 26.7 minutes (1,600 s) on commit f9bbc06. The 8-core run on release 1.0 did not finish its test pass under the machine's load before the release (see What was run) | `.ci/run` (`make ci`) |
+| CI run time, 2 cores | within 100 minutes | 81.1 minutes (`taskset -c 0,1`, fresh clone of commit 7d1f81c, release 1.0's RTL and tests, on a machine shared with layout runs and syntheses). Every stage passed but mutants-ci, which failed three rows whose lines had moved (fixed since, see What was run) | `.ci/run` (`make ci`) |
 
 The stall figures come from the design's STALLS and SHIFTS registers, which
 the testbench requires to equal the reference model's prediction. The model
@@ -201,8 +234,8 @@ model gives 8.9% on the uniform set and 0.9% on the cone set.
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Tester build, flat | 104,060 cells, 9,627 flops, 3 register-file macros, 4 ICG cells, 13,653 um2, worst setup +907 ps, decoder loop +911 ps, on this tree's RTL | `make synth` |
-| In-field build, flat | 116,681 cells, 11,860 flops, 2 register-file macros, 4 ICG cells, 15,146 um2, worst setup +832 ps, decoder loop +892 ps, on this tree's RTL | `make synth-infield` |
+| Tester build, flat | 104,060 cells, 9,627 flops, 3 register-file macros, 4 ICG cells, 13,653 um2, worst setup +907 ps, decoder loop +911 ps, on release 1.0's RTL | `make synth` |
+| In-field build, flat | 116,681 cells, 11,860 flops, 2 register-file macros, 4 ICG cells, 15,146 um2, worst setup +832 ps, decoder loop +892 ps, on release 1.0's RTL | `make synth-infield` |
 | Window and row decoder alone | 45,219 cells, 797 flops, worst setup +769 ps, loop +774 ps, on an earlier tree with the same decoder | `make synth-decoder` |
 
 Flat synthesis took about 30 minutes each here, side by side and beside
@@ -219,7 +252,7 @@ their full-size timing comes from `make synth` and `make synth-infield`. The
 decode loop blocks run at CODE_BITS 12 (about 50,000 cells at the full 16)
 and at 35% utilization with a site of padding on each side of every cell.
 
-These runs signed off on this tree's RTL for the units they hold, each with
+These runs signed off on release 1.0's RTL for the units they hold, each with
 the run table and SDC template of its time (the later changes to the
 template touch other runs only). Since the runs at 9841027, the response
 interface lost one signal that the MISR, the response checker and the
@@ -234,7 +267,7 @@ again against these budgets (OpenROAD with the routed parasitics):
 stream_cfg has +74.7 ps, and start, stop and end have +34.8, +104.5 and
 +102.4 ps at WC, and the bus answer has +10.6 ps of hold at BC. The runs
 of the compactor, the APB slave and the AXI reader take their RTL from
-624351e and the run table of this tree.
+624351e and the run table of release 1.0.
 
 | Run | Commit | Cells after CTS | Area um2 | Setup WNS WC | Hold WNS BC | DRC | Antenna | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|
@@ -267,9 +300,39 @@ The other runs have not signed off:
 Each run shared the machine with simulations and CI runs, so the run times
 are upper bounds.
 
+### Layout of the pipelined scan enable
+
+The pipelined scan enable changed six units, and each was laid out again on
+the RTL of the commit in the table with the run table of this tree. The
+decode queues' hold repair needed 1,983 buffers, so their run raises the
+resizer's buffer limit to 30% of the instances. Four signals now
+cross between units. Each has a budget on both sides in the run table, and
+the routed slack below was read again from each routed database with its
+parasitics.
+
+| Signal | From, budget | To, budget | Path in the cycle | Routed setup slack at WC |
+|---|---|---|---|---|
+| cmd.count, cmd.next_cmd | decode queues, 0.25 | slice assembler, 0.3 | none, both leave the command FIFO's flops | +385.1 ps and +409.2 ps into fill_cycles |
+| slice.fill_cycles | slice assembler, 0.65 | scan sequencer, 0.7 | sum of the clusters of the command FIFO's head, next entry and count | +207.9 ps out, +306.8 ps in |
+| cap.burst_ending | capture clock, 0.7 | scan sequencer, 0.75 | the burst walker's flops gated by cap.halt and cap.gated, which the sequencer drives at 0.45 | +344.0 ps out, +171.0 ps in |
+
+| Run | Commit | Cells after CTS | Area um2 | Setup WNS WC | Hold WNS BC | DRC | Antenna | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|
+| lnl_capture_clock | 3240524 | 456 | 61.2 | +344.0 ps | +18.3 ps | 0 | 0 | 3.9 min | 1.6 GB |
+| lnl_slice_assembler | 3240524 | 5,035 | 705.7 | +173.7 ps | +16.9 ps | 0 | 0 | 18.2 min | 2.9 GB |
+| lnl_regfile_tester | 3240524 | 7,729 | 1,013.7 | +16.3 ps | +18.8 ps | 0 | 0 | 20.0 min | 3.6 GB |
+| lnl_regfile_infield | 3240524 | 7,796 | 1,050.3 | -1.8 ps, not met | +19.4 ps | 0 | 0 | 18.8 min | 4.2 GB |
+| lnl_scan_sequencer | 3240524 | 10,421 | 1,312.1 | +62.7 ps | +16.8 ps | 0 | 0 | 16.5 min | 4.3 GB |
+| lnl_decode_queues | 3240524 | 10,322 | 1,796.5 | +20.7 ps | +13.9 ps | 0 | 0 | 19.2 min | 4.2 GB |
+
+The RTL of commit 3240524 is this tree's. The sequencer's worst path is
+still rec.record to the pops, now through the launch hold as well, at
++62.7 ps against +133.9 ps before the feature. The in-field register file
+misses setup after two attempts (see the known issues).
+
 ### What was run
 
-- `.ci/run` in a fresh clone of commit 7d1f81c (this tree's RTL and tests;
+- `.ci/run` in a fresh clone of commit 7d1f81c (release 1.0's RTL and tests;
   the README, the layout run table and the fault table's line numbers
   differ) on 2 cores (`taskset -c 0,1`) with an empty HOME and CI=true,
   while layout runs, syntheses and simulations shared the machine: 4,867 s
@@ -280,7 +343,7 @@ are upper bounds.
   m121), whose lines in the AXI reader had moved with its registered
   drain-limit compare. The table now follows the lines, and those rows are
   killed again by their catching tests.
-- `.ci/run` in a fresh clone of commit 62d2640 (this tree but for this
+- `.ci/run` in a fresh clone of commit 62d2640 (release 1.0 but for its
   README) on 8 cores, started while two layout runs, a synthesis and
   simulations shared the machine: lint and elab passed in 24 s, formal 52
   of 52 by 508 s, and mutants-ci killed 63 of 63 rows. Its coverage pass,
@@ -289,7 +352,7 @@ are upper bounds.
   and no test or coverage figure.
 - `.ci/run` in a fresh clone of commit 6644556 on 8 cores: 1,231 s, with every
   stage passing but coverage, which then named five register-file lines from
-  before a change. That tree lacks this tree's AXI reader fix, the removal of
+  before a change. That tree lacks release 1.0's AXI reader fix, the removal of
   last_shift and their tests.
 - `make synth` and `make synth-infield` side by side, then `make gate` and
   `make gate-infield`, `make stall` and `make session-time` (the design
@@ -311,7 +374,7 @@ are upper bounds.
   push but a pattern's, or with its wrapper passing every stage entry
   through.
 - The layout runs in the sign-off tables.
-- Not run on this tree: `make mutants` as a whole, `make synth-hier`,
+- Not run on release 1.0: `make mutants` as a whole, `make synth-hier`,
   `make synth-hier-infield`, `make synth-decoder` and the full-size
   top-level case (`LNL_TOP_FULL=1`).
 
@@ -426,6 +489,18 @@ the same tree.
 - When simulations, syntheses or CI share a 24 GB machine with a loop
   block's detailed route, the kernel's out-of-memory killer may end the
   route, so layouts need the machine without other large jobs.
+- The in-field register file has no met layout on the RTL of the pipelined
+  scan enable, after two attempts. On this tree's RTL (3240524) it misses
+  setup at WC by 1.8 ps from prof_cfg.rdata (0.87 of the period) to the
+  bus.rdata flops, because the profile read data enters the read mux six
+  gates from the flop. A second attempt with the profile read data moved to
+  the last mux level (commit 126aae5) stood at -46.8 ps after repair at
+  global routing on another path, bus.addr (0.42) through the address
+  decode to prof_cfg.commit and prof_cfg.activate (0.57), while the tester
+  build's register file met on it with +37.2 ps. That change was taken out
+  again, so the tree keeps the RTL of the better figure. The address decode
+  leaves 0.15 of the period before the profile strobes, and registering it
+  or moving the strobes' budget is the next thing to try.
 - The per-unit budgets are matched across runs by hand in syn/pnr/runs.mk,
   and nothing in the repository checks that both sides of a crossing agree.
   A one-off script that read both builds' nets with Yosys found one slip
@@ -497,9 +572,6 @@ the same tree.
 - The write-mask polarity of the register-file macro is not stated in its
   Liberty view. The model and the FIFOs take a 1 as write-enable, and the
   gate-level runs use the same model, so they do not check it either.
-- In launch-on-shift the scan-enable fall must reach every scan flop of the
-  partition within one period. A partition of 262,144 scan flops will likely
-  need a pipelined scan enable, which the block does not provide.
 - A request waiting for ARREADY outlives the drain limit, as AXI requires, so
   the next session's first burst waits behind it, and a slave that never
   accepts it makes that session underrun. The latency bound in the
@@ -533,8 +605,26 @@ the same tree.
 - Under pytest-xdist, a test that rewrites a case folder that other tests
   read must go through `sim.shared` or be listed in dv/tests/conftest.py to
   run on one worker.
-- The specification uses D both for the in-field start delay and, in the
-  plan of the pipelined scan enable, for the pipeline depth.
+- The fill forecast adds a cycle when a pattern command heads the command
+  FIFO in the commit cycle. On a stream the decoder produces, that pattern
+  command's cluster commands are never there yet in that cycle, so the term
+  cannot decide a commit, and a fault in it shows only in the assembler's
+  unit tests (the two chain-length-1 cases reach the state at the top level).
+- The slice assembler's proof of the fill forecast covers the stream phase
+  with pattern commands on slice boundaries, as the decoder sends them. The
+  LBIST forecast is checked in simulation only, and the decoder and the
+  assembler are not proved together.
+- The sequencer's checker asserts that an LBIST launch is never held for its
+  commit, not that an LBIST launch tick never stalls. The latter is checked
+  by the top-level LBIST LOS cases at 256 chains.
+- The full-size LBIST LOS cases, the whole stop sweep at every Q and the
+  launch corners outside the CI subset run only under `LNL_TOP_FULL=1` and
+  were not run. Decode errors cannot be placed at a chosen cycle, so the
+  per-cycle stop sweep uses timeouts and aborts, and framing, bus and
+  underrun errors are run at Q = 4 in the in-field build only.
+- The session time at Q = 4 was not simulated. The model's LBIST session
+  tool (lbist_session, 4,096 patterns at 256 x 1,024) gives 16,881,869
+  cycles at Q = 4, four more than at Q = 0, with the same stalls.
 
 ## Repository layout
 

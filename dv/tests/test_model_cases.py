@@ -47,6 +47,24 @@ def test_chain_case_files(tmp_path, chains):
     assert rebuilt == stream_slices
 
 
+def test_chain_case_with_reduced_code_length(tmp_path):
+    """The encoder cuts its codes to 8 bits where the unlimited code would be longer."""
+    longest = {}
+    for code_bits in (16, 8):
+        out = tmp_path / f"code{code_bits}"
+        cases.main(["chain", "--seed", "7", "--chains", "256", "--length", "32", "--patterns", "6",
+                    "--dense-fail", "20", "--swap", "--code-bits", str(code_bits), "--out", str(out)])
+        summary = json.loads((out / "summary.json").read_text())
+        profiles = [Profile(**p) for p in summary["profiles"]]
+        longest[code_bits] = [max(l for l, c in enumerate(p.len_count) if c) for p in profiles]
+        decoded = decode(from_words(read_hex(out / "stream.hex")), profiles,
+                         int(summary["stream_seed"], 16))
+        rebuilt = [sum(int(b) << c for c, b in enumerate(row)) for pattern in decoded.slices
+                   for row in pattern]
+        assert rebuilt == [int(s, 16) for s in (out / "slices.hex").read_text().split()]
+    assert max(longest[16]) > 8 and longest[8] == [8, 8]
+
+
 def parse_ops(path):
     return [line.split() for line in path.read_text().splitlines()]
 

@@ -42,6 +42,20 @@ def test_length_limit_holds_for_skewed_weights():
     assert all(lengths[order[i]] >= lengths[order[i + 1]] for i in range(31))
 
 
+def test_length_limit_of_the_reduced_decoder():
+    # 32 symbols fit 8 bits, so the loop block's reduced decoder takes every code
+    fibonacci = [1, 1]
+    while len(fibonacci) < 32:
+        fibonacci.append(fibonacci[-1] + fibonacci[-2])
+    lengths = limited_lengths(fibonacci, 8)
+    assert max(lengths) == 8
+    assert sum(2 ** (8 - l) for l in lengths) <= 2 ** 8
+    code = CanonicalCode(len_count_of(lengths))
+    for index in range(code.symbols):
+        value, length = code.codeword(index)
+        assert code.decode(value << (16 - length)) == (index, length)
+
+
 def test_limited_lengths_match_huffman_when_loose():
     weights = [45, 13, 12, 16, 9, 5]
     lengths = limited_lengths(weights)

@@ -11,6 +11,7 @@ import numpy as np
 from . import cubes, decoder, profile
 from .bits import to_words
 from .capture import standin_capture
+from .code import MAX_LENGTH
 from .profile import Descriptor, clusters_per_slice, last_width
 from .session import SessionConfig, build_stream, run_session
 
@@ -93,7 +94,8 @@ def make_session(args):
             cube.value[::every, lo:] = rng.integers(0, 2, (len(cube.care[::every]), width))
     shape_stream(args, patterns)
     capture = load_capture(args.capture)
-    encoding = build_stream(patterns, config, capture=capture)
+    encoding = build_stream(patterns, config, capture=capture,
+                            max_code_length=getattr(args, "code_bits", MAX_LENGTH))
     if args.error:
         plant_error(encoding, args.error, getattr(args, "error_pattern", None))
     if args.flip_expect:
@@ -533,6 +535,8 @@ def case_parser():
         sub.add_argument("--dense-fail", type=int, default=0, help="percent of clusters sent failed")
         sub.add_argument("--end-groups", action="store_true", help="end every pattern with a whole group")
         sub.add_argument("--split-swap", action="store_true", help="run a group across the swap header")
+        sub.add_argument("--code-bits", type=int, default=MAX_LENGTH,
+                         help="longest codeword of the encoder's codes (the loop block's CODE_BITS)")
         sub.add_argument("--watchdog", type=int, default=0, help="WATCHDOG limit in cycles")
         sub.add_argument("--watchdog-at-error", type=int,
                          help="WATCHDOG limit this many cycles after the cycle that detects the planted error")

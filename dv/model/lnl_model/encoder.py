@@ -6,7 +6,7 @@ import numpy as np
 
 from . import prpg
 from .bits import BitWriter
-from .code import MAX_SYMBOLS, len_count_of, limited_lengths
+from .code import MAX_LENGTH, MAX_SYMBOLS, len_count_of, limited_lengths
 from .profile import CLUSTER_WIDTH, Header, Profile, cluster_widths, clusters_per_slice
 
 MAX_LOG2_LEN = 12
@@ -87,11 +87,13 @@ def choose_dictionary(keys, limit):
 
 
 class Encoder:
-    def __init__(self, patterns, stream_seed, max_cells=MAX_SYMBOLS - 1, max_blocks=MAX_SYMBOLS - 1):
+    def __init__(self, patterns, stream_seed, max_cells=MAX_SYMBOLS - 1, max_blocks=MAX_SYMBOLS - 1,
+                 max_code_length=MAX_LENGTH):
         self.patterns = patterns
         self.seed = stream_seed
         self.max_cells = max_cells
         self.max_blocks = max_blocks
+        self.max_code_length = max_code_length
 
     def encode(self, expect=None):
         patterns = self.patterns
@@ -215,7 +217,7 @@ class Encoder:
                 weight += length_uses[lengths[i]] if i < len(lengths) else 0
                 weight += block_uses[blocks[i]] if i < len(blocks) else 0
                 weights.append(weight)
-            code_lengths = limited_lengths(weights)
+            code_lengths = limited_lengths(weights, self.max_code_length)
             rows = sorted(range(count), key=lambda i: (code_lengths[i], i))
 
             profile_cells, log2_lens, dict_bytes = [], [], []

@@ -60,7 +60,8 @@ RUN_KEYS = ("word_pct", "take_pct", "rec_pop", "exp_pop", "reset_at")
 
 
 # Longest code of the loop block in its reduced layout run
-REDUCED_CODE_BITS = 12
+REDUCED_CODE_BITS = 8
+ROLES = {"cell": stream.CELL, "length": stream.LENGTH, "block": stream.BLOCK}
 
 
 @pytest.fixture(scope="module")
@@ -70,7 +71,8 @@ def binary():
 
 @pytest.fixture(scope="module")
 def binary_reduced():
-    return sim.build("decode_chain_code12", "tb_decode_chain", [str(ROOT / s) for s in SOURCES],
+    return sim.build(f"decode_chain_code{REDUCED_CODE_BITS}", "tb_decode_chain",
+                     [str(ROOT / s) for s in SOURCES],
                      extra=[f"-GCODE_BITS={REDUCED_CODE_BITS}"])
 
 
@@ -88,7 +90,8 @@ def model_case(name, case):
     summary = chain_cases.model_case(
         directory, case["seed"], case["chains"], case["length"], case["patterns"],
         lbist=case.get("lbist", 0), swap=case.get("swap", False),
-        fail_last=case.get("fail_last", False), compare=case.get("compare", False))
+        fail_last=case.get("fail_last", False), compare=case.get("compare", False),
+        code_bits=case.get("code_bits"), dense_fail=case.get("dense_fail"))
     return directory, summary
 
 
@@ -183,18 +186,38 @@ def test_crafted_stream(binary, name):
     run_case(binary, directory, case)
 
 
+def longest_code(len_count):
+    return max(length for length, count in enumerate(len_count) if count)
+
+
 @pytest.mark.parametrize("size", ["reduced", "full"])
 @pytest.mark.parametrize("name", sorted(CASES["reduced_code"]))
 def test_reduced_code_length(request, name, size):
-    """Codes of at most 12 bits through the loop block at the layout's reduced size and at full size."""
+    """Codes of at most 8 bits through the loop block at the layout's reduced size and at full size.
+
+    Crafted cases take fixed codes, the longest of them exactly 8 bits, and
+    encoder cases take the model's own codes, each limited to exactly 8 bits.
+    """
     binary = request.getfixturevalue("binary_reduced" if size == "reduced" else "binary")
     case = CASES["reduced_code"][name]
-    longest = max(length for code in case["codes"]
-                  for length, count in enumerate(chain_cases.CODES[code]) if count)
-    assert longest == REDUCED_CODE_BITS
-    directory, (expected, _, decoded) = crafted_case(f"{name}_{size}", case)
-    if "error" in case:
-        assert expected.error_code == stream.FRAMING, "case does not reach its error"
+    if "codes" in case:
+        assert max(longest_code(chain_cases.CODES[code]) for code in case["codes"]) \
+            == REDUCED_CODE_BITS
+        directory, (expected, ser, decoded) = crafted_case(f"{name}_{size}", case)
+        if "error" in case:
+            assert expected.error_code == stream.FRAMING, "case does not reach its error"
+        else:
+            assert expected.error_code == 0 and decoded is not None
+        if "invalid_role" in case:
+            assert [t[2] for t in expected.tokens if t[0] == stream.INVALID] == \
+                [ROLES[case["invalid_role"]]]
+        straddling = sum(p // 16 != (p + 7) // 16 for p in ser.raw_block_positions)
+        assert straddling >= case.get("straddling_raw_blocks", 0)
     else:
-        assert expected.error_code == 0 and decoded is not None
+        directory, summary = model_case(f"{name}_{size}", {**case, "code_bits": REDUCED_CODE_BITS})
+        assert [longest_code(p["len_count"]) for p in summary["profiles"]] == \
+            [REDUCED_CODE_BITS] * len(summary["profiles"])
+    if "rows" in case:
+        shapes = json.loads((directory / "row_shapes.json").read_text())
+        assert all(shapes.get(row, 0) > 0 for row in case["rows"]), shapes
     run_case(binary, directory, case)

@@ -21,6 +21,7 @@ sys.path.insert(0, str(ROOT / "dv" / "unit" / "decode"))
 
 import controller_stream as stream  # noqa: E402
 from lnl_model import cases as model_cases  # noqa: E402
+from lnl_model import decoder as model_decoder  # noqa: E402
 from lnl_model import profile as model_profile  # noqa: E402
 from lnl_model import session as model_session  # noqa: E402
 from lnl_model.bits import to_words  # noqa: E402
@@ -30,8 +31,9 @@ from lnl_model.code import CanonicalCode  # noqa: E402
 CODES = {
     "flat": [0] * 5 + [32] + [0] * 11,
     "skewed": [0] * 4 + [8, 0, 24] + [0] * 10,
-    # Lengths 2 to 12, for the loop block at its reduced code length
-    "deep12": [0, 0, 1, 1, 1, 2, 4, 4, 4, 4, 4, 3, 4, 0, 0, 0, 0],
+    # Lengths 2 to 8, for the loop block at its reduced code length, with
+    # room left for codewords that match nothing
+    "deep8": [0, 0, 1, 1, 1, 2, 4, 8, 15] + [0] * 8,
 }
 
 
@@ -52,6 +54,32 @@ def write_meta(out, meta):
     write_lines(out / "meta.txt", [f"{meta[k]:x}" for k in keys])
 
 
+def row_shapes(result):
+    """Decoder rows and raw reads of a session, counted by shape from the predicted cycles."""
+    rows = {}
+    for cycle, action in zip(result.timing.action_cycles, result.decoded.actions):
+        rows.setdefault(cycle, []).append(action.kind)
+    shapes = {}
+    for kinds in rows.values():
+        blocks = sum(kind in model_decoder.BLOCK_KINDS for kind in kinds)
+        if kinds[0] in (model_decoder.HEADER, model_decoder.MASK_WORD, model_decoder.EXPECT_WORD):
+            name = "raw_read"
+        elif kinds[0] == model_decoder.CONTINUATION:
+            name = "continuation"
+        elif kinds == [model_decoder.CELL, model_decoder.LENGTH]:
+            name = "cell_length"
+        elif kinds == [model_decoder.CELL]:
+            name = "cell"
+        elif kinds == [model_decoder.LENGTH]:
+            name = "length"
+        elif kinds[0] == model_decoder.FAIL_CELL:
+            name = f"fail_cluster_{blocks}"
+        else:
+            name = f"blocks_{blocks}"
+        shapes[name] = shapes.get(name, 0) + 1
+    return shapes
+
+
 def write_timing(out, result, lbist):
     """Stream bits consumed per cycle and the sequencer's pops, counted from the start cycle."""
     timing = result.timing
@@ -69,6 +97,7 @@ def write_timing(out, result, lbist):
         if slice_pop or record_pop or expect_pop:
             pops.append(f"{pulse - 2:x} {int(slice_pop)} {int(record_pop)} {int(expect_pop)}")
     write_lines(out / "pops.txt", pops)
+    (out / "row_shapes.json").write_text(json.dumps(row_shapes(result), sort_keys=True) + "\n")
     return sum(1 for b in consumed.values() if b), len(pops)
 
 
@@ -113,9 +142,11 @@ def run_model(out, argv):
 
 
 def model_case(out, seed, chains, length, patterns, lbist=0, swap=False, fail_last=False,
-               compare=False):
+               compare=False, code_bits=None, dense_fail=None):
     argv = ["chain", "--seed", str(seed), "--chains", str(chains), "--length", str(length),
             "--patterns", str(patterns), "--lbist", str(lbist)]
+    argv += [f"--{flag}={value}" for flag, value in (("code-bits", code_bits),
+                                                      ("dense-fail", dense_fail)) if value]
     argv += [flag for flag, on in (("--swap", swap), ("--fail-last", fail_last),
                                    ("--compare", compare)) if on]
     return run_model(out, argv)

@@ -7,6 +7,7 @@ inputs and expected outputs go to a vector file that the unit testbench
 replays and checks.
 """
 
+import json
 import random
 
 import pytest
@@ -15,6 +16,8 @@ from dv import sim
 from dv.model.lnl_model.code import CanonicalCode
 
 CODE_BITS = 16
+# Longest code of the loop block's layout runs
+REDUCED_CODE_BITS = 8
 VIEW_BITS = 64
 WINDOW_BITS = 128
 BLOCK_BITS = 8
@@ -26,6 +29,9 @@ OP_NONE, OP_STEP, OP_RAW32, OP_RAW64 = 0, 1, 2, 3
 MODE_CELL, MODE_LENGTH, MODE_BLOCK = 0, 1, 2
 CTL_RESET, CTL_START, CTL_BANK, CTL_LOAD, CTL_JUNK, CTL_HOLD = 1, 2, 4, 8, 16, 32
 CHECK_LOG2, CHECK_RAW, CHECK_COUNT = 1, 2, 4
+
+REDUCED_CASES = json.loads(
+    (sim.ROOT / "dv" / "tests" / "cases" / "window_decoder_reduced_code.json").read_text())
 
 SOURCES = [
     "rtl/lnl_pkg.sv",
@@ -44,11 +50,14 @@ SOURCES = [
 ]
 
 
-def build_tb(word_w, lanes):
-    return sim.build(f"window_decoder_w{word_w}", "lnl_window_decoder_tb",
-                     [str(sim.ROOT / s) for s in SOURCES],
-                     extra=["--timescale", "1ns/1ps", f"-GWORD_W={word_w}",
-                            f"-GWORD_LANES={lanes}"])
+def build_tb(word_w, lanes, code_bits=CODE_BITS):
+    name = f"window_decoder_w{word_w}"
+    extra = ["--timescale", "1ns/1ps", f"-GWORD_W={word_w}", f"-GWORD_LANES={lanes}"]
+    if code_bits != CODE_BITS:
+        name += f"_code{code_bits}"
+        extra.append(f"-GCODE_BITS={code_bits}")
+    return sim.build(name, "lnl_window_decoder_tb", [str(sim.ROOT / s) for s in SOURCES],
+                     extra=extra)
 
 
 @pytest.fixture(scope="module")
@@ -61,18 +70,23 @@ def tb64():
     return build_tb(64, 1)
 
 
+@pytest.fixture(scope="module")
+def tb64_code8():
+    return build_tb(64, 1, REDUCED_CODE_BITS)
+
+
 def field(bits):
     return sum(b << i for i, b in enumerate(bits))
 
 
 # Codes
 
-def random_lengths(rng, symbols, complete, deep):
-    """Codeword lengths of a random prefix code, grown by splitting leaves."""
+def random_lengths(rng, symbols, complete, deep, code_bits=CODE_BITS):
+    """Codeword lengths of a random prefix code of at most code_bits, grown by splitting leaves."""
     leaves = [0]
     target = symbols if complete else symbols + rng.randint(1, 3)
     while len(leaves) < target:
-        open_leaves = [i for i, d in enumerate(leaves) if d < CODE_BITS]
+        open_leaves = [i for i, d in enumerate(leaves) if d < code_bits]
         if rng.random() < deep:
             pick = max(open_leaves, key=lambda i: leaves[i])
         else:
@@ -88,9 +102,9 @@ def random_lengths(rng, symbols, complete, deep):
 class Profile:
     """A code with its fail indices and group lengths."""
 
-    def __init__(self, rng, symbols, complete, deep):
+    def __init__(self, rng, symbols, complete, deep, code_bits=CODE_BITS):
         len_count = [0] * (CODE_BITS + 1)
-        for length in random_lengths(rng, symbols, complete, deep):
+        for length in random_lengths(rng, symbols, complete, deep, code_bits):
             len_count[length] += 1
         self.code = CanonicalCode(len_count)
         self.symbols = self.code.symbols
@@ -98,6 +112,10 @@ class Profile:
         self.fail_cluster = rng.randrange(self.symbols)
         self.fail_block = rng.randrange(self.symbols)
         self.log2_len = [rng.randrange(13) for _ in range(INDEX_MOD)]
+
+    @property
+    def longest(self):
+        return max(l for l in range(1, CODE_BITS + 1) if self.code.len_count[l])
 
     def bits(self, index):
         value, length = self.code.codeword(index)
@@ -234,7 +252,7 @@ class Case:
     def __init__(self, name, seed, word_w=16, lanes=4, count=400, symbols=None, complete=None,
                  deep=0.3, fail_share=0.4, raw_share=0.1, invalid_share=0.0, go_low=0.1,
                  room_low=0.1, none_share=0.03, supply=(0, 4), swaps=0, restart=None,
-                 junk_in_reset=False, hold_share=0.0):
+                 junk_in_reset=False, hold_share=0.0, code_bits=CODE_BITS):
         self.name = name
         self.rng = rng = random.Random(seed)
         self.word_w = word_w
@@ -250,7 +268,7 @@ class Case:
             complete = False
         elif complete is None:
             complete = rng.random() < 0.5
-        self.profiles = [Profile(rng, symbols or rng.randint(2, 32), complete, deep)
+        self.profiles = [Profile(rng, symbols or rng.randint(2, 32), complete, deep, code_bits)
                          for _ in range(2)]
         self.stats = {}
 
@@ -375,6 +393,7 @@ class Case:
                 if len(window) >= width:
                     exp["take"] = 1
                     exp["consume"] = width
+                    self.bump("raw_read")
                 else:
                     exp["starved"] = 1
                     self.bump("raw_starved")
@@ -583,8 +602,7 @@ def test_invalid_codeword_at_every_slot(tb16, seed):
 def test_longest_codes(tb16):
     case = Case("longest", 61, symbols=32, deep=1.0, complete=False)
     run_case(tb16, case, 61)
-    assert max(l for l in range(1, CODE_BITS + 1) if case.profiles[0].code.len_count[l]) \
-        == CODE_BITS
+    assert case.profiles[0].longest == CODE_BITS
 
 
 def test_single_codeword(tb16):
@@ -627,3 +645,20 @@ def test_held_error_takes_no_word_wide(tb64):
                 count=800)
     stats = run_case(tb64, case, 82)
     assert stats.get("held_with_words", 0) > 20, stats
+
+
+
+
+# The decoder at the loop block's reduced code length, on codes of at most 8 bits.
+# These cases take the in-field block's 64-bit window, because the decode-chain
+# test runs the tester's block at that length.
+
+@pytest.mark.parametrize("name", sorted(REDUCED_CASES))
+def test_reduced_code_length(tb64_code8, name):
+    case_file = REDUCED_CASES[name]
+    case = Case(name, case_file["seed"], word_w=64, lanes=1, code_bits=REDUCED_CODE_BITS,
+                **case_file["options"])
+    stats = run_case(tb64_code8, case, case_file["seed"])
+    used = case.profiles if case_file["options"].get("swaps") else case.profiles[:1]
+    assert [profile.longest for profile in used] == [REDUCED_CODE_BITS] * len(used)
+    assert all(stats.get(key, 0) >= least for key, least in case_file["reach"].items()), stats

@@ -6,6 +6,8 @@ module lnl_window_decoder_tb;
 
   parameter int unsigned WORD_W = 16;
   parameter int unsigned WORD_LANES = 4;
+  // Longest code of the decoder, 8 in the loop block's layout runs
+  parameter int unsigned CODE_BITS = LNL_MAX_CODE_LEN;
 
   localparam int unsigned MAX_WORDS = 1 << 18;
   localparam int unsigned BANK_WORDS = 88;
@@ -49,14 +51,18 @@ module lnl_window_decoder_tb;
       .window (window)
   );
 
-  lnl_huffman_decoder u_decoder (
+  lnl_huffman_decoder #(
+      .CODE_BITS(CODE_BITS)
+  ) u_decoder (
       .window (window),
       .dec    (dec),
       .profile(profile)
   );
 
   // The decoder has no clock, so its checker runs on ours
-  lnl_huffman_decoder_chk u_decoder_chk (
+  lnl_huffman_decoder_chk #(
+      .CODE_BITS(CODE_BITS)
+  ) u_decoder_chk (
       .clk           (clk),
       .rst           (rst),
       .op            (dec.op),

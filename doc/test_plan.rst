@@ -448,14 +448,14 @@ Targets, CI and sign-off
        missing report or section, an unparsed line, a run over 40,000 cells
        or a failing figure
      - ``make pnr``, ``make pnr-infield``
-   * - The loop block at CODE_BITS 8, the size of its layout runs, decodes
+   * - The loop block at CODE_BITS 7, the size of its layout runs, decodes
        as the full-size block for codes that fit
      - test_decode_chain.py::test_reduced_code_length (fixed codes and the
-       encoder's codes limited to 8 bits, every row shape, raw blocks
+       encoder's codes limited to 7 bits, every row shape, raw blocks
        straddling words and framing errors, through the tester's block at
-       CODE_BITS 8 and 16 against the same model),
+       CODE_BITS 7 and 16 against the same model),
        test_window_decoder.py::test_reduced_code_length (the window and the
-       decoder at CODE_BITS 8 with the in-field block's 64-bit window, every
+       decoder at CODE_BITS 7 with the in-field block's 64-bit window, every
        row shape and an invalid codeword at every slot)
      - ``make test``
    * - The synthesized netlist passes a top-level test, and from X in Icarus
@@ -526,7 +526,7 @@ Tester build
        invalid codewords at each slot, swaps with a codeword arriving in the
        swap cycle, the 64-bit single-lane window, no window room while a
        decode error is held, checkers quiet in reset, and the decoder at
-       CODE_BITS 8 on codes of up to 8 bits
+       CODE_BITS 7 on codes of up to 7 bits
    * - test_profile_tables.py
      - Commit validation and derived tables, locks, swap and activate, reset
        in mid-commit
@@ -547,7 +547,7 @@ Tester build
        mid-step, swap with a codeword in the swap cycle, a group of 4,096
        over one-slice patterns, the last cell inverted, nothing consumed,
        offered or pushed while a decode error is held, a profile error, and
-       codes of up to 8 bits through the loop block at CODE_BITS 8 and 16
+       codes of up to 7 bits through the loop block at CODE_BITS 7 and 16
    * - test_slice_assembler.py
      - Cluster placement, ping-pong, LBIST hand-over, geometry changes
    * - test_scan_sequencer.py

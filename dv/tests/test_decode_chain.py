@@ -60,7 +60,7 @@ RUN_KEYS = ("word_pct", "take_pct", "rec_pop", "exp_pop", "reset_at")
 
 
 # Longest code of the loop block in its reduced layout run
-REDUCED_CODE_BITS = 8
+REDUCED_CODE_BITS = 7
 ROLES = {"cell": stream.CELL, "length": stream.LENGTH, "block": stream.BLOCK}
 
 
@@ -193,10 +193,10 @@ def longest_code(len_count):
 @pytest.mark.parametrize("size", ["reduced", "full"])
 @pytest.mark.parametrize("name", sorted(CASES["reduced_code"]))
 def test_reduced_code_length(request, name, size):
-    """Codes of at most 8 bits through the loop block at the layout's reduced size and at full size.
+    """Codes of at most 7 bits through the loop block at the layout's reduced size and at full size.
 
-    Crafted cases take fixed codes, the longest of them exactly 8 bits, and
-    encoder cases take the model's own codes, each limited to exactly 8 bits.
+    Crafted cases take fixed codes, the longest of them exactly 7 bits, and
+    encoder cases take the model's own codes, each limited to exactly 7 bits.
     """
     binary = request.getfixturevalue("binary_reduced" if size == "reduced" else "binary")
     case = CASES["reduced_code"][name]

@@ -48,9 +48,9 @@ def test_chain_case_files(tmp_path, chains):
 
 
 def test_chain_case_with_reduced_code_length(tmp_path):
-    """The encoder cuts its codes to 8 bits where the unlimited code would be longer."""
+    """The encoder cuts its codes to 7 bits where the unlimited code would be longer."""
     longest = {}
-    for code_bits in (16, 8):
+    for code_bits in (16, 7):
         out = tmp_path / f"code{code_bits}"
         cases.main(["chain", "--seed", "7", "--chains", "256", "--length", "32", "--patterns", "6",
                     "--dense-fail", "20", "--swap", "--code-bits", str(code_bits), "--out", str(out)])
@@ -62,7 +62,7 @@ def test_chain_case_with_reduced_code_length(tmp_path):
         rebuilt = [sum(int(b) << c for c, b in enumerate(row)) for pattern in decoded.slices
                    for row in pattern]
         assert rebuilt == [int(s, 16) for s in (out / "slices.hex").read_text().split()]
-    assert max(longest[16]) > 8 and longest[8] == [8, 8]
+    assert max(longest[16]) > 7 and longest[7] == [7, 7]
 
 
 def parse_ops(path):

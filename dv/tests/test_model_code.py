@@ -43,13 +43,13 @@ def test_length_limit_holds_for_skewed_weights():
 
 
 def test_length_limit_of_the_reduced_decoder():
-    # 32 symbols fit 8 bits, so the loop block's reduced decoder takes every code
+    # 32 symbols fit 7 bits, so the loop block's reduced decoder takes every code
     fibonacci = [1, 1]
     while len(fibonacci) < 32:
         fibonacci.append(fibonacci[-1] + fibonacci[-2])
-    lengths = limited_lengths(fibonacci, 8)
-    assert max(lengths) == 8
-    assert sum(2 ** (8 - l) for l in lengths) <= 2 ** 8
+    lengths = limited_lengths(fibonacci, 7)
+    assert max(lengths) == 7
+    assert sum(2 ** (7 - l) for l in lengths) <= 2 ** 7
     code = CanonicalCode(len_count_of(lengths))
     for index in range(code.symbols):
         value, length = code.codeword(index)

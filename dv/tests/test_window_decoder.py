@@ -17,7 +17,7 @@ from dv.model.lnl_model.code import CanonicalCode
 
 CODE_BITS = 16
 # Longest code of the loop block's layout runs
-REDUCED_CODE_BITS = 8
+REDUCED_CODE_BITS = 7
 VIEW_BITS = 64
 WINDOW_BITS = 128
 BLOCK_BITS = 8
@@ -71,7 +71,7 @@ def tb64():
 
 
 @pytest.fixture(scope="module")
-def tb64_code8():
+def tb64_reduced():
     return build_tb(64, 1, REDUCED_CODE_BITS)
 
 
@@ -647,18 +647,16 @@ def test_held_error_takes_no_word_wide(tb64):
     assert stats.get("held_with_words", 0) > 20, stats
 
 
-
-
-# The decoder at the loop block's reduced code length, on codes of at most 8 bits.
+# The decoder at the loop block's reduced code length, on codes of at most 7 bits.
 # These cases take the in-field block's 64-bit window, because the decode-chain
 # test runs the tester's block at that length.
 
 @pytest.mark.parametrize("name", sorted(REDUCED_CASES))
-def test_reduced_code_length(tb64_code8, name):
+def test_reduced_code_length(tb64_reduced, name):
     case_file = REDUCED_CASES[name]
     case = Case(name, case_file["seed"], word_w=64, lanes=1, code_bits=REDUCED_CODE_BITS,
                 **case_file["options"])
-    stats = run_case(tb64_code8, case, case_file["seed"])
+    stats = run_case(tb64_reduced, case, case_file["seed"])
     used = case.profiles if case_file["options"].get("swaps") else case.profiles[:1]
     assert [profile.longest for profile in used] == [REDUCED_CODE_BITS] * len(used)
     assert all(stats.get(key, 0) >= least for key, least in case_file["reach"].items()), stats

@@ -31,9 +31,9 @@ from lnl_model.code import CanonicalCode  # noqa: E402
 CODES = {
     "flat": [0] * 5 + [32] + [0] * 11,
     "skewed": [0] * 4 + [8, 0, 24] + [0] * 10,
-    # Lengths 2 to 8, for the loop block at its reduced code length, with
+    # Lengths 2 to 7, for the loop block at its reduced code length, with
     # room left for codewords that match nothing
-    "deep8": [0, 0, 1, 1, 1, 2, 4, 8, 15] + [0] * 8,
+    "deep7": [0, 0, 1, 1, 1, 2, 4, 23] + [0] * 9,
 }
 
 

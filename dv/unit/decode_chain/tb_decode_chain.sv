@@ -1,7 +1,7 @@
 // Decode chain testbench: the pointer loop block, profile tables, command
 // formation, queues and assembler, checked at their interfaces
 module tb_decode_chain #(
-    // Longest code of the loop block; the layout's reduced size is 8
+    // Longest code of the loop block; the layout's reduced size is 7
     parameter int unsigned CODE_BITS = lnl_pkg::LNL_MAX_CODE_LEN
 );
   import lnl_pkg::*;

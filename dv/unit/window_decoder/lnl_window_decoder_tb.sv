@@ -6,7 +6,7 @@ module lnl_window_decoder_tb;
 
   parameter int unsigned WORD_W = 16;
   parameter int unsigned WORD_LANES = 4;
-  // Longest code of the decoder, 8 in the loop block's layout runs
+  // Longest code of the decoder, 7 in the loop block's layout runs
   parameter int unsigned CODE_BITS = LNL_MAX_CODE_LEN;
 
   localparam int unsigned MAX_WORDS = 1 << 18;

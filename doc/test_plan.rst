@@ -453,10 +453,12 @@ Targets, CI and sign-off
      - test_decode_chain.py::test_reduced_code_length (fixed codes and the
        encoder's codes limited to 7 bits, every row shape, raw blocks
        straddling words and framing errors, through the tester's block at
-       CODE_BITS 7 and 16 against the same model),
-       test_window_decoder.py::test_reduced_code_length (the window and the
-       decoder at CODE_BITS 7 with the in-field block's 64-bit window, every
-       row shape and an invalid codeword at every slot)
+       CODE_BITS 7 and 16 on the predicted schedule, and through the loop
+       block with the in-field block's 64-bit single-lane words at
+       CODE_BITS 7, run free with random takers, all against the same
+       model), test_window_decoder.py::test_reduced_code_length (the window
+       and the decoder at CODE_BITS 7 with the in-field block's 64-bit
+       window, every row shape and an invalid codeword at every slot)
      - ``make test``
    * - The synthesized netlist passes a top-level test, and from X in Icarus
        leaves reset with every control output known
@@ -547,7 +549,8 @@ Tester build
        mid-step, swap with a codeword in the swap cycle, a group of 4,096
        over one-slice patterns, the last cell inverted, nothing consumed,
        offered or pushed while a decode error is held, a profile error, and
-       codes of up to 7 bits through the loop block at CODE_BITS 7 and 16
+       codes of up to 7 bits through the loop block at CODE_BITS 7 and 16,
+       and at CODE_BITS 7 with the in-field block's 64-bit words
    * - test_slice_assembler.py
      - Cluster placement, ping-pong, LBIST hand-over, geometry changes
    * - test_scan_sequencer.py

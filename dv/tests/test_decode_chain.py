@@ -63,6 +63,11 @@ RUN_KEYS = ("word_pct", "take_pct", "rec_pop", "exp_pop", "reset_at")
 REDUCED_CODE_BITS = 7
 ROLES = {"cell": stream.CELL, "length": stream.LENGTH, "block": stream.BLOCK}
 
+# Stream word width and lanes of each loop block: the tester's, and the
+# in-field block's single 64-bit lane
+TESTER_WORDS = (16, 4)
+INFIELD_WORDS = (64, 1)
+
 
 @pytest.fixture(scope="module")
 def binary():
@@ -76,26 +81,39 @@ def binary_reduced():
                      extra=[f"-GCODE_BITS={REDUCED_CODE_BITS}"])
 
 
-def run_case(binary, directory, case):
-    """Cases with their own takers or a reset run free, the others on the predicted schedule."""
+@pytest.fixture(scope="module")
+def binary_infield_reduced():
+    word_w, lanes = INFIELD_WORDS
+    return sim.build(f"decode_chain_w{word_w}_code{REDUCED_CODE_BITS}", "tb_decode_chain",
+                     [str(ROOT / s) for s in SOURCES],
+                     extra=[f"-GCODE_BITS={REDUCED_CODE_BITS}", f"-GWORD_W={word_w}",
+                            f"-GWORD_LANES={lanes}"])
+
+
+def run_case(binary, directory, case, timed=True):
+    """Cases with their own takers or a reset run free, the others on the predicted schedule.
+
+    The predicted schedule is the tester ingress's, so a bench with other
+    stream words runs every case free.
+    """
     args = [f"+case={directory}"]
     args += [f"+{key}={case[key]}" for key in RUN_KEYS if key in case]
-    if not any(key in case for key in RUN_KEYS) and "error" not in case:
+    if timed and not any(key in case for key in RUN_KEYS) and "error" not in case:
         args.append("+timed")
     return sim.run(binary, args, seed=case["seed"])
 
 
-def model_case(name, case):
+def model_case(name, case, word_bits=TESTER_WORDS[0]):
     directory = SCRATCH / name
     summary = chain_cases.model_case(
         directory, case["seed"], case["chains"], case["length"], case["patterns"],
         lbist=case.get("lbist", 0), swap=case.get("swap", False),
         fail_last=case.get("fail_last", False), compare=case.get("compare", False),
-        code_bits=case.get("code_bits"), dense_fail=case.get("dense_fail"))
+        code_bits=case.get("code_bits"), dense_fail=case.get("dense_fail"), word_bits=word_bits)
     return directory, summary
 
 
-def crafted_case(name, case):
+def crafted_case(name, case, word_bits=TESTER_WORDS[0]):
     opts = stream.Options(
         patterns=case["patterns"],
         fail_rate=case.get("fail_rate", 0.3),
@@ -111,7 +129,8 @@ def crafted_case(name, case):
     directory = SCRATCH / name
     codes = tuple(case.get("codes", ("flat", "flat")))
     result = chain_cases.crafted_case(directory, case["seed"], case["chains"], case["length"],
-                                      opts, codes=codes, last_cell=case.get("last_cell", False))
+                                      opts, codes=codes, last_cell=case.get("last_cell", False),
+                                      word_bits=word_bits)
     return directory, result
 
 
@@ -190,20 +209,33 @@ def longest_code(len_count):
     return max(length for length, count in enumerate(len_count) if count)
 
 
-@pytest.mark.parametrize("size", ["reduced", "full"])
+# Benches of the reduced-length cases: the tester's loop block at the reduced
+# length and at full size, and the in-field block's geometry at the reduced length
+SIZES = {
+    "reduced": ("binary_reduced", TESTER_WORDS),
+    "full": ("binary", TESTER_WORDS),
+    "infield_reduced": ("binary_infield_reduced", INFIELD_WORDS),
+}
+
+
+@pytest.mark.parametrize("size", SIZES)
 @pytest.mark.parametrize("name", sorted(CASES["reduced_code"]))
 def test_reduced_code_length(request, name, size):
     """Codes of at most 7 bits through the loop block at the layout's reduced size and at full size.
 
     Crafted cases take fixed codes, the longest of them exactly 7 bits, and
     encoder cases take the model's own codes, each limited to exactly 7 bits.
+    The tester's geometry runs on the predicted schedule. The in-field
+    geometry runs free with random takers, so its slices, records, expect
+    words, codeword counts and errors are checked but not its cycles.
     """
-    binary = request.getfixturevalue("binary_reduced" if size == "reduced" else "binary")
+    fixture, (word_w, _) = SIZES[size]
+    binary = request.getfixturevalue(fixture)
     case = CASES["reduced_code"][name]
     if "codes" in case:
         assert max(longest_code(chain_cases.CODES[code]) for code in case["codes"]) \
             == REDUCED_CODE_BITS
-        directory, (expected, ser, decoded) = crafted_case(f"{name}_{size}", case)
+        directory, (expected, ser, decoded) = crafted_case(f"{name}_{size}", case, word_w)
         if "error" in case:
             assert expected.error_code == stream.FRAMING, "case does not reach its error"
         else:
@@ -211,13 +243,14 @@ def test_reduced_code_length(request, name, size):
         if "invalid_role" in case:
             assert [t[2] for t in expected.tokens if t[0] == stream.INVALID] == \
                 [ROLES[case["invalid_role"]]]
-        straddling = sum(p // 16 != (p + 7) // 16 for p in ser.raw_block_positions)
-        assert straddling >= case.get("straddling_raw_blocks", 0)
+        straddling = sum(p // word_w != (p + 7) // word_w for p in ser.raw_block_positions)
+        assert straddling >= case.get("straddling_raw_blocks", {}).get(str(word_w), 0)
     else:
-        directory, summary = model_case(f"{name}_{size}", {**case, "code_bits": REDUCED_CODE_BITS})
+        directory, summary = model_case(f"{name}_{size}", {**case, "code_bits": REDUCED_CODE_BITS},
+                                        word_w)
         assert [longest_code(p["len_count"]) for p in summary["profiles"]] == \
             [REDUCED_CODE_BITS] * len(summary["profiles"])
     if "rows" in case:
         shapes = json.loads((directory / "row_shapes.json").read_text())
         assert all(shapes.get(row, 0) > 0 for row in case["rows"]), shapes
-    run_case(binary, directory, case)
+    run_case(binary, directory, case, timed=word_w == TESTER_WORDS[0])

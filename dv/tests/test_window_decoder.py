@@ -648,8 +648,8 @@ def test_held_error_takes_no_word_wide(tb64):
 
 
 # The decoder at the loop block's reduced code length, on codes of at most 7 bits.
-# These cases take the in-field block's 64-bit window, because the decode-chain
-# test runs the tester's block at that length.
+# These cases take the in-field block's 64-bit window, which the decode-chain
+# test runs only free, without the predicted schedule.
 
 @pytest.mark.parametrize("name", sorted(REDUCED_CASES))
 def test_reduced_code_length(tb64_reduced, name):

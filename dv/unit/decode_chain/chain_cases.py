@@ -24,7 +24,7 @@ from lnl_model import cases as model_cases  # noqa: E402
 from lnl_model import decoder as model_decoder  # noqa: E402
 from lnl_model import profile as model_profile  # noqa: E402
 from lnl_model import session as model_session  # noqa: E402
-from lnl_model.bits import to_words  # noqa: E402
+from lnl_model.bits import WORD_BITS, from_words, to_words  # noqa: E402
 from lnl_model.code import CanonicalCode  # noqa: E402
 
 # Codes of the crafted profiles, len_count[l] for l = 0 to 16
@@ -101,8 +101,15 @@ def write_timing(out, result, lbist):
     return sum(1 for b in consumed.values() if b), len(pops)
 
 
-def run_model(out, argv):
-    """Run the model's own command line; return its summary with the meta and timing written."""
+def write_stream(out, words, word_bits):
+    write_lines(out / "stream.hex", [f"{w:0{word_bits // 4}x}" for w in words])
+
+
+def run_model(out, argv, word_bits=WORD_BITS):
+    """Run the model's own command line; return its summary with the meta and timing written.
+
+    The command writes 16-bit stream words, which are regrouped for a wider bench.
+    """
     out = pathlib.Path(out)
     kept = {}
     writer = model_cases.write_chain
@@ -120,6 +127,9 @@ def run_model(out, argv):
         model_cases.write_chain = writer
     result = kept["result"]
     summary = json.loads((out / "summary.json").read_text())
+    if word_bits != WORD_BITS:
+        bits = from_words([int(w, 16) for w in (out / "stream.hex").read_text().split()])
+        write_stream(out, to_words(bits, word_bits), word_bits)
     actions, pops = write_timing(out, result, summary["lbist_patterns"])
 
     def count(name):
@@ -142,14 +152,14 @@ def run_model(out, argv):
 
 
 def model_case(out, seed, chains, length, patterns, lbist=0, swap=False, fail_last=False,
-               compare=False, code_bits=None, dense_fail=None):
+               compare=False, code_bits=None, dense_fail=None, word_bits=WORD_BITS):
     argv = ["chain", "--seed", str(seed), "--chains", str(chains), "--length", str(length),
             "--patterns", str(patterns), "--lbist", str(lbist)]
     argv += [f"--{flag}={value}" for flag, value in (("code-bits", code_bits),
                                                       ("dense-fail", dense_fail)) if value]
     argv += [flag for flag, on in (("--swap", swap), ("--fail-last", fail_last),
                                    ("--compare", compare)) if on]
-    return run_model(out, argv)
+    return run_model(out, argv, word_bits)
 
 
 def named_chain_cases():
@@ -206,7 +216,8 @@ def serialize(tokens, codes, error_code):
     return out
 
 
-def crafted_case(out, seed, chains, lengths, opts, codes=("flat", "flat"), last_cell=False):
+def crafted_case(out, seed, chains, lengths, opts, codes=("flat", "flat"), last_cell=False,
+                 word_bits=WORD_BITS):
     """Write a crafted case; return the token stream, serialization and decode."""
     out = pathlib.Path(out)
     out.mkdir(parents=True, exist_ok=True)
@@ -228,7 +239,7 @@ def crafted_case(out, seed, chains, lengths, opts, codes=("flat", "flat"), last_
     expected = stream.generate(seed, profiles, opts, static_mask)
     ser = serialize(expected.tokens, codes, expected.error_code)
     bits = np.array(ser.bits, dtype=np.uint8)
-    words = to_words(bits)
+    words = to_words(bits, word_bits)
 
     models = [model_profile_of(p, c) for p, c in zip(profiles, codes)]
     writes = models[0].registers()
@@ -243,7 +254,7 @@ def crafted_case(out, seed, chains, lengths, opts, codes=("flat", "flat"), last_
     for i in range(8):
         writes.append((model_profile.REG_STATIC_MASK + i, (static_mask >> (32 * i)) & 0xFFFFFFFF))
     write_lines(out / "regs.txt", [f"{a:03x} {d:08x}" for a, d in writes])
-    write_lines(out / "stream.hex", [f"{w:04x}" for w in words])
+    write_stream(out, words, word_bits)
 
     decoded = None
     slices, records, expects = [], [], []

@@ -2,7 +2,11 @@
 // formation, queues and assembler, checked at their interfaces
 module tb_decode_chain #(
     // Longest code of the loop block; the layout's reduced size is 7
-    parameter int unsigned CODE_BITS = lnl_pkg::LNL_MAX_CODE_LEN
+    parameter int unsigned CODE_BITS = lnl_pkg::LNL_MAX_CODE_LEN,
+    // Stream words of the tester's block, or 64 bits in one lane as in the
+    // in-field block
+    parameter int unsigned WORD_W = 16,
+    parameter int unsigned WORD_LANES = 4
 );
   import lnl_pkg::*;
 
@@ -27,8 +31,8 @@ module tb_decode_chain #(
 
   lnl_session_if session ();
   lnl_word_if #(
-      .WIDTH(16),
-      .LANES(4)
+      .WIDTH(WORD_W),
+      .LANES(WORD_LANES)
   ) words ();
   lnl_profile_if prof ();
   lnl_profile_cfg_if pcfg ();
@@ -41,7 +45,7 @@ module tb_decode_chain #(
   logic error_valid;
   lnl_error_e error_code;
 
-  // Pointer loop block as in the tester build, its checkers bound inside
+  // Pointer loop block as in either build, its checkers bound inside
   lnl_stage_t stage;
   logic rec_push;
   lnl_record_t rec_data;
@@ -56,8 +60,8 @@ module tb_decode_chain #(
   logic starved;
 
   lnl_decode_loop #(
-      .WORD_W    (16),
-      .WORD_LANES(4),
+      .WORD_W    (WORD_W),
+      .WORD_LANES(WORD_LANES),
       .CODE_BITS (CODE_BITS)
   ) u_loop (
       .clk              (clk),
@@ -141,7 +145,7 @@ module tb_decode_chain #(
   // Case data
   logic [11:0] reg_addr[MaxRegs];
   logic [31:0] reg_data[MaxRegs];
-  logic [15:0] stream_words[MaxWords];
+  logic [WORD_W-1:0] stream_words[MaxWords];
   logic [255:0] exp_slice[MaxSlices];
   logic [255:0] rec_mask[MaxRecords];
   int rec_pattern[MaxRecords];
@@ -291,6 +295,8 @@ module tb_decode_chain #(
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     timed = $test$plusargs("timed");
+    // The predicted schedule is the tester ingress's
+    if (timed && (WORD_W != 16 || WORD_LANES != 4)) fail("timed run with other stream words");
     load_case();
   end
 
@@ -337,7 +343,7 @@ module tb_decode_chain #(
 
   // Stream words. A timed run fills a 128-word stream FIFO in the phase-2 cycle
   // of every tick, as the tester ingress does, with zero words past the stream.
-  // The window takes up to four of the oldest words a cycle.
+  // The window takes up to WORD_LANES of the oldest words a cycle.
   int   wp;
   int   fifo_tail;
   int   rel;
@@ -359,9 +365,9 @@ module tb_decode_chain #(
     end else begin
       offered = word_ok ? n_words - wp : 0;
     end
-    if (offered > 4) offered = 4;
+    if (offered > WORD_LANES) offered = WORD_LANES;
     words.avail = LNL_LANE_CNT_W'(offered);
-    for (int n = 0; n < 4; n++) begin
+    for (int n = 0; n < WORD_LANES; n++) begin
       words.data[n] = (wp + n < n_words) ? stream_words[wp+n] : '0;
     end
     moved = (int'(words.avail) < int'(words.room)) ? int'(words.avail) : int'(words.room);
@@ -632,11 +638,11 @@ module tb_decode_chain #(
             if (quiet == 32) begin
               if (slice.valid || rec.valid || expect_q.valid || cmd.valid) fail("queues not empty");
               // Every stream bit consumed, and no bit past the last word
-              consumed = 16 * wp - int'(u_loop.window.count);
+              consumed = WORD_W * wp - int'(u_loop.window.count);
               if (consumed != bits_consumed) begin
                 fail($sformatf("window lost bits: %0d in, %0d consumed", consumed, bits_consumed));
               end
-              if (consumed <= 16 * (n_words - 1) || consumed > 16 * n_words) begin
+              if (consumed <= WORD_W * (n_words - 1) || consumed > WORD_W * n_words) begin
                 fail($sformatf("%0d stream bits consumed of %0d words", consumed, n_words));
               end
               if (codewords != exp_codewords || raw_blocks != exp_raw_blocks) begin

@@ -542,7 +542,7 @@ hold for the runs:
    * - lnl_decode_loop_tester, lnl_decode_loop_infield
      - lnl_decode_loop, lnl_bit_window, lnl_huffman_decoder,
        lnl_decode_controller
-     - One each, at CODE_BITS = 12
+     - One each, at CODE_BITS = 7
    * - lnl_tester_ingress
      - lnl_rf_storage and one register-file macro
      - Tester
@@ -577,8 +577,10 @@ hold for the runs:
      - Both
 
 The loop block is about 50,000 cells at full size, so
-its runs cut the decoder's longest code to 12 bits through CODE_BITS, to stay
-under the limit after repair. A reduced block takes only profiles whose codes
+its runs cut the decoder's longest code to 7 bits through CODE_BITS. At 12 it
+was about 36,000 cells after repair, and its detailed route needed more memory
+and time than these machines give. At 7 it is about 24,000 cells, and a code of
+32 codewords, which needs 5 bits, still gives the row decoder every row shape. A reduced block takes only profiles whose codes
 fit, so it serves the layout and its own unit test, never the product. The
 full-size loop is timed with the rest of its build by ``make synth`` and
 ``make synth-infield``. The sign-off table of ``make pnr`` and

@@ -75,8 +75,13 @@ LNL_RUNS_INFIELD := lnl_decode_loop_infield lnl_decode_queues lnl_profile_tables
 LNL_RUNS := $(sort $(LNL_RUNS_TESTER) $(LNL_RUNS_INFIELD))
 
 # Decode loop blocks
-# The decoder's longest code is cut to 12 bits, the most that keeps the block
-# under 40,000 cells after clock-tree and hold repair (about 50,000 at 16).
+# The decoder's longest code is cut to 7 bits. At 12 the block was about
+# 36,000 cells after clock-tree and hold repair (about 50,000 at 16), and its
+# detailed route peaked above 12 GB and had not converged after more than an
+# hour in either of two runs. A loop block is kept under 25,000 cells after
+# repair, where its detailed route needs about 10 GB. At 8 it was 25,437
+# cells, and at 7 it is about 24,000. A code of 32 codewords needs 5 bits,
+# so the row decoder still takes every row shape.
 # The window takes the word count at 0.45 from the tester ingress, which
 # forces it to zero in reset, and at 0.5 from the reader, which decodes it
 # from the session's start and stop and the word count setting. The starved
@@ -96,7 +101,7 @@ LNL_LOOP_TIED := error_code?[23]? rec_data?25[6-9]? rec_data?26[0-9]? rec_data?2
 
 lnl_decode_loop_tester_MODULE := lnl_decode_loop_tester
 lnl_decode_loop_tester_LIST := tester
-lnl_decode_loop_tester_PARAMS := CODE_BITS 12
+lnl_decode_loop_tester_PARAMS := CODE_BITS 7
 lnl_decode_loop_tester_UTIL := 35
 lnl_decode_loop_tester_PAD := 1
 lnl_decode_loop_tester_PORTS := $(LNL_LOOP_PORTS) {word_avail 0.45}
@@ -106,7 +111,7 @@ lnl_decode_loop_tester_TIED := $(LNL_LOOP_TIED)
 
 lnl_decode_loop_infield_MODULE := lnl_decode_loop_infield
 lnl_decode_loop_infield_LIST := infield
-lnl_decode_loop_infield_PARAMS := CODE_BITS 12
+lnl_decode_loop_infield_PARAMS := CODE_BITS 7
 lnl_decode_loop_infield_UTIL := 35
 lnl_decode_loop_infield_PAD := 1
 lnl_decode_loop_infield_PORTS := $(LNL_LOOP_PORTS) {word_avail 0.5} {starved 0.7}

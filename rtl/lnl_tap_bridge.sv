@@ -2,6 +2,8 @@
 // through a synchronizer, issue one register-bus request from the stable
 // holding registers, and raise the acknowledge once the answer is latched. The
 // acknowledge drops after the request has dropped, which ends the handshake.
+// The bus carries the holding registers from the cycle before req, which the
+// register file decodes ahead of the request.
 module lnl_tap_bridge
   import lnl_pkg::*;
 (
@@ -37,9 +39,11 @@ module lnl_tap_bridge
 
   assign bus.refuse = 1'b0;
 
-  // The holding registers stay stable while request is high, so we copy them
-  // without a second synchronizer. The acknowledge has its own flop because it
-  // crosses into tck.
+  // We copy the holding registers in every idle cycle without a second
+  // synchronizer. They change only with the request, before its synchronizer
+  // first sees it, so the copy taken at the edge that raises request_sync is
+  // clean, and req goes out one cycle later with the same copy. The
+  // acknowledge has its own flop because it crosses into tck.
   always_ff @(posedge clk) begin
     if (rst) begin
       state <= BRIDGE_IDLE;
@@ -54,12 +58,12 @@ module lnl_tap_bridge
       bus.req <= 1'b0;
       unique case (state)
         BRIDGE_IDLE: begin
+          bus.write <= write;
+          bus.addr  <= addr;
+          bus.wdata <= wdata;
           if (request_sync) begin
             bus.req <= 1'b1;
-            bus.write <= write;
-            bus.addr <= addr;
-            bus.wdata <= wdata;
-            state <= BRIDGE_WAIT;
+            state   <= BRIDGE_WAIT;
           end
         end
         BRIDGE_WAIT: begin

@@ -1,4 +1,6 @@
-// Register bus shared by the TAP and APB bridges, one request at a time
+// Register bus shared by the TAP and APB bridges, one request at a time. A host
+// holds write, addr and wdata from the cycle before its req pulse to the end
+// of it, as an APB setup phase does.
 interface lnl_reg_if;
   import lnl_pkg::*;
 

@@ -1,9 +1,10 @@
-// Register file shared by the TAP and APB bridges. We decode one bus request
-// in the cycle its req pulse is high, apply a write at the end of that cycle and
-// answer with a registered ack pulse, error and read data one cycle later.
-// CTRL strobes and the interrupt registers act at the end of the ack cycle.
-// Profile addresses go straight through to the profile tables in the request
-// cycle, and the tables answer accepted and rdata in that same cycle.
+// Register file shared by the TAP and APB bridges. Both hosts hold a request's
+// write bit, address and data in the cycle before its req pulse, so we copy them
+// and decode the address in every cycle, and the request acts on that copy. A
+// write takes effect at the end of the req cycle, and a registered ack pulse,
+// error and read data answer one cycle later. CTRL strobes and the interrupt
+// registers act at the end of the ack cycle. The profile tables get the copied
+// address and data from flops and answer accepted and rdata in the req cycle.
 module lnl_regfile
   import lnl_pkg::*;
 #(
@@ -147,8 +148,12 @@ module lnl_regfile
 
   logic                 [         ADDR_W-1:0] addr;
   logic                 [         DATA_W-1:0] wdata;
+  logic                                       request_write;
+  logic                                       request_taken;
   logic                                       write_req;
+  (* keep *)
   logic                                       read_req;
+  area_e                                      next_area;
   area_e                                      area;
   logic                                       session_busy;
   logic                                       start_accepted;
@@ -156,11 +161,19 @@ module lnl_regfile
   logic                                       stream_locked;
   logic                                       shadow_empty;
   logic                                       lbist_setting_ok;
+  (* keep *)
+  logic                                       start_ready;
 
-  logic                 [         DATA_W-1:0] read_value;
+  (* keep *)
+  logic                 [         DATA_W-1:0] register_value;
+  (* keep *)
+  logic                                       profile_read;
   logic                                       write_ok;
+  (* keep *)
+  logic                                       request_error;
+  (* keep *)
+  logic                                       profile_data_write;
   logic                                       profile_refused;
-  logic                                       write_error;
   logic                                       read_error;
   logic                                       ctrl_write;
   logic                                       accepted_write;
@@ -185,6 +198,13 @@ module lnl_regfile
   logic                                       stream_valid;
   logic                                       ctrl_start_allowed;
   logic                                       profile_ctrl_ok;
+  logic                                       profile_pin_locked;
+  (* keep *)
+  logic                                       profile_write_ready;
+  (* keep *)
+  logic                                       profile_commit_ready;
+  (* keep *)
+  logic                                       profile_activate_ready;
 
   logic                 [    MASK_WORD_W-1:0] mask_word;
   logic                 [   DESC_INDEX_W-1:0] desc_index;
@@ -210,10 +230,9 @@ module lnl_regfile
   logic                                       fail_seen;
   logic                                       done_rise;
 
-  assign addr = bus.addr;
-  assign wdata = bus.wdata;
-  assign write_req = bus.req && bus.write && !bus.refuse;
-  assign read_req = bus.req && !bus.write && !bus.refuse;
+  assign request_taken = bus.req && !bus.refuse;
+  assign write_req = request_taken && request_write;
+  assign read_req = request_taken && !request_write;
   assign session_busy = status.armed || status.running;
   assign shadow_empty = (prof_cfg.shadow_state == LNL_SHADOW_EMPTY);
   assign mask_word = addr[MASK_WORD_W-1:0];
@@ -231,36 +250,47 @@ module lnl_regfile
 
   // Address decode
   always_comb begin
-    area = AREA_NONE;
-    unique case (addr) inside
+    next_area = AREA_NONE;
+    unique case (bus.addr) inside
       LNL_REG_ID, LNL_REG_STATUS, LNL_REG_CYCLES_LO, LNL_REG_CYCLES_HI, LNL_REG_PATTERNS,
       LNL_REG_STALLS, LNL_REG_SHIFTS, LNL_REG_MISR_LO, LNL_REG_MISR_HI,
       LNL_REG_LBIST_MISR_LO, LNL_REG_LBIST_MISR_HI, LNL_REG_FAIL_LOG0, LNL_REG_FAIL_LOG1,
       LNL_REG_FAIL_LOG_STATUS, LNL_REG_PROFILE_STATUS, LNL_REG_VERSION:
-      area = AREA_RO;
-      LNL_REG_CTRL: area = AREA_CTRL;
+      next_area = AREA_RO;
+      LNL_REG_CTRL: next_area = AREA_CTRL;
       LNL_REG_LBIST, LNL_REG_SE_TIMING, LNL_REG_WATCHDOG, LNL_REG_LBIST_SEED_LO,
       LNL_REG_LBIST_SEED_HI, LNL_REG_STREAM_SEED_LO, LNL_REG_STREAM_SEED_HI,
       LNL_REG_GOLDEN_LBIST_LO, LNL_REG_GOLDEN_LBIST_HI, LNL_REG_GOLDEN_FINAL_LO,
       LNL_REG_GOLDEN_FINAL_HI:
-      area = AREA_CONFIG;
-      [LNL_REG_STATIC_MASK : LNL_REG_STATIC_MASK + 12'h007]: area = AREA_STATIC_MASK;
-      [LNL_REG_DESC : LNL_REG_DESC + 12'h00F]: area = AREA_DESC;
-      LNL_REG_PROFILE_CTRL: area = AREA_PROFILE_CTRL;
+      next_area = AREA_CONFIG;
+      [LNL_REG_STATIC_MASK : LNL_REG_STATIC_MASK + 12'h007]: next_area = AREA_STATIC_MASK;
+      [LNL_REG_DESC : LNL_REG_DESC + 12'h00F]: next_area = AREA_DESC;
+      LNL_REG_PROFILE_CTRL: next_area = AREA_PROFILE_CTRL;
       [LNL_REG_PROF_LEN_COUNT : LNL_REG_PROF_LEN_COUNT + 12'h003],
       [LNL_REG_PROF_CELL : LNL_REG_PROF_CELL + 12'h007], LNL_REG_PROF_FAIL,
       LNL_REG_PROF_GEOMETRY, [LNL_REG_PROF_LOG2_LEN : LNL_REG_PROF_LOG2_LEN + 12'h003],
       [LNL_REG_PROF_DICT : LNL_REG_PROF_DICT + 12'h007]:
-      area = AREA_PROFILE_DATA;
+      next_area = AREA_PROFILE_DATA;
       LNL_REG_STREAM_BASE_LO, LNL_REG_STREAM_BASE_HI, LNL_REG_STREAM_WORDS,
       LNL_REG_STREAM_BURST, LNL_REG_STREAM_TIMING, LNL_REG_STREAM_DRAIN:
-      area = INFIELD ? AREA_STREAM : AREA_NONE;
+      next_area = INFIELD ? AREA_STREAM : AREA_NONE;
       LNL_REG_STREAM_STATUS, LNL_REG_BUS_ERROR_LO, LNL_REG_BUS_ERROR_HI:
-      area = INFIELD ? AREA_RO : AREA_NONE;
-      LNL_REG_IRQ_ENABLE: area = INFIELD ? AREA_IRQ_ENABLE : AREA_NONE;
-      LNL_REG_IRQ_STATUS: area = INFIELD ? AREA_IRQ_STATUS : AREA_NONE;
-      default: area = AREA_NONE;
+      next_area = INFIELD ? AREA_RO : AREA_NONE;
+      LNL_REG_IRQ_ENABLE: next_area = INFIELD ? AREA_IRQ_ENABLE : AREA_NONE;
+      LNL_REG_IRQ_STATUS: next_area = INFIELD ? AREA_IRQ_STATUS : AREA_NONE;
+      default: next_area = AREA_NONE;
     endcase
+  end
+
+  // Request copy
+  // Taken in every cycle, in reset too, because an APB access phase may begin
+  // in the first cycle after reset with its setup phase in the last reset
+  // cycle. Nothing reads the copy without req.
+  always_ff @(posedge clk) begin
+    request_write <= bus.write;
+    addr <= bus.addr;
+    wdata <= bus.wdata;
+    area <= next_area;
   end
 
   // Write checks
@@ -300,12 +330,16 @@ module lnl_regfile
   end
 
   // Start rules: no session, no drain, a committed active profile, and at least
-  // one LBIST pattern in an LBIST only session
+  // one LBIST pattern in an LBIST only session. The reader's draining flag
+  // arrives late, so it meets the other rules, kept as one net, in the last
+  // gate.
   assign lbist_setting_ok = !cfg_q.lbist_only || (cfg_q.lbist_patterns != '0);
-  assign start_allowed = !session_busy && !start_req && !reader_status.draining
-      && prof_cfg.active_valid && lbist_setting_ok;
+  assign start_ready = !session_busy && !start_req && prof_cfg.active_valid && lbist_setting_ok;
+  assign start_allowed = start_ready && !reader_status.draining;
   assign ctrl_start_allowed = start_allowed && !start_pin;
 
+  // Profile rules. A start pin accepted in the cycle locks an activate too,
+  // but it arrives late, so it is applied after these rules.
   always_comb begin
     profile_ctrl_ok = 1'b1;
     if (new_profile_ctrl.commit && new_profile_ctrl.activate) begin
@@ -313,9 +347,10 @@ module lnl_regfile
     end else if (new_profile_ctrl.commit) begin
       profile_ctrl_ok = shadow_empty;
     end else if (new_profile_ctrl.activate) begin
-      profile_ctrl_ok = (prof_cfg.shadow_state == LNL_SHADOW_READY) && !session_locked;
+      profile_ctrl_ok = (prof_cfg.shadow_state == LNL_SHADOW_READY) && !session_busy && !start_req;
     end
   end
+  assign profile_pin_locked = new_profile_ctrl.activate && start_accepted;
 
   always_comb begin
     write_ok = 1'b0;
@@ -324,7 +359,7 @@ module lnl_regfile
       AREA_CONFIG: write_ok = !session_locked && ((addr != LNL_REG_SE_TIMING) || se_valid);
       AREA_STATIC_MASK: write_ok = !session_locked;
       AREA_DESC: write_ok = !session_locked && desc_valid;
-      AREA_PROFILE_CTRL: write_ok = profile_ctrl_ok;
+      AREA_PROFILE_CTRL: write_ok = profile_ctrl_ok && !profile_pin_locked;
       AREA_PROFILE_DATA: write_ok = shadow_empty;
       AREA_STREAM: write_ok = !stream_locked && stream_valid;
       AREA_IRQ_ENABLE, AREA_IRQ_STATUS: write_ok = 1'b1;
@@ -333,21 +368,28 @@ module lnl_regfile
   end
 
   // The tables answer accepted late in the cycle, so it only reaches the
-  // response and never a write enable of this file
-  assign profile_refused = (area == AREA_PROFILE_DATA) && !prof_cfg.accepted;
-  assign write_error = !write_ok || profile_refused;
+  // response, in its last gate, and never a write enable of this file
   assign read_error = (area == AREA_NONE);
+  assign request_error = bus.req && (bus.refuse || (request_write ? !write_ok : read_error));
+  assign profile_data_write = write_req && (area == AREA_PROFILE_DATA);
+  assign profile_refused = profile_data_write && !prof_cfg.accepted;
   assign accepted_write = write_req && write_ok;
   assign ctrl_write = accepted_write && (area == AREA_CTRL);
 
   // Profile forwarding
+  // Synthesis does not see the port budgets, so the nets marked keep split
+  // each strobe where req, refuse and the start pin meet the terms that are
+  // known early, and these late inputs pass through two gates at most.
   assign prof_cfg.addr = addr;
   assign prof_cfg.wdata = wdata;
-  assign prof_cfg.write = write_req && (area == AREA_PROFILE_DATA) && shadow_empty;
-  assign prof_cfg.commit = write_req && (area == AREA_PROFILE_CTRL) && profile_ctrl_ok
+  assign profile_write_ready = request_write && (area == AREA_PROFILE_DATA) && shadow_empty;
+  assign profile_commit_ready = request_write && (area == AREA_PROFILE_CTRL) && profile_ctrl_ok
       && new_profile_ctrl.commit;
-  assign prof_cfg.activate = write_req && (area == AREA_PROFILE_CTRL) && profile_ctrl_ok
+  assign profile_activate_ready = request_write && (area == AREA_PROFILE_CTRL) && profile_ctrl_ok
       && new_profile_ctrl.activate;
+  assign prof_cfg.write = request_taken && profile_write_ready;
+  assign prof_cfg.commit = request_taken && profile_commit_ready;
+  assign prof_cfg.activate = request_taken && profile_activate_ready && !start_accepted;
 
   // Register views
   always_comb begin
@@ -402,69 +444,73 @@ module lnl_regfile
   end
 
   // Read mux
+  // The profile tables answer late in the cycle, so their read data joins the
+  // other registers' value in the last level, and the kept nets stop synthesis
+  // from folding it into the deeper mux.
   always_comb begin
-    read_value = '0;
+    register_value = '0;
     unique case (area)
       AREA_RO: begin
         unique case (addr)
-          LNL_REG_ID: read_value = LNL_BLOCK_ID;
-          LNL_REG_VERSION: read_value = LNL_VERSION;
-          LNL_REG_STATUS: read_value = status_reg;
-          LNL_REG_CYCLES_LO: read_value = status.cycles[31:0];
-          LNL_REG_CYCLES_HI: read_value = status.cycles[63:32];
-          LNL_REG_PATTERNS: read_value = status.patterns;
-          LNL_REG_STALLS: read_value = status.stalls;
-          LNL_REG_SHIFTS: read_value = status.shifts;
-          LNL_REG_MISR_LO: read_value = status.misr[31:0];
-          LNL_REG_MISR_HI: read_value = status.misr[63:32];
-          LNL_REG_LBIST_MISR_LO: read_value = status.lbist_misr[31:0];
-          LNL_REG_LBIST_MISR_HI: read_value = status.lbist_misr[63:32];
-          LNL_REG_FAIL_LOG0: read_value = fail_log0_reg;
-          LNL_REG_FAIL_LOG1: read_value = DATA_W'(status.fail_log_head.pattern);
-          LNL_REG_FAIL_LOG_STATUS: read_value = fail_log_status_reg;
-          LNL_REG_PROFILE_STATUS: read_value = profile_status_reg;
-          LNL_REG_STREAM_STATUS: read_value = stream_status_reg;
-          LNL_REG_BUS_ERROR_LO: read_value = reader_status.error_addr[DATA_W-1:0];
+          LNL_REG_ID: register_value = LNL_BLOCK_ID;
+          LNL_REG_VERSION: register_value = LNL_VERSION;
+          LNL_REG_STATUS: register_value = status_reg;
+          LNL_REG_CYCLES_LO: register_value = status.cycles[31:0];
+          LNL_REG_CYCLES_HI: register_value = status.cycles[63:32];
+          LNL_REG_PATTERNS: register_value = status.patterns;
+          LNL_REG_STALLS: register_value = status.stalls;
+          LNL_REG_SHIFTS: register_value = status.shifts;
+          LNL_REG_MISR_LO: register_value = status.misr[31:0];
+          LNL_REG_MISR_HI: register_value = status.misr[63:32];
+          LNL_REG_LBIST_MISR_LO: register_value = status.lbist_misr[31:0];
+          LNL_REG_LBIST_MISR_HI: register_value = status.lbist_misr[63:32];
+          LNL_REG_FAIL_LOG0: register_value = fail_log0_reg;
+          LNL_REG_FAIL_LOG1: register_value = DATA_W'(status.fail_log_head.pattern);
+          LNL_REG_FAIL_LOG_STATUS: register_value = fail_log_status_reg;
+          LNL_REG_PROFILE_STATUS: register_value = profile_status_reg;
+          LNL_REG_STREAM_STATUS: register_value = stream_status_reg;
+          LNL_REG_BUS_ERROR_LO: register_value = reader_status.error_addr[DATA_W-1:0];
           LNL_REG_BUS_ERROR_HI:
-          read_value = DATA_W'(reader_status.error_addr[LNL_AXI_ADDR_W-1:DATA_W]);
-          default: read_value = '0;
+          register_value = DATA_W'(reader_status.error_addr[LNL_AXI_ADDR_W-1:DATA_W]);
+          default: register_value = '0;
         endcase
       end
       AREA_CONFIG: begin
         unique case (addr)
-          LNL_REG_LBIST: read_value = lbist_reg;
-          LNL_REG_SE_TIMING: read_value = se_timing_reg;
-          LNL_REG_WATCHDOG: read_value = cfg_q.watchdog;
-          LNL_REG_LBIST_SEED_LO: read_value = cfg_q.lbist_seed[31:0];
-          LNL_REG_LBIST_SEED_HI: read_value = cfg_q.lbist_seed[63:32];
-          LNL_REG_STREAM_SEED_LO: read_value = cfg_q.stream_seed[31:0];
-          LNL_REG_STREAM_SEED_HI: read_value = cfg_q.stream_seed[63:32];
-          LNL_REG_GOLDEN_LBIST_LO: read_value = cfg_q.golden_lbist[31:0];
-          LNL_REG_GOLDEN_LBIST_HI: read_value = cfg_q.golden_lbist[63:32];
-          LNL_REG_GOLDEN_FINAL_LO: read_value = cfg_q.golden_final[31:0];
-          LNL_REG_GOLDEN_FINAL_HI: read_value = cfg_q.golden_final[63:32];
-          default: read_value = '0;
+          LNL_REG_LBIST: register_value = lbist_reg;
+          LNL_REG_SE_TIMING: register_value = se_timing_reg;
+          LNL_REG_WATCHDOG: register_value = cfg_q.watchdog;
+          LNL_REG_LBIST_SEED_LO: register_value = cfg_q.lbist_seed[31:0];
+          LNL_REG_LBIST_SEED_HI: register_value = cfg_q.lbist_seed[63:32];
+          LNL_REG_STREAM_SEED_LO: register_value = cfg_q.stream_seed[31:0];
+          LNL_REG_STREAM_SEED_HI: register_value = cfg_q.stream_seed[63:32];
+          LNL_REG_GOLDEN_LBIST_LO: register_value = cfg_q.golden_lbist[31:0];
+          LNL_REG_GOLDEN_LBIST_HI: register_value = cfg_q.golden_lbist[63:32];
+          LNL_REG_GOLDEN_FINAL_LO: register_value = cfg_q.golden_final[31:0];
+          LNL_REG_GOLDEN_FINAL_HI: register_value = cfg_q.golden_final[63:32];
+          default: register_value = '0;
         endcase
       end
-      AREA_STATIC_MASK: read_value = cfg_q.static_mask[mask_word*DATA_W+:DATA_W];
-      AREA_DESC: read_value = DATA_W'(cfg_q.desc[desc_index]);
-      AREA_PROFILE_DATA: read_value = prof_cfg.rdata;
+      AREA_STATIC_MASK: register_value = cfg_q.static_mask[mask_word*DATA_W+:DATA_W];
+      AREA_DESC: register_value = DATA_W'(cfg_q.desc[desc_index]);
       AREA_STREAM: begin
         unique case (addr)
-          LNL_REG_STREAM_BASE_LO: read_value = stream_q.base[DATA_W-1:0];
-          LNL_REG_STREAM_BASE_HI: read_value = DATA_W'(stream_q.base[LNL_AXI_ADDR_W-1:DATA_W]);
-          LNL_REG_STREAM_WORDS: read_value = stream_q.words;
-          LNL_REG_STREAM_BURST: read_value = stream_burst_reg;
-          LNL_REG_STREAM_TIMING: read_value = stream_timing_reg;
-          LNL_REG_STREAM_DRAIN: read_value = DATA_W'(stream_q.drain_limit);
-          default: read_value = '0;
+          LNL_REG_STREAM_BASE_LO: register_value = stream_q.base[DATA_W-1:0];
+          LNL_REG_STREAM_BASE_HI: register_value = DATA_W'(stream_q.base[LNL_AXI_ADDR_W-1:DATA_W]);
+          LNL_REG_STREAM_WORDS: register_value = stream_q.words;
+          LNL_REG_STREAM_BURST: register_value = stream_burst_reg;
+          LNL_REG_STREAM_TIMING: register_value = stream_timing_reg;
+          LNL_REG_STREAM_DRAIN: register_value = DATA_W'(stream_q.drain_limit);
+          default: register_value = '0;
         endcase
       end
-      AREA_IRQ_ENABLE: read_value = DATA_W'(irq_enable);
-      AREA_IRQ_STATUS: read_value = DATA_W'(irq_status);
-      default: read_value = '0;
+      AREA_IRQ_ENABLE: register_value = DATA_W'(irq_enable);
+      AREA_IRQ_STATUS: register_value = DATA_W'(irq_status);
+      default: register_value = '0;
     endcase
   end
+
+  assign profile_read = read_req && (area == AREA_PROFILE_DATA);
 
   // Configuration registers
   always_ff @(posedge clk) begin
@@ -611,8 +657,8 @@ module lnl_regfile
       fail_log_pop <= 1'b0;
     end else begin
       bus.ack <= bus.req;
-      bus.error <= bus.req && (bus.refuse || (bus.write ? write_error : read_error));
-      bus.rdata <= read_req ? read_value : '0;
+      bus.error <= request_error || profile_refused;
+      bus.rdata <= (profile_read ? prof_cfg.rdata : '0) | (read_req ? register_value : '0);
       start_req <= ctrl_write && new_ctrl.start_session;
       abort_req <= ctrl_write && new_ctrl.abort_session;
       clear_req <= ctrl_write && new_ctrl.clear_status && !status.running;

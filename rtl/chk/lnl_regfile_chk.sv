@@ -8,6 +8,11 @@ module lnl_regfile_chk
     input logic                                  rst,
     input logic                                  req,
     input logic                                  write,
+    input logic            [ LNL_REG_ADDR_W-1:0] addr,
+    input logic            [ LNL_REG_DATA_W-1:0] wdata,
+    input logic                                  bus_write,
+    input logic            [ LNL_REG_ADDR_W-1:0] bus_addr,
+    input logic            [ LNL_REG_DATA_W-1:0] bus_wdata,
     input logic                                  refuse,
     input logic                                  ack,
     input logic                                  error,
@@ -26,6 +31,7 @@ module lnl_regfile_chk
     input logic                                  write_ok,
     input logic                                  accepted_write,
     input logic                                  profile_change,
+    input logic                                  profile_activate,
     input logic                                  profile_write,
     input logic                                  profile_accepted,
     input logic                                  shadow_empty,
@@ -64,6 +70,13 @@ module lnl_regfile_chk
   a_error_with_ack :
   assert property (@(posedge clk) disable iff (inactive) error |-> ack);
 
+  // The request acts on the copy of the cycle before req, so the host must
+  // have held write, address and write data since then. The first cycle after
+  // reset is checked too, because the copy is also taken in reset.
+  a_request_held :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      req |-> (write == bus_write) && (addr == bus_addr) && (!write || (wdata == bus_wdata)));
+
   // A refused request writes nothing and is answered with an error
   a_refused_error :
   assert property (@(posedge clk) disable iff (inactive) req && refuse |=> ack && error);
@@ -96,6 +109,13 @@ module lnl_regfile_chk
       start_pin && !start_allowed && !session_busy && !start_req |-> !session_locked);
   a_pulse_not_with_start :
   assert property (@(posedge clk) disable iff (inactive) start_req |-> !start_allowed);
+
+  // Profile strobes only for an accepted PROFILE_CTRL or profile data write,
+  // and no activate while the configuration is locked
+  a_profile_strobe_accepted :
+  assert property (@(posedge clk) disable iff (inactive) profile_change |-> accepted_write);
+  a_activate_unlocked :
+  assert property (@(posedge clk) disable iff (inactive) profile_activate |-> !session_locked);
 
   // Profile data writes answer the tables' accepted flag
   a_profile_response :
@@ -228,7 +248,12 @@ bind lnl_regfile lnl_regfile_chk #(
     .clk             (clk),
     .rst             (rst),
     .req             (bus.req),
-    .write           (bus.write),
+    .write           (request_write),
+    .addr            (addr),
+    .wdata           (wdata),
+    .bus_write       (bus.write),
+    .bus_addr        (bus.addr),
+    .bus_wdata       (bus.wdata),
     .refuse          (bus.refuse),
     .ack             (bus.ack),
     .error           (bus.error),
@@ -247,7 +272,8 @@ bind lnl_regfile lnl_regfile_chk #(
     .write_ok        (write_ok),
     .accepted_write  (accepted_write),
     .profile_change  (prof_cfg.write || prof_cfg.commit || prof_cfg.activate),
-    .profile_write   (write_req && (area == AREA_PROFILE_DATA)),
+    .profile_activate(prof_cfg.activate),
+    .profile_write   (profile_data_write),
     .profile_accepted(prof_cfg.accepted),
     .shadow_empty    (shadow_empty),
     .irq_enable_write(irq_enable_write),

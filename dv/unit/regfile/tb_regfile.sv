@@ -90,12 +90,14 @@ module tb_regfile #(
     end
   endtask
 
+  // Between requests the bus carries random values, which the register file
+  // must ignore
   task automatic idle_bus();
     bus.req    = 1'b0;
-    bus.write  = 1'b0;
-    bus.addr   = '0;
-    bus.wdata  = '0;
-    bus.refuse = 1'b0;
+    bus.write  = 1'($urandom);
+    bus.addr   = 12'($urandom);
+    bus.wdata  = $urandom;
+    bus.refuse = 1'($urandom);
   endtask
 
   // Interrupt model state
@@ -121,15 +123,17 @@ module tb_regfile #(
   // Set to send the next requests with the refuse bit
   logic        refuse_request = 1'b0;
 
-  // One request; ack must come exactly one cycle later
+  // One request, with its write bit, address and data held from the cycle
+  // before req as the hosts hold them; ack must come exactly one cycle later
   task automatic access (input logic write, input logic [11:0] addr, input logic [31:0] wdata,
                          output logic error, output logic [31:0] rdata);
     @(negedge clk);
     check("ack before request", bus.ack, 1'b0);
-    bus.req = 1'b1;
     bus.write = write;
-    bus.addr = addr;
+    bus.addr  = addr;
     bus.wdata = wdata;
+    @(negedge clk);
+    bus.req = 1'b1;
     bus.refuse = refuse_request;
     start_pin = pin_with_request;
     irq_status_at_request = model_status;
@@ -237,10 +241,12 @@ module tb_regfile #(
   task automatic irq_clear_with_done(input bit in_ack);
     status.done = 1'b0;
     @(negedge clk);
-    bus.req   = 1'b1;
     bus.write = 1'b1;
     bus.addr  = LNL_REG_IRQ_STATUS;
     bus.wdata = 32'h1;
+    @(negedge clk);
+    bus.req    = 1'b1;
+    bus.refuse = 1'b0;
     if (!in_ack) status.done = 1'b1;
     @(negedge clk);
     idle_bus();
@@ -487,16 +493,19 @@ module tb_regfile #(
       unmapped.push_back(LNL_REG_IRQ_STATUS);
     end
 
-    // Answer flops in reset, then a request in the first cycle out of reset
+    // Answer flops in reset, then a request in the first cycle out of reset,
+    // held from the last reset cycle
     // The in-field build drives prdata and pslverr straight from these flops.
-    repeat (3) @(negedge clk);
+    repeat (2) @(negedge clk);
+    bus.write  = 1'b0;
+    bus.addr   = LNL_REG_ID;
+    bus.refuse = 1'b0;
+    @(negedge clk);
     check("ack under reset", bus.ack, 1'b0);
     check("error under reset", bus.error, 1'b0);
     check("read data under reset", bus.rdata, 32'h0);
     rst = 1'b0;
     bus.req = 1'b1;
-    bus.write = 1'b0;
-    bus.addr = LNL_REG_ID;
     @(negedge clk);
     idle_bus();
     check("first-cycle ack", bus.ack, 1'b1);
@@ -1118,20 +1127,35 @@ module tb_regfile #(
       write_ok(LNL_REG_IRQ_ENABLE, 32'h1F);
     end
 
-    // Reset in mid-request: the write is lost and there is no ack
+    // Reset in mid-request: the write is lost and there is no ack. A write
+    // held from the last reset cycle is then taken in the first cycle after it.
     @(negedge clk);
-    bus.req = 1'b1;
     bus.write = 1'b1;
-    bus.addr = LNL_REG_WATCHDOG;
+    bus.addr  = LNL_REG_WATCHDOG;
     bus.wdata = 32'hCAFE_F00D;
-    rst = 1'b1;
+    @(negedge clk);
+    bus.req    = 1'b1;
+    bus.refuse = 1'b0;
+    rst        = 1'b1;
     @(negedge clk);
     idle_bus();
     check("no ack under reset", bus.ack, 1'b0);
+    bus.write  = 1'b1;
+    bus.addr   = LNL_REG_WATCHDOG;
+    bus.wdata  = 32'h0BAD_CAFE;
+    bus.refuse = 1'b0;
     @(negedge clk);
     rst = 1'b0;
     check("no ack after reset", bus.ack, 1'b0);
-    foreach (rw_regs[i]) read_expect(rw_regs[i].addr, rw_regs[i].reset);
+    bus.req = 1'b1;
+    @(negedge clk);
+    idle_bus();
+    check("ack of a write in the first cycle after reset", bus.ack, 1'b1);
+    check("error of a write in the first cycle after reset", bus.error, 1'b0);
+    foreach (rw_regs[i]) begin
+      read_expect(rw_regs[i].addr,
+                  (rw_regs[i].addr == LNL_REG_WATCHDOG) ? 32'h0BAD_CAFE : rw_regs[i].reset);
+    end
     if (INFIELD) begin
       read_expect(LNL_REG_IRQ_ENABLE, 32'h0);
       read_expect(LNL_REG_IRQ_STATUS, 32'h0);

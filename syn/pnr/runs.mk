@@ -29,9 +29,11 @@
 # budget below appears twice, in the run that drives the port and in the run
 # that receives it. These chains are decided in the cycle and fill it:
 #   register access: APB pins 0.3, bus 0.37 (APB slave, the TAP bridge's
-#     flops are earlier), address and data 0.5 and strobes 0.57 (register
-#     file), read data 0.82 and accepted 0.8 (profile tables), captured by
-#     the register file
+#     flops are earlier), strobes 0.57 (register file), read data 0.82 and
+#     accepted 0.8 (profile tables), captured by the register file. The
+#     register file decodes the address it copied in the cycle before the
+#     request, so of the bus only req and refuse reach the strobes in the
+#     cycle, and the tables get the copied address and data from flops at 0.1.
 #   direct start: reader status 0.35, start allowed 0.5 (register file),
 #     captured by the session controller. The register file accepts the
 #     start pin (0.3) itself, and the lock reaches its profile strobes at
@@ -133,12 +135,13 @@ lnl_decode_queues_FEEDS := {active_geometry rec.record}
 
 # Profile tables
 # Register accesses reach the tables in the cycle of the bus request, and the
-# accepted flag and read data go back in it. Commit reasons stop at 6, so the
-# top bit of the reason is constant.
+# accepted flag and read data go back in it. The address and data come from
+# the register file's flops. Commit reasons stop at 6, so the top bit of the
+# reason is constant.
 lnl_profile_tables_MODULE := lnl_profile_tables
 lnl_profile_tables_LIST := tester
 lnl_profile_tables_UTIL := 45
-lnl_profile_tables_PORTS := {cfg.addr 0.55} {cfg.wdata 0.55} {cfg.write 0.62} \
+lnl_profile_tables_PORTS := {cfg.addr 0.15} {cfg.wdata 0.15} {cfg.write 0.62} \
   {cfg.commit 0.62} {cfg.activate 0.62} {cfg.accepted 0.8} {cfg.rdata 0.82} {prof.swap_req 0.6}
 lnl_profile_tables_FEEDS := {cfg.* cfg.accepted} {session.running cfg.accepted} \
   {session.armed cfg.accepted} {cfg.addr cfg.rdata}
@@ -268,15 +271,19 @@ lnl_axi_reader_FEEDS := {session.* status} {cfg words.avail} {session.* words.av
 lnl_axi_reader_TIED := arburst arcache arprot arsize error_code status words.avail
 
 # Register file, one run per build
-# Bus accesses to the profile tables pass through in the cycle (see above),
-# and the tables' accepted flag only reaches the bus error. A start is
-# allowed from the session and profile state, and the start pin, accepted
-# here, locks the profile strobes in the same cycle.
+# The bus holds write, address and data from the cycle before req, and the
+# register file decodes its copy of them. The profile strobes follow req and
+# refuse through a few gates, and the copied address and data leave for the
+# tables from flops, so their budget is 0.1 rather than 0.5 behind the bus.
+# The tables' read data joins the read mux at its last level, and their
+# accepted flag only reaches the bus error. A start is allowed from the
+# session and profile state, and the start pin, accepted here, locks the
+# profile strobes in the same cycle.
 LNL_REGFILE_PORTS := {bus.req 0.42} {bus.write 0.42} {bus.addr 0.42} {bus.wdata 0.42} \
-  {bus.refuse 0.42} {reader_status 0.4} {prof_cfg.addr 0.5} \
-  {prof_cfg.wdata 0.5} {prof_cfg.write 0.57} {prof_cfg.commit 0.57} \
+  {bus.refuse 0.42} {reader_status 0.4} {prof_cfg.addr 0.1} \
+  {prof_cfg.wdata 0.1} {prof_cfg.write 0.57} {prof_cfg.commit 0.57} \
   {prof_cfg.activate 0.57} {prof_cfg.accepted 0.85} {prof_cfg.rdata 0.87} {start_allowed 0.5}
-LNL_REGFILE_FEEDS := {bus.wdata prof_cfg.wdata} {bus.addr prof_cfg.addr} {* prof_cfg.write} \
+LNL_REGFILE_FEEDS := {* prof_cfg.write} \
   {* prof_cfg.commit} {* prof_cfg.activate} {reader_status start_allowed} \
   {status start_allowed} {prof_cfg.active_valid start_allowed}
 

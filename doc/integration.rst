@@ -293,7 +293,10 @@ into tck. The core reset reaches the tck side through its own lnl_reset_sync.
 A CDC check must treat the holding registers and the answer registers
 (error, read data) as stable under the handshake, because they cross without
 a synchronizer. The holding registers do not change while the request is
-high, and the answer does not change while the acknowledge is high.
+high, and the answer does not change while the acknowledge is high. The
+bridge copies the holding registers in every idle cycle and raises req one
+cycle after the synchronized request rises, so the copy it sends was taken
+more than a clk period after they last changed.
 
 The partition
 -------------
@@ -584,6 +587,16 @@ draining status from them in the cycle. lnl_apb_slave has no flops, so
 every path through it would need the whole hold margin in buffers. Its APB
 pins keep the build SDC's minimum input delay of 100 ps, and the register
 file holds its bus answer for 0.01 of the period (30 ps) after the edge.
+
+The register bus holds write, address and data from the cycle before req,
+which the APB setup phase gives and the TAP bridge keeps by copying its
+holding registers in every idle cycle. lnl_regfile copies these fields and
+decodes the address in every cycle, so a request acts on flops. Of the bus,
+only req and refuse reach the profile strobes in the request cycle, and the
+tables get the address and data from flops by 0.1 of the period (0.15 at the
+tables). The tables' read data and accepted flag enter the last gates before
+the answer flops. Synthesis does not see the port budgets, so the register
+file marks the nets where these late inputs meet the early terms with keep.
 
 Every path from an input to an output of a unit is listed in the run table
 with the reason for it, for example the APB pins through lnl_apb_slave to

@@ -1456,7 +1456,9 @@ with pready in cycle a is an abort error in cycle a (see Errors). Writes to
 IRQ_ENABLE and IRQ_STATUS take effect at the end of cycle a instead. pslverr is high in that cycle for an unmapped address, a write to a
 read-only register, a refused write, or a write whose pstrb is not 0xF, and
 the transfer then has no effect. prdata holds the read data in that cycle and
-zero on an error. pprot is not checked.
+zero on an error. pprot is not checked. The core takes paddr, pwrite and
+pwdata as they stand in cycle a - 2, so they must be valid there, which APB4
+gives by holding them from the setup phase on.
 
 A transfer whose access phase meets a core reset before its pready edge is
 lost, and pready does not rise for it. A transfer whose pready edge comes

@@ -173,7 +173,8 @@ The figures of release 1.0 below stand for the units the feature left
 unchanged. These are the figures of the feature and of the units it
 changed (the sequencer, the slice assembler, the decode queues, the
 register file and the capture clock). They were measured on commit 6e3c06b,
-whose RTL and tests are this tree's.
+whose RTL and tests are this tree's but for the register file's request
+copy (see the known issues).
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
@@ -325,7 +326,8 @@ parasitics.
 | lnl_scan_sequencer | 3240524 | 10,421 | 1,312.1 | +62.7 ps | +16.8 ps | 0 | 0 | 16.5 min | 4.3 GB |
 | lnl_decode_queues | 3240524 | 10,322 | 1,796.5 | +20.7 ps | +13.9 ps | 0 | 0 | 19.2 min | 4.2 GB |
 
-The RTL of commit 3240524 is this tree's. The sequencer's worst path is
+The RTL of commit 3240524 is this tree's but for the register file and the
+TAP bridge. The sequencer's worst path is
 still rec.record to the pops, now through the launch hold as well, at
 +62.7 ps against +133.9 ps before the feature. The in-field register file
 misses setup after two attempts (see the known issues).
@@ -490,7 +492,7 @@ the same tree.
   block's detailed route, the kernel's out-of-memory killer may end the
   route, so layouts need the machine without other large jobs.
 - The in-field register file has no met layout on the RTL of the pipelined
-  scan enable, after two attempts. On this tree's RTL (3240524) it misses
+  scan enable, after two attempts. On the RTL of commit 3240524 it misses
   setup at WC by 1.8 ps from prof_cfg.rdata (0.87 of the period) to the
   bus.rdata flops, because the profile read data enters the read mux six
   gates from the flop. A second attempt with the profile read data moved to
@@ -498,9 +500,11 @@ the same tree.
   global routing on another path, bus.addr (0.42) through the address
   decode to prof_cfg.commit and prof_cfg.activate (0.57), while the tester
   build's register file met on it with +37.2 ps. That change was taken out
-  again, so the tree keeps the RTL of the better figure. The address decode
-  leaves 0.15 of the period before the profile strobes, and registering it
-  or moving the strobes' budget is the next thing to try.
+  again. The register file now decodes a copy of the address, write bit and
+  data taken in the cycle before req, which the register bus holds there
+  (the APB setup phase, and the TAP bridge's copy in its idle cycles), and
+  the profile read data joins the read mux at its last level. This RTL has
+  not been laid out yet.
 - The per-unit budgets are matched across runs by hand in syn/pnr/runs.mk,
   and nothing in the repository checks that both sides of a crossing agree.
   A one-off script that read both builds' nets with Yosys found one slip

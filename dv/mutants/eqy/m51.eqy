@@ -3,13 +3,18 @@
 # burst_start, which follows the last load shift, so we leave the sequencer's
 # state, its shift decision and the descriptor path unmatched and let PDR find
 # that invariant from the state that reset leaves. Every other register is
-# matched.
+# matched. Undefined bits, such as the padding of the scan-enable stage copy
+# past its last stage, read zero on both sides (setundef), so that PDR does
+# not give the two sides different values for them. The wide records and the
+# 256-bit outputs are each proved as one partition, because their bit slices
+# would each carry the whole record mux.
 
 [gold]
 read_slang --no-synthesis-define gold/rtl/lnl_pkg.sv gold/rtl/lnl_session_if.sv gold/rtl/lnl_slice_if.sv gold/rtl/lnl_record_if.sv gold/rtl/lnl_expect_if.sv gold/rtl/lnl_capture_if.sv gold/rtl/lnl_unload_if.sv gold/rtl/lnl_clock_gate.sv gold/rtl/lnl_capture_clock.sv gold/rtl/lnl_scan_sequencer.sv eqy/lnl_scan_capture_pair.sv --top lnl_scan_capture_pair --allow-toplevel-iface-ports
 hierarchy -top lnl_scan_capture_pair
 proc
 opt_clean
+setundef -zero
 sim -clock clk -reset rst -rstlen 2 -n 2 -w
 
 [gate]
@@ -17,6 +22,7 @@ read_slang --no-synthesis-define gate/rtl/lnl_pkg.sv gate/rtl/lnl_session_if.sv 
 hierarchy -top lnl_scan_capture_pair
 proc
 opt_clean
+setundef -zero
 sim -clock clk -reset rst -rstlen 2 -n 2 -w
 
 [match *]
@@ -30,6 +36,14 @@ gold-nomatch u_scan_sequencer.burst_start_q
 gold-nomatch cap.desc
 gold-nomatch cap.burst_start
 gold-nomatch u_capture_clock.start_slots
+gold-nomatch u_scan_sequencer.cfg
+gold-nomatch u_scan_sequencer.lbist_record
+
+[partition *]
+merge scan_in scan_in
+merge unload.mask unload.mask
+merge u_scan_sequencer.unload_record u_scan_sequencer.unload_record
+merge u_scan_sequencer.load_record u_scan_sequencer.load_record
 
 [strategy sat]
 use sat

@@ -1,15 +1,45 @@
-# m101: the decode loop's unread lbist_geometry tie
+# m101: the decode loop's unread lbist_geometry tie. The loop hands the
+# session view to the bit window and the decode controller, which stay whole,
+# so that unread inputs and the cells behind them are removed on both sides.
+# The row decoder, which takes no session view, is a black box on both sides,
+# because its file is the same in both, and eqy proves its inputs equal. The
+# wires into the box are kept, because an input tied to a constant would
+# otherwise lose its name and escape the comparison. The registers of the two
+# sides are matched and SAT proves each cone between them equal.
 
 [gold]
-read_slang --no-synthesis-define gold/rtl/lnl_pkg.sv gold/rtl/lnl_word_if.sv gold/rtl/lnl_window_if.sv gold/rtl/lnl_dec_if.sv gold/rtl/lnl_profile_if.sv gold/rtl/lnl_profile_cfg_if.sv gold/rtl/lnl_cmd_if.sv gold/rtl/lnl_record_if.sv gold/rtl/lnl_expect_if.sv gold/rtl/lnl_slice_if.sv gold/rtl/lnl_capture_if.sv gold/rtl/lnl_unload_if.sv gold/rtl/lnl_resp_if.sv gold/rtl/lnl_reg_if.sv gold/rtl/lnl_session_if.sv gold/rtl/lnl_storage.sv gold/rtl/lnl_fifo.sv gold/rtl/fakeregfile_64x64.sv gold/rtl/lnl_rf_storage.sv gold/rtl/lnl_rf_fifo.sv gold/rtl/lnl_sync_bit.sv gold/rtl/lnl_reset_sync.sv gold/rtl/lnl_clock_gate.sv gold/rtl/lnl_tester_ingress.sv gold/rtl/lnl_bit_window.sv gold/rtl/lnl_huffman_decoder.sv gold/rtl/lnl_profile_tables.sv gold/rtl/lnl_prpg.sv gold/rtl/lnl_misr.sv gold/rtl/lnl_slice_assembler.sv gold/rtl/lnl_decode_queues.sv gold/rtl/lnl_decode_controller.sv gold/rtl/lnl_decode_loop.sv gold/rtl/lnl_decode_loop_tester.sv gold/rtl/lnl_command_former.sv gold/rtl/lnl_scan_sequencer.sv gold/rtl/lnl_capture_clock.sv gold/rtl/lnl_xmask_compactor.sv gold/rtl/lnl_response_checker.sv gold/rtl/lnl_fail_log.sv gold/rtl/lnl_session_controller.sv gold/rtl/lnl_regfile.sv gold/rtl/lnl_tap_bridge.sv gold/rtl/lnl_jtag_tap.sv gold/rtl/lnl_core.sv gold/rtl/lnl_top_tester.sv --top lnl_decode_loop
-prep -top lnl_decode_loop
+read_slang --no-synthesis-define --keep-hierarchy gold/rtl/lnl_pkg.sv gold/rtl/lnl_word_if.sv gold/rtl/lnl_window_if.sv gold/rtl/lnl_dec_if.sv gold/rtl/lnl_profile_if.sv gold/rtl/lnl_session_if.sv gold/rtl/lnl_bit_window.sv gold/rtl/lnl_huffman_decoder.sv gold/rtl/lnl_decode_controller.sv gold/rtl/lnl_decode_loop.sv --top lnl_decode_loop
+hierarchy -top lnl_decode_loop
+blackbox lnl_huffman_decoder$*
+flatten
+setattr -set keep 1 t:lnl_huffman_decoder$* %ci1 w:* %i
+opt_clean -purge
 
 [gate]
-read_slang --no-synthesis-define gate/rtl/lnl_pkg.sv gate/rtl/lnl_word_if.sv gate/rtl/lnl_window_if.sv gate/rtl/lnl_dec_if.sv gate/rtl/lnl_profile_if.sv gate/rtl/lnl_profile_cfg_if.sv gate/rtl/lnl_cmd_if.sv gate/rtl/lnl_record_if.sv gate/rtl/lnl_expect_if.sv gate/rtl/lnl_slice_if.sv gate/rtl/lnl_capture_if.sv gate/rtl/lnl_unload_if.sv gate/rtl/lnl_resp_if.sv gate/rtl/lnl_reg_if.sv gate/rtl/lnl_session_if.sv gate/rtl/lnl_storage.sv gate/rtl/lnl_fifo.sv gate/rtl/fakeregfile_64x64.sv gate/rtl/lnl_rf_storage.sv gate/rtl/lnl_rf_fifo.sv gate/rtl/lnl_sync_bit.sv gate/rtl/lnl_reset_sync.sv gate/rtl/lnl_clock_gate.sv gate/rtl/lnl_tester_ingress.sv gate/rtl/lnl_bit_window.sv gate/rtl/lnl_huffman_decoder.sv gate/rtl/lnl_profile_tables.sv gate/rtl/lnl_prpg.sv gate/rtl/lnl_misr.sv gate/rtl/lnl_slice_assembler.sv gate/rtl/lnl_decode_queues.sv gate/rtl/lnl_decode_controller.sv gate/rtl/lnl_decode_loop.sv gate/rtl/lnl_decode_loop_tester.sv gate/rtl/lnl_command_former.sv gate/rtl/lnl_scan_sequencer.sv gate/rtl/lnl_capture_clock.sv gate/rtl/lnl_xmask_compactor.sv gate/rtl/lnl_response_checker.sv gate/rtl/lnl_fail_log.sv gate/rtl/lnl_session_controller.sv gate/rtl/lnl_regfile.sv gate/rtl/lnl_tap_bridge.sv gate/rtl/lnl_jtag_tap.sv gate/rtl/lnl_core.sv gate/rtl/lnl_top_tester.sv --top lnl_decode_loop
-prep -top lnl_decode_loop
+read_slang --no-synthesis-define --keep-hierarchy gate/rtl/lnl_pkg.sv gate/rtl/lnl_word_if.sv gate/rtl/lnl_window_if.sv gate/rtl/lnl_dec_if.sv gate/rtl/lnl_profile_if.sv gate/rtl/lnl_session_if.sv gate/rtl/lnl_bit_window.sv gate/rtl/lnl_huffman_decoder.sv gate/rtl/lnl_decode_controller.sv gate/rtl/lnl_decode_loop.sv --top lnl_decode_loop
+hierarchy -top lnl_decode_loop
+blackbox lnl_huffman_decoder$*
+flatten
+setattr -set keep 1 t:lnl_huffman_decoder$* %ci1 w:* %i
+opt_clean -purge
 
-[partition *]
-merge *
+# Each wide register is proved as one partition, because its bit slices
+# would each carry the whole mux in front of it
+[partition lnl_decode_loop]
+merge prof.active prof.active
+merge window.bits window.bits
+merge prof.table_active prof.table_active
+merge active active
+merge u_bit_window.lane_keep u_bit_window.lane_keep
+merge stage stage
+merge expect_data expect_data
+merge u_decode_controller.run_left u_decode_controller.run_left
+merge u_decode_controller.run_pos u_decode_controller.run_pos
+merge u_decode_controller.run_clusters u_decode_controller.run_clusters
+merge u_decode_controller.run_placed u_decode_controller.run_placed
+merge u_decode_controller.run_done u_decode_controller.run_done
+merge u_decode_controller.run_overrun u_decode_controller.run_overrun
+merge u_decode_controller.header_current u_decode_controller.header_current
 
 [strategy sat]
 use sat

@@ -20,6 +20,28 @@ gold-nomatch dec.go
 gold-nomatch dec_legal.op
 gold-nomatch dec_legal.go
 gold-nomatch dec_legal.invalid
+gold-nomatch dec_legal.raw
+gold-nomatch dec_legal.raw_block
+gold-nomatch dec_legal.index
+gold-nomatch u_controller.static_mask
+gold-nomatch u_controller.rec_data
+gold-nomatch u_controller.stage
+gold-nomatch u_controller.expect_data
+
+# Copies of ports are left unmatched, and each wide register is proved as one
+# partition, because its bit slices would each carry the whole mux in front
+# of it
+[partition lnl_decode_controller_legal]
+merge stage stage
+merge u_controller.run_placed u_controller.run_placed
+merge u_controller.run_left u_controller.run_left
+merge u_controller.run_clusters u_controller.run_clusters
+merge u_controller.header u_controller.header
+merge expect_data expect_data
+merge u_controller.geometry u_controller.geometry
+merge u_controller.run_pos u_controller.run_pos
+merge u_controller.run_overrun u_controller.run_overrun
+merge u_controller.run_done u_controller.run_done
 
 [strategy sat]
 use sat

@@ -59,22 +59,26 @@ ci:
 # MUTANT_JOBS rows run side by side; RECORD=1 writes outcomes and seconds into
 # the table. MUTANT_BASE=0 skips the run of the tests on the unchanged RTL,
 # which only make ci may do, because its own test pass stands for it.
+# MUTANT_NICE lowers the priority of the rows' tests, and MUTANT_PROOFS_AFTER
+# holds the eqy proofs until that file exists. The model builds share one
+# ccache folder.
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_ARGS = --jobs $(MUTANT_JOBS) $(if $(filter 1,$(RECORD)),--record) \
-  $(if $(filter 0,$(MUTANT_BASE)),--no-base)
+  $(if $(filter 0,$(MUTANT_BASE)),--no-base) $(if $(MUTANT_NICE),--nice $(MUTANT_NICE)) \
+  $(if $(MUTANT_PROOFS_AFTER),--proofs-after $(MUTANT_PROOFS_AFTER))
+MUTANT_ENV = CCACHE_DIR=$(CURDIR)/build/ccache
 
+# Every row of the table against every test up to the top level
 mutants: cloud
-	LNL_BUILD_DIR=$(CURDIR)/build/mut $(PY) dv/mutants/mutants.py run $(MUTANT_ARGS)
+	$(MUTANT_ENV) LNL_BUILD_DIR=$(CURDIR)/build/mut $(PY) dv/mutants/mutants.py run $(MUTANT_ARGS)
 
-# The CI subset runs each listed row against the test that caught it, so it
-# fits beside the other CI targets; make mutants runs every row against every
-# test up to the top level
+# Every row of the table in its CI form: a killed or waived row against its
+# catching test, an equivalent row's proof, and a no-build row's build
 mutants-ci: cloud
 	rm -rf build/mut_ci
 	mkdir -p build/mut_ci/mutants
-	set -o pipefail; LNL_BUILD_DIR=$(CURDIR)/build/mut_ci $(PY) dv/mutants/mutants.py run \
-	  --catching-only --subset dv/mutants/ci_rows.txt $(MUTANT_ARGS) | \
-	  tee build/mut_ci/mutants/summary.txt
+	set -o pipefail; $(MUTANT_ENV) LNL_BUILD_DIR=$(CURDIR)/build/mut_ci $(PY) \
+	  dv/mutants/mutants.py run --catching-only $(MUTANT_ARGS) | tee build/mut_ci/mutants/summary.txt
 
 mutants-check:
 	$(PY) dv/mutants/mutants.py check

@@ -10,15 +10,16 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-SUBSET = ROOT / "dv" / "mutants" / "ci_rows.txt"
 WORK = pathlib.Path(os.environ.get("LNL_BUILD_DIR", ROOT / "build")).resolve() / "mutants"
 COLUMNS = ("id", "file", "line", "old", "new", "tests", "status", "seconds")
-OUTCOMES = ("killed", "proved", "survived", "waived", "error")
+OUTCOMES = ("killed", "proved", "waived", "no-build", "gone", "survived", "error")
 PROOFS = ROOT / "dv" / "mutants" / "eqy"
+CORES = len(os.sched_getaffinity(0))
 
 # Units, quota and waivers
 FILE_LISTS = ("rtl/lnl_tester.f", "rtl/lnl_infield.f")
@@ -33,6 +34,9 @@ BASE_TIMEOUT = 7200
 MIN_TIMEOUT = 600
 TIMEOUT_FACTOR = 3
 PROOF_TIMEOUT = 600
+
+# Object cache of the model builds, shared by every row
+CACHE_SIZE = "2G"
 
 SKIP_START = ("module", "endmodule", "import", "parameter", "localparam", "input", "output",
               "inout", "logic", "wire", "typedef", "genvar", "for (", "$", "/*", "*")
@@ -259,11 +263,8 @@ def waiver_limit(row_count):
     return min(MAX_WAIVERS, row_count // WAIVER_RATIO)
 
 
-def check(rows, quiet=False, quota_binds=True):
-    """Rows per unit against the quota, and waivers against the limit; return the faults.
-
-    With quota_binds off, a unit under its quota is still listed but not counted as a fault,
-    for the CI subset, which runs rows and not the whole table."""
+def check(rows, quiet=False):
+    """Rows per unit against the quota, and waivers against the limit; return the faults."""
     problems = []
     present = {}
     rows = [row for row in rows if not gone(row)]
@@ -278,11 +279,7 @@ def check(rows, quiet=False, quota_binds=True):
         if not quiet:
             print(f"unit\t{name}\t{line_count} lines\tquota {need}\t{have} rows", flush=True)
         if have < need:
-            shortfall = f"{name} has {have} rows, under its quota of {need}"
-            if quota_binds:
-                problems.append(shortfall)
-            elif not quiet:
-                print(f"check\t{shortfall} (not binding for a subset run)", flush=True)
+            problems.append(f"{name} has {have} rows, under its quota of {need}")
     count = sum(waived(row) for row in rows)
     limit = waiver_limit(len(rows))
     if count > limit:
@@ -363,32 +360,16 @@ def copy_rtl(name, row=None):
     return copy, apply(row, copy) if row else None
 
 
-def run_tests(copy, tests, timeout, build_jobs=0):
-    """Run the tests in order on the copy up to the first failure; return the result and detail."""
-    env = {**os.environ, "LNL_RTL_ROOT": str(copy), "LNL_BUILD_DIR": str(copy)}
-    if build_jobs:
-        env["LNL_BUILD_JOBS"] = str(build_jobs)
-    cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", *tests]
-    try:
-        res = subprocess.run(cmd, cwd=ROOT, env=env, capture_output=True, text=True,
-                             timeout=timeout)
-    except subprocess.TimeoutExpired as expired:
-        out = (expired.stdout or b"").decode(errors="replace") if isinstance(
-            expired.stdout, bytes) else (expired.stdout or "")
-        (copy / "pytest.log").write_text(out)
-        return "timeout", f"no verdict within {timeout} s"
-    out = res.stdout + res.stderr
-    (copy / "pytest.log").write_text(out)
-    failed = re.findall(r"^(?:FAILED|ERROR) (\S+)", out, re.M)
-    if "verilator build of" in out:
-        return "no-build", failed[0] if failed else ""
-    if "TimeoutExpired" in out:
-        return "timeout", failed[0] if failed else "a simulation ran past its wall-clock limit"
-    if res.returncode == 0:
-        return "survived", ""
-    if res.returncode == 1 and failed:
-        return "killed", failed[0]
-    return "error", f"pytest exit code {res.returncode}"
+class Usage:
+    """CPU seconds and largest resident memory of the commands run for one row."""
+
+    def __init__(self):
+        self.cpu = 0.0
+        self.peak_mb = 0.0
+
+    def add(self, usage):
+        self.cpu += usage.ru_utime + usage.ru_stime
+        self.peak_mb = max(self.peak_mb, usage.ru_maxrss / 1024)
 
 
 def descendants(pid):
@@ -409,51 +390,92 @@ def descendants(pid):
     return found
 
 
-def kill_tree(proc):
-    """End a proof tool and everything it started.
+def kill_tree(pid):
+    """End a command and everything it started.
 
-    sby puts each solver in its own process group, so killing eqy's group
-    leaves them running. We stop the whole tree first, so that nothing forks
-    or is handed to init while we look, and then kill it."""
+    sby puts each solver in its own process group, and pytest leaves its
+    simulations and compilers running, so killing one group is not enough. We
+    stop the whole tree first, so that nothing forks or is handed to init while
+    we look, and then kill it."""
     stopped = set()
     while True:
-        pids = [pid for pid in [proc.pid] + descendants(proc.pid) if pid not in stopped]
+        pids = [one for one in [pid] + descendants(pid) if one not in stopped]
         if not pids:
             break
-        for pid in pids:
+        for one in pids:
             try:
-                os.kill(pid, signal.SIGSTOP)
+                os.kill(one, signal.SIGSTOP)
             except ProcessLookupError:
                 pass
-            stopped.add(pid)
-    for pid in stopped:
+            stopped.add(one)
+    for one in stopped:
         try:
-            os.kill(pid, signal.SIGKILL)
+            os.kill(one, signal.SIGKILL)
         except ProcessLookupError:
             pass
-    proc.communicate()
 
 
-def run_tool(cmd, cwd, log):
-    """Run one proof tool to its end or the proof time-out; return its exit code or None."""
-    try:
-        proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, start_new_session=True,
-                                env={**os.environ, "TMPDIR": "/tmp"})
-    except FileNotFoundError:
+def run_logged(cmd, cwd, env, timeout, log, usage, nice=0):
+    """Run a command with its output in log; return its exit code, or None past the time-out.
+
+    wait4 gives the CPU time of the command and of everything it waited for,
+    and the largest resident memory of any one of them, which go into usage."""
+    if nice:
+        cmd = ["nice", "-n", str(nice), *cmd]
+    with open(log, "w") as out:
+        proc = subprocess.Popen(cmd, cwd=cwd, env=env, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+    deadline = time.monotonic() + timeout
+    code = None
+    while True:
+        pid, status, rusage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            code = os.waitstatus_to_exitcode(status)
+            break
+        if time.monotonic() > deadline:
+            kill_tree(proc.pid)
+            _, status, rusage = os.wait4(proc.pid, 0)
+            break
+        time.sleep(0.5)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    usage.add(rusage)
+    return code
+
+
+def run_tests(copy, tests, timeout, env, usage, nice=0):
+    """Run the tests in order on the copy up to the first failure; return the result and detail."""
+    env = {**env, "LNL_RTL_ROOT": str(copy), "LNL_BUILD_DIR": str(copy)}
+    cmd = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", *tests]
+    log = copy / "pytest.log"
+    code = run_logged(cmd, ROOT, env, timeout, log, usage, nice)
+    out = log.read_text(errors="replace")
+    if code is None:
+        return "timeout", f"no verdict within {timeout} s"
+    failed = re.findall(r"^(?:FAILED|ERROR) (\S+)", out, re.M)
+    if "verilator build of" in out:
+        return "no-build", failed[0] if failed else ""
+    if "TimeoutExpired" in out:
+        return "timeout", failed[0] if failed else "a simulation ran past its wall-clock limit"
+    if code == 0:
+        return "survived", ""
+    if code == 1 and failed:
+        return "killed", failed[0]
+    return "error", f"pytest exit code {code}"
+
+
+def run_tool(cmd, cwd, log, usage):
+    """Run one proof tool to its end or the proof time-out; return its exit code and detail."""
+    if not shutil.which(cmd[0]):
         return None, f"{cmd[0]} is not on PATH"
-    try:
-        out = proc.communicate(timeout=PROOF_TIMEOUT)[0]
-    except subprocess.TimeoutExpired:
-        kill_tree(proc)
+    code = run_logged(cmd, cwd, {**os.environ, "TMPDIR": "/tmp"}, PROOF_TIMEOUT, log, usage)
+    if code is None:
         return None, f"{cmd[0]} undecided within {PROOF_TIMEOUT} s"
-    log.write_text(out)
-    if proc.returncode == 0 and "DONE (PASS" in out:
+    if code == 0 and "DONE (PASS" in log.read_text(errors="replace"):
         return 0, ""
-    return proc.returncode, f"exit code {proc.returncode}"
+    return code, f"exit code {code}"
 
 
-def prove(copy, row):
+def prove(copy, row, usage):
     """Equivalence of the mutated copy and the unchanged RTL by the row's eqy config.
 
     The config reads gold/ (the unchanged tree), gate/ (the copy) and eqy/ (the
@@ -471,11 +493,11 @@ def prove(copy, row):
         (proof / name).symlink_to(target)
     if lemma.exists():
         code, detail = run_tool(["sby", "-f", "-d", "lemma", f"eqy/{lemma.name}"], proof,
-                                copy / "sby.log")
+                                copy / "sby.log", usage)
         if code != 0:
             return "error", f"{lemma.name} not proved ({detail})"
     code, detail = run_tool(["eqy", "-f", "-j", "1", "-d", "work", str(config)], proof,
-                            copy / "eqy.log")
+                            copy / "eqy.log", usage)
     if code != 0:
         return "error", f"{config.name} not proved ({detail})"
     shutil.rmtree(proof / "work", ignore_errors=True)
@@ -484,13 +506,8 @@ def prove(copy, row):
     return "proved", names
 
 
-def read_subset(path):
-    ids = []
-    for text in pathlib.Path(path).read_text().splitlines():
-        text = text.split("#", 1)[0].strip()
-        if text:
-            ids.append(text)
-    return ids
+def no_build(row):
+    return row["status"].startswith("no-build")
 
 
 def row_timeout(row, tests, base_seconds):
@@ -502,64 +519,104 @@ def row_timeout(row, tests, base_seconds):
     return round(max(MIN_TIMEOUT, TIMEOUT_FACTOR * seconds))
 
 
-def run_row(row, base_seconds, catching_only=False, build_jobs=0):
-    """Plant one row and run its tests; return the outcome, the detail and the seconds."""
-    start = time.time()
-    copy, mismatch = copy_rtl(row["id"], row)
-    if mismatch:
-        outcome, detail = "error", mismatch
-    elif equivalent(row):
-        outcome, detail = prove(copy, row)
-    else:
-        tests = row_tests(row, catching_only)
-        outcome, detail = run_tests(copy, tests, row_timeout(row, tests, base_seconds), build_jobs)
-        if outcome == "survived" and waived(row):
-            outcome, detail = "waived", row["status"]
-        elif outcome == "killed" and waived(row):
-            detail += " (killed although waived)"
-        elif outcome in ("no-build", "timeout"):
-            outcome, detail = "error", f"{outcome}: {detail}"
-    if outcome == "killed":
-        shutil.rmtree(copy / "sim", ignore_errors=True)
-    return outcome, detail, time.time() - start
-
-
 def row_tests(row, catching_only):
     tests = row["tests"].split()
     return tests[:1] if catching_only else tests
 
 
-def run(ids, jobs, record, catching_only=False, base=True):
+def verdict(row, result, detail):
+    """The row's outcome from its tests' result and what the table expects of it."""
+    if result == "timeout":
+        return "error", f"timeout: {detail}"
+    if no_build(row):
+        if result == "no-build":
+            return "no-build", detail or "the planted copy does not build"
+        return "error", f"builds although marked no-build ({result} {detail})".strip()
+    if result == "no-build":
+        return "error", f"no-build: {detail}"
+    if waived(row) and result == "survived":
+        return "waived", row["status"]
+    if waived(row) and result == "killed":
+        return "killed", f"{detail} (killed although waived)"
+    return result, detail
+
+
+def run_row(row, base_seconds, catching_only, env, nice):
+    """Plant one row and run its tests or its proof; return the outcome, detail and usage."""
+    start = time.time()
+    usage = Usage()
+    copy, mismatch = copy_rtl(row["id"], row)
+    if mismatch:
+        outcome, detail = "error", mismatch
+    elif equivalent(row):
+        outcome, detail = prove(copy, row, usage)
+    else:
+        tests = row_tests(row, catching_only)
+        result, detail = run_tests(copy, tests, row_timeout(row, tests, base_seconds), env,
+                                   usage, nice)
+        outcome, detail = verdict(row, result, detail)
+    if outcome in ("killed", "no-build"):
+        shutil.rmtree(copy / "sim", ignore_errors=True)
+    return outcome, detail, time.time() - start, usage
+
+
+def cache_env(jobs):
+    """Environment of the model builds: ccache when installed, and the compile jobs per build.
+
+    The cache lives in the build folder (CCACHE_DIR may move it)."""
+    env = dict(os.environ)
+    env["LNL_BUILD_JOBS"] = str(max(1, CORES // jobs))
+    if not shutil.which("ccache"):
+        return env, "ccache not found, every object is compiled"
+    env["OBJCACHE"] = "ccache"
+    env.setdefault("CCACHE_DIR", str(WORK.parent / "ccache"))
+    env.setdefault("CCACHE_MAXSIZE", CACHE_SIZE)
+    return env, f"ccache in {env['CCACHE_DIR']}, at most {env['CCACHE_MAXSIZE']}"
+
+
+def cache_counts(env):
+    """Hits and misses so far of the cache in env, or None without one."""
+    if "OBJCACHE" not in env:
+        return None
+    res = subprocess.run(["ccache", "--print-stats"], env=env, capture_output=True, text=True)
+    stats = dict(line.split("\t", 1) for line in res.stdout.splitlines() if "\t" in line)
+    hits = sum(int(stats.get(key, 0)) for key in ("direct_cache_hit", "preprocessed_cache_hit"))
+    return hits, int(stats.get("cache_miss", 0))
+
+
+def run(ids, jobs, record, catching_only=False, base=True, nice=0, proofs_after=None):
     table = read_table()
-    problems = check(table, quota_binds=not catching_only)
-    rows = [row for row in table if not gone(row) and (not ids or row["id"] in ids)]
+    problems = check(table)
     unknown = sorted(set(ids) - {row["id"] for row in table})
     if unknown:
         print(f"no such rows: {' '.join(unknown)}")
         return 1
-
-    # Compile jobs of each row's model builds, sharing out the cores
-    build_jobs = max(1, len(os.sched_getaffinity(0)) // jobs)
+    selected = [row for row in table if not ids or row["id"] in ids]
+    rows = [row for row in selected if not gone(row)]
+    env, cache_note = cache_env(jobs)
+    print(f"cache\t{cache_note}", flush=True)
+    cache_start = cache_counts(env)
 
     # Every test passes on the unchanged RTL, which also times it. The tests
     # share one copy, so a model that several of them use is built once.
     # Without the base run (make ci, whose test pass runs every test on the
     # same RTL), rows are timed against their recorded seconds.
-    tests = sorted({test for row in rows for test in row_tests(row, catching_only)})
+    tests = sorted({test for row in rows if not equivalent(row)
+                    for test in row_tests(row, catching_only)})
     base_seconds, base_failures = {}, 0
     start = time.time()
     base_copy = copy_rtl("base")[0] if base else None
 
     def base_run(test):
         began = time.time()
-        result, detail = run_tests(base_copy, [test], BASE_TIMEOUT, build_jobs)
+        result, detail = run_tests(base_copy, [test], BASE_TIMEOUT, env, Usage())
         return test, result, detail, time.time() - began
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for test, result, detail, seconds in pool.map(base_run, tests if base else []):
             base_seconds[test] = seconds
-            verdict = "passed" if result == "survived" else result
-            print(f"base\t{verdict}\t{seconds:.0f} s\t{test}\t{detail}", flush=True)
+            verdict_text = "passed" if result == "survived" else result
+            print(f"base\t{verdict_text}\t{seconds:.0f} s\t{test}\t{detail}", flush=True)
             base_failures += result != "survived"
     if base:
         shutil.rmtree(base_copy / "sim", ignore_errors=True)
@@ -570,34 +627,67 @@ def run(ids, jobs, record, catching_only=False, base=True):
         print(f"{base_failures} tests fail or do not run on the unchanged RTL")
         return 1
 
-    # Rows, each in its own copy, the longest recorded first to keep the tail short
-    results = {}
-    longest_first = sorted(rows, key=lambda row: -float(row.get("seconds") or 0))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_row, row, base_seconds, catching_only, build_jobs): row
-                   for row in longest_first}
+    # Proofs first, because each is one long process with its own time limit,
+    # then the rows longest first to keep the tail short. Proofs held back
+    # until a file appears get their own threads, so that they do not queue
+    # behind the rows.
+    results = {row["id"]: ("gone", row["status"], 0.0, Usage()) for row in selected if gone(row)}
+    order = sorted(rows, key=lambda row: (not equivalent(row), -float(row.get("seconds") or 0)))
+    start = time.time()
+
+    # Once fewer rows are left than run side by side, each row's model build
+    # gets a larger share of the cores
+    left = [sum(not equivalent(row) for row in order)]
+    lock = threading.Lock()
+
+    def one(row):
+        if equivalent(row):
+            while proofs_after and not pathlib.Path(proofs_after).exists():
+                time.sleep(5)
+            return run_row(row, base_seconds, catching_only, env, 0)
+        with lock:
+            share = min(jobs, left[0])
+        row_env = {**env, "LNL_BUILD_JOBS": str(max(1, CORES // share))}
+        try:
+            return run_row(row, base_seconds, catching_only, row_env, nice)
+        finally:
+            with lock:
+                left[0] -= 1
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as held:
+        futures = {(held if proofs_after and equivalent(row) else pool).submit(one, row): row
+                   for row in order}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            outcome, detail, seconds = future.result()
-            results[row["id"]] = (outcome, detail, seconds)
-            print(f"{row['id']}\t{outcome}\t{seconds:.0f} s\t{detail}", flush=True)
+            outcome, detail, seconds, usage = future.result()
+            results[row["id"]] = (outcome, detail, seconds, usage)
+            print(f"{row['id']}\t{outcome}\t{seconds:.0f} s\t{usage.cpu:.0f} s cpu\t"
+                  f"{usage.peak_mb / 1024:.1f} GB\t{detail}", flush=True)
+    rows_total = time.time() - start
 
-    # Results file, summary and the table's record
-    lines = ["id\toutcome\tseconds\tdetail"]
-    lines += [f"{row['id']}\t{results[row['id']][0]}\t{results[row['id']][2]:.0f}\t"
-              f"{results[row['id']][1]}" for row in rows]
+    # Results file, cache use, summary and the table's record
+    lines = ["id\toutcome\tseconds\tcpu_seconds\tpeak_mb\tdetail"]
+    for row in selected:
+        outcome, detail, seconds, usage = results[row["id"]]
+        lines.append(f"{row['id']}\t{outcome}\t{seconds:.0f}\t{usage.cpu:.0f}\t"
+                     f"{usage.peak_mb:.0f}\t{detail}")
     (WORK / "results.tsv").write_text("\n".join(lines) + "\n")
+    if cache_start:
+        hits, misses = (now - then for now, then in zip(cache_counts(env), cache_start))
+        share = f"{100 * hits / (hits + misses):.0f}%" if hits + misses else "none"
+        print(f"cache\t{hits} hits, {misses} misses ({share} hit)", flush=True)
     counts = {key: 0 for key in OUTCOMES}
-    for outcome, _, _ in results.values():
+    for outcome, _, _, _ in results.values():
         counts[outcome] += 1
-    row_seconds = sum(seconds for _, _, seconds in results.values())
-    print(f"summary\t{len(rows)} rows: " + ", ".join(f"{counts[key]} {key}" for key in OUTCOMES)
-          + f"; rows {row_seconds / 60:.1f} min, base {base_total / 60:.1f} min, "
-          f"{jobs} at a time", flush=True)
+    cpu = sum(usage.cpu for _, _, _, usage in results.values())
+    print(f"summary\t{len(selected)} rows: " + ", ".join(f"{counts[key]} {key}" for key in OUTCOMES)
+          + f"; rows {rows_total / 60:.1f} min ({cpu / 60:.1f} min cpu), "
+          f"base {base_total / 60:.1f} min, {jobs} at a time", flush=True)
     if record:
         for row in table:
-            if row["id"] in results:
-                outcome, _, seconds = results[row["id"]]
+            if row["id"] in results and not gone(row):
+                outcome, _, seconds, _ = results[row["id"]]
                 row["seconds"] = f"{seconds:.0f}"
                 # A row that only passed its catching test has not survived
                 # its whole test list, so that mode records kills only
@@ -622,42 +712,19 @@ def prove_rows(ids, jobs):
 
     def one(row):
         start = time.time()
+        usage = Usage()
         copy, mismatch = copy_rtl(row["id"], row)
-        outcome, detail = ("error", mismatch) if mismatch else prove(copy, row)
-        return row["id"], outcome, detail, time.time() - start
+        outcome, detail = ("error", mismatch) if mismatch else prove(copy, row, usage)
+        return row["id"], outcome, detail, time.time() - start, usage
 
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for name, outcome, detail, seconds in pool.map(one, rows):
-            print(f"{name}\t{outcome}\t{seconds:.0f} s\t{detail}", flush=True)
+        for name, outcome, detail, seconds, usage in pool.map(one, rows):
+            print(f"{name}\t{outcome}\t{seconds:.0f} s\t{usage.cpu:.0f} s cpu\t"
+                  f"{usage.peak_mb / 1024:.1f} GB\t{detail}", flush=True)
             failed += outcome != "proved"
     print(f"summary\t{len(rows)} proofs: {len(rows) - failed} proved, {failed} not proved")
     return 1 if failed else 0
-
-
-def subset(seed, per_unit, out):
-    """The first rows of every unit's killed rows, put in order by shuf from the seed."""
-    killed = [row for row in read_table() if row["status"] == "killed"]
-    chosen = []
-    for name in sorted({row["file"] for row in killed}):
-        ids = "".join(f"{row['id']}\n" for row in killed if row["file"] == name)
-        order = subprocess.run(["shuf", f"--random-source={seed}"], input=ids,
-                               capture_output=True, text=True, check=True).stdout.split()
-        chosen += order[:per_unit]
-
-    # Table order, with the way they were picked in the header
-    order = [row["id"] for row in killed if row["id"] in chosen]
-    seed_name = os.path.relpath(seed, ROOT)
-    header = (
-        f"# Rows that make mutants-ci runs, each against its catching test: up to {per_unit}\n"
-        "# killed rows of every unit that has one. Each unit's killed rows, in table\n"
-        "# order, are shuffled by\n"
-        f"#   shuf --random-source={seed_name}\n"
-        f"# and the first {per_unit} are taken. Written by\n"
-        f"#   {os.path.relpath(__file__, ROOT)} subset --seed {seed_name} --per-unit {per_unit}\n")
-    pathlib.Path(out).write_text(header + "".join(f"{i}\n" for i in order))
-    print(f"{len(order)} rows from {len(killed)} killed rows")
-    return 0
 
 
 def main():
@@ -673,22 +740,21 @@ def main():
     sub.add_parser("follow").add_argument("--drop-gone", action="store_true")
     runner = sub.add_parser("run")
     runner.add_argument("ids", nargs="*")
-    runner.add_argument("--subset", help="file listing the row ids to run")
     runner.add_argument("--jobs", type=int, default=1, help="rows run side by side")
     runner.add_argument("--record", action="store_true",
                         help="write each row's outcome and seconds into the table")
     runner.add_argument("--catching-only", action="store_true",
-                        help="run each row against its first test only (the CI subset)")
+                        help="run each row against its first test only")
     runner.add_argument("--no-base", dest="base", action="store_false",
                         help="skip the run of the tests on the unchanged RTL, for make ci, "
                              "whose test pass runs them on the same tree")
+    runner.add_argument("--nice", type=int, default=0,
+                        help="niceness added to the rows' tests, not to the proofs")
+    runner.add_argument("--proofs-after", metavar="FILE",
+                        help="hold the proofs until FILE exists (make ci: until formal is done)")
     proofs = sub.add_parser("prove")
     proofs.add_argument("ids", nargs="*")
     proofs.add_argument("--jobs", type=int, default=1, help="proofs run side by side")
-    draw = sub.add_parser("subset")
-    draw.add_argument("--seed", required=True, help="random source for shuf")
-    draw.add_argument("--per-unit", type=int, default=1, help="killed rows taken from each unit")
-    draw.add_argument("--out", default=str(SUBSET))
     args = parser.parse_args()
 
     if args.command == "candidates":
@@ -703,16 +769,11 @@ def main():
         sys.exit(1 if check(read_table()) else 0)
     elif args.command == "follow":
         follow(args.drop_gone)
-    elif args.command == "subset":
-        sys.exit(subset(args.seed, args.per_unit, args.out))
     elif args.command == "prove":
         sys.exit(prove_rows(set(args.ids), args.jobs))
     else:
-        listed = read_subset(args.subset) if args.subset else []
-        if args.subset and not listed:
-            sys.exit(f"{args.subset} lists no rows")
-        ids = set(args.ids) | set(listed)
-        sys.exit(run(ids, args.jobs, args.record, args.catching_only, args.base))
+        sys.exit(run(set(args.ids), args.jobs, args.record, args.catching_only, args.base,
+                     args.nice, args.proofs_after))
 
 
 if __name__ == "__main__":

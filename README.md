@@ -148,7 +148,7 @@ times are in the release section below.
 | `make coverage` | The same tests with line and branch coverage of rtl/, 90% each, and every cover point of the bound checkers |
 | `make formal` | SymbiYosys proofs at reduced size, one task per core, each with a 600 s limit; a task that runs out of time fails |
 | `make mutants` | Every row of the planted-fault table (deliberate test bugs, applied to copies) against its tests up to the top level |
-| `make mutants-ci` | The rows listed in dv/mutants/ci_rows.txt, each against its catching test |
+| `make mutants-ci` | Every row of the planted-fault table in its CI form: killed and waived rows against their catching test, equivalent rows' proofs, no-build rows' builds, with one summary line of the counts |
 | `make mutants-check` | Rows per unit against the quota, moved or gone lines, and the waiver limit |
 | `make mutants-eqy` | The eqy proofs of the rows recorded as equivalent, each on its own mutated copy |
 | `make stall` | Stall overhead of the two seeded 2% cube sets at 256 by 1,024, in the model and on the tester build, failing if either set stalls for more than 20% of its shift ticks |
@@ -446,15 +446,32 @@ follows.
 | m127 | lnl_core | proved | m127.eqy, units as black boxes, lnl_top_tester never reads decoder_starved (SAT) |
 | m128 | lnl_decode_controller | proved | m128.sby, the decoder flags an invalid row only for a step request (one step, full size), then m128.eqy, the controller alone with such rows (SAT) |
 
-The whole table runs far longer than CI can spend, so CI runs
-`make mutants-ci` on the rows listed in dv/mutants/ci_rows.txt, each against
-its catching test only. For each unit, its killed rows are shuffled with shuf
-from dv/mutants/shuf.seed and the first three are taken, which gives 63 rows
-that cover all 30 units with a kill. Run this way, the runner records kills
-only, because a row that passes its catching test has not yet survived its
-other tests. Within `make ci` the runner skips its own run of the catching
-tests on the unchanged RTL, because the coverage pass runs the same tests on
-the same tree.
+CI runs the whole table through `make mutants-ci`, each row in the form
+that its status asks for. A killed row runs against its catching test (the
+first entry of its tests column) and must be killed. A waived row runs
+against its catching test too, and counts as waived when it survives. An
+equivalent row runs its proof, the sby file first where there is one and
+then the eqy config, and must be proved. A no-build row (m73 and m124) is
+planted and must fail to build, and one that builds is an error. A gone row
+is counted but not run. The run ends with one summary line that gives the
+total and the count of each outcome (killed, proved, waived, no-build, gone,
+survived and error), and `make ci` repeats it. A survived row, an error or a
+problem found by the quota check fails the run. Run this way, the runner
+records kills only, because a row that passes its catching test has not yet
+survived its other tests.
+
+Most of a row's time goes into the Verilator build of its testbench, so the
+rows' builds share a ccache folder (build/ccache, at most 2 GB). A one-line
+fault leaves many of a testbench's C++ files unchanged, and a row whose
+testbench another row has already built compiles only the rest. The rows run
+longest first by their recorded seconds. Each row's line gives its wall time,
+the CPU time of the processes it waited for and the largest resident memory
+of any one of them. The catching test of every killed and waived row is one
+pytest node, which comes ahead of the test files in its tests column.
+
+Within `make ci` the runner skips its own run of the catching tests on the
+unchanged RTL, because the coverage pass runs the same tests on the same
+tree.
 
 ## Known issues
 

@@ -36,22 +36,42 @@ cloud:
 test: cloud
 	$(PY) -m pytest -q $(PYTEST_JOBS) dv/tests
 
-# CI runs the proofs alone, so that each has a core within its time limit, then
-# the coverage pass, which is also the test pass, beside the planted faults.
-# Each stage runs even when an earlier one failed, and the run fails if any did.
-# Pytest's summary line is repeated last.
+# CI runs lint and elab, then the formal proofs at normal priority, so that
+# each has a core within its time limit. The planted faults start beside them
+# at the lowest priority and take the cores that the proofs leave idle. Once
+# the formal proofs are done, the coverage pass, which is also the test pass,
+# joins the planted faults at their priority, and the faults' eqy proofs start
+# at normal priority. Each stage runs even when an earlier one failed, and the
+# run fails if any did. Pytest's summary line is repeated last.
+CI_NICE := 19
+CI_START ?= $(shell date +%s)
+
 ci:
 	@status=0; start=$$(date +%s); \
 	$(MAKE) lint elab || status=1; \
 	echo "lint and elab done after $$(($$(date +%s) - start)) s"; \
-	$(MAKE) formal || status=1; \
-	echo "formal done after $$(($$(date +%s) - start)) s"; \
-	$(MAKE) -j2 coverage mutants-ci MUTANT_BASE=0 || status=1; \
+	rm -rf build/ci; \
+	mkdir -p build/ci; \
+	$(MAKE) cloud || status=1; \
+	$(MAKE) -j2 ci-formal-coverage mutants-ci CI_START=$$start MUTANT_BASE=0 \
+	  MUTANT_NICE=$(CI_NICE) MUTANT_PROOFS_AFTER=$(CURDIR)/build/ci/formal.done || status=1; \
 	echo "CI results after $$(($$(date +%s) - start)) s on $(JOBS) cores:"; \
 	tail -n 1 build/formal/summary.txt 2>/dev/null || echo "formal: no summary"; \
 	grep -h '^summary' build/mut_ci/mutants/summary.txt 2>/dev/null || echo "mutants-ci: no summary"; \
 	grep -h '^Total\|^Cover points\|^FAIL' build/cov/coverage/report.txt 2>/dev/null || echo "coverage: no report"; \
 	tail -n 1 build/cov/pytest.log 2>/dev/null || echo "tests: no pytest summary"; \
+	exit $$status
+
+# The formal proofs, then the coverage pass at the planted faults' priority.
+# The marker file releases the eqy proofs of make mutants-ci.
+.PHONY: ci-formal-coverage
+ci-formal-coverage:
+	@status=0; \
+	$(MAKE) formal || status=1; \
+	touch build/ci/formal.done; \
+	echo "formal done after $$(($$(date +%s) - $(CI_START))) s"; \
+	nice -n $(CI_NICE) $(MAKE) coverage || status=1; \
+	echo "coverage done after $$(($$(date +%s) - $(CI_START))) s"; \
 	exit $$status
 
 .PHONY: mutants mutants-ci mutants-check mutants-eqy

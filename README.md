@@ -469,9 +469,13 @@ the CPU time of the processes it waited for and the largest resident memory
 of any one of them. The catching test of every killed and waived row is one
 pytest node, which comes ahead of the test files in its tests column.
 
-Within `make ci` the runner skips its own run of the catching tests on the
-unchanged RTL, because the coverage pass runs the same tests on the same
-tree.
+Within `make ci` the rows start beside the formal proofs at the lowest
+priority (nice 19), so they take only the cores that the proofs leave idle,
+and the coverage pass joins them at that priority once formal is done. The
+eqy proofs of the equivalent rows wait until formal is done and then run at
+normal priority, so that each has a core within its 10-minute limit. The
+runner skips its own run of the catching tests on the unchanged RTL, because
+the coverage pass runs the same tests on the same tree.
 
 ## Known issues
 

@@ -36,17 +36,25 @@ cloud:
 test: cloud
 	$(PY) -m pytest -q $(PYTEST_JOBS) dv/tests
 
-# CI runs the proofs alone, so that each has a core within its time limit, then
-# the coverage pass, which is also the test pass, beside the planted faults.
-# Each stage runs even when an earlier one failed, and the run fails if any did.
-# Pytest's summary line is repeated last.
+# CI runs lint and elab, then the formal proofs at normal priority, so that
+# each has a core within its time limit. The planted faults start beside them
+# at the lowest priority and take the cores that the proofs leave idle. Once
+# the formal proofs are done, the coverage pass, which is also the test pass,
+# joins the planted faults at their priority, and the faults' eqy proofs start
+# at normal priority. Each stage runs even when an earlier one failed, and the
+# run fails if any did. Pytest's summary line is repeated last.
+CI_NICE := 19
+CI_START ?= $(shell date +%s)
+
 ci:
 	@status=0; start=$$(date +%s); \
 	$(MAKE) lint elab || status=1; \
 	echo "lint and elab done after $$(($$(date +%s) - start)) s"; \
-	$(MAKE) formal || status=1; \
-	echo "formal done after $$(($$(date +%s) - start)) s"; \
-	$(MAKE) -j2 coverage mutants-ci MUTANT_BASE=0 || status=1; \
+	rm -rf build/ci; \
+	mkdir -p build/ci; \
+	$(MAKE) cloud || status=1; \
+	$(MAKE) -j2 ci-formal-coverage mutants-ci CI_START=$$start MUTANT_BASE=0 \
+	  MUTANT_NICE=$(CI_NICE) MUTANT_PROOFS_AFTER=$(CURDIR)/build/ci/formal.done || status=1; \
 	echo "CI results after $$(($$(date +%s) - start)) s on $(JOBS) cores:"; \
 	tail -n 1 build/formal/summary.txt 2>/dev/null || echo "formal: no summary"; \
 	grep -h '^summary' build/mut_ci/mutants/summary.txt 2>/dev/null || echo "mutants-ci: no summary"; \
@@ -54,27 +62,43 @@ ci:
 	tail -n 1 build/cov/pytest.log 2>/dev/null || echo "tests: no pytest summary"; \
 	exit $$status
 
+# The formal proofs, then the coverage pass at the planted faults' priority.
+# The marker file releases the eqy proofs of make mutants-ci.
+.PHONY: ci-formal-coverage
+ci-formal-coverage:
+	@status=0; \
+	$(MAKE) formal || status=1; \
+	touch build/ci/formal.done; \
+	echo "formal done after $$(($$(date +%s) - $(CI_START))) s"; \
+	nice -n $(CI_NICE) $(MAKE) coverage || status=1; \
+	echo "coverage done after $$(($$(date +%s) - $(CI_START))) s"; \
+	exit $$status
+
 .PHONY: mutants mutants-ci mutants-check mutants-eqy
 
 # MUTANT_JOBS rows run side by side; RECORD=1 writes outcomes and seconds into
 # the table. MUTANT_BASE=0 skips the run of the tests on the unchanged RTL,
 # which only make ci may do, because its own test pass stands for it.
+# MUTANT_NICE lowers the priority of the rows' tests, and MUTANT_PROOFS_AFTER
+# holds the eqy proofs until that file exists. The model builds share one
+# ccache folder.
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_ARGS = --jobs $(MUTANT_JOBS) $(if $(filter 1,$(RECORD)),--record) \
-  $(if $(filter 0,$(MUTANT_BASE)),--no-base)
+  $(if $(filter 0,$(MUTANT_BASE)),--no-base) $(if $(MUTANT_NICE),--nice $(MUTANT_NICE)) \
+  $(if $(MUTANT_PROOFS_AFTER),--proofs-after $(MUTANT_PROOFS_AFTER))
+MUTANT_ENV = CCACHE_DIR=$(CURDIR)/build/ccache
 
+# Every row of the table against every test up to the top level
 mutants: cloud
-	LNL_BUILD_DIR=$(CURDIR)/build/mut $(PY) dv/mutants/mutants.py run $(MUTANT_ARGS)
+	$(MUTANT_ENV) LNL_BUILD_DIR=$(CURDIR)/build/mut $(PY) dv/mutants/mutants.py run $(MUTANT_ARGS)
 
-# The CI subset runs each listed row against the test that caught it, so it
-# fits beside the other CI targets; make mutants runs every row against every
-# test up to the top level
+# Every row of the table in its CI form: a killed or waived row against its
+# catching test, an equivalent row's proof, and a no-build row's build
 mutants-ci: cloud
 	rm -rf build/mut_ci
 	mkdir -p build/mut_ci/mutants
-	set -o pipefail; LNL_BUILD_DIR=$(CURDIR)/build/mut_ci $(PY) dv/mutants/mutants.py run \
-	  --catching-only --subset dv/mutants/ci_rows.txt $(MUTANT_ARGS) | \
-	  tee build/mut_ci/mutants/summary.txt
+	set -o pipefail; $(MUTANT_ENV) LNL_BUILD_DIR=$(CURDIR)/build/mut_ci $(PY) \
+	  dv/mutants/mutants.py run --catching-only $(MUTANT_ARGS) | tee build/mut_ci/mutants/summary.txt
 
 mutants-check:
 	$(PY) dv/mutants/mutants.py check

@@ -435,9 +435,10 @@ Targets, CI and sign-off
      - dv/mutants/mutants.tsv, drawn by dv/mutants/draw.sh, checked by
        ``mutants.py check``. The proofs are dv/mutants/eqy/<row>.eqy, with
        their wrappers beside them
-     - ``make mutants`` (whole table), ``make mutants-ci`` (the rows with a
-       recorded kill, each against its catching test), ``make mutants-eqy``
-       (every row recorded as equivalent)
+     - ``make mutants`` (every row against its whole test list),
+       ``make mutants-ci`` (every row of the table, a test row against its
+       catching test and an equivalent row by its proof, within ``make ci``),
+       ``make mutants-eqy`` (every row recorded as equivalent)
    * - Full-size synthesis and timing
      - syn/synth.tcl, syn/sta.tcl and their in-field versions
      - ``make synth``, ``make synth-infield``

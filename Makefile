@@ -50,8 +50,8 @@ ci:
 	@status=0; start=$$(date +%s); \
 	$(MAKE) lint elab || status=1; \
 	echo "lint and elab done after $$(($$(date +%s) - start)) s"; \
-	rm -rf build/ci; \
 	mkdir -p build/ci; \
+	rm -f build/ci/formal.done; \
 	$(MAKE) cloud || status=1; \
 	$(MAKE) -j2 ci-formal-coverage mutants-ci CI_START=$$start MUTANT_BASE=0 \
 	  MUTANT_NICE=$(CI_NICE) MUTANT_PROOFS_AFTER=$(CURDIR)/build/ci/formal.done || status=1; \

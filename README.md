@@ -133,12 +133,15 @@ make ci
 ```
 
 This is the test command that CI runs (.ci/run installs what it needs first).
-It runs `make lint elab`, then `make formal` with one proof per core, then the
-coverage pass, which is also the test pass, beside `make mutants-ci`. Every
-stage runs even when an earlier one failed, the run fails if any did, and it
-ends with the results of each stage and pytest's summary line. The job counts
-follow `nproc`, so the same command serves a 2-core machine. The measured run
-times are in the release section below.
+It runs `make lint elab`, then `make formal` with one proof per core, with
+`make mutants-ci` (every row of the planted-fault table) beside it at the
+lowest priority. Once formal is done, the coverage pass, which is also the
+test pass, joins the planted faults at that priority, and their eqy proofs
+start at normal priority. Every stage runs even when an earlier one failed,
+the run fails if any did, and it ends with the results of each stage, the
+planted faults' counts and pytest's summary line. The job counts follow
+`nproc`, so the same command serves a 2-core machine. The measured run times
+are in the release sections below.
 
 | Target | What it does |
 |---|---|

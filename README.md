@@ -388,16 +388,20 @@ the top-level test file of each build that holds the unit), its status and
 its run time.
 
 `make mutants` first runs every listed test on the unchanged RTL, then plants
-each row in its own copy and runs its tests in order until one fails. A
-failing test, including a stop by a testbench's cycle watchdog, kills the
-row. A build error or a wall-clock time-out (three times the tests' time on
+each row in its own copy and runs its tests until one fails. The suite's
+collection hook in dv/tests/conftest.py puts the long modules (the top-level
+tests first) ahead of the rest, so a row with more than one test file does
+not run them in the listed order. A failing test, including a stop by a
+testbench's cycle watchdog or a bound checker's assertion, kills the row. A build error or a wall-clock time-out (three times the tests' time on
 the unchanged RTL, at least 10 minutes) is an error, never a kill. Every
 module of the two builds gets one row per 60 lines of its file, rounded up,
 at least one and at most the lines that take a fault. At most one row in
 twenty, and never more than two, may be waived as equivalent, each with its
 reasoning. Rows are drawn with shuf by dv/mutants/draw.sh from the seeds in
 dv/tests/cases, the table is committed before any of its new rows runs, and a
-row leaves the table only when its line is gone. A row whose fault does not
+row leaves the table only when its line is gone. A row that left the table
+before it ever ran comes back under its own id, with its operator applied to
+the line that now does its line's job (see the table history below). A row whose fault does not
 build stays in the table with that reason, and counts as neither killed nor
 survived.
 
@@ -424,7 +428,12 @@ sby file first and counts the row proved only when both pass. For example,
 m128 drops the ST_STEP term of the controller's invalid-row flag. m128.sby
 shows that the decoder flags an invalid row only for a step request that
 goes, and m128.eqy then proves the controller alone with its registers
-matched. Where the fault is hidden only by
+matched. m83 turns the other way round, because the fault sits in the
+decoder and the controller hides it. m83.sby runs two copies of the
+controller and the former from a common state, one of them with a free log2
+length on every row that completes no group, and proves by induction that
+their registers and outputs stay equal. m83.eqy then proves the decoder
+alone, with its log2 length shown only for a row that completes a group. Where the fault is hidden only by
 the states that reset leaves reachable, both sides start from the state after
 reset (`sim -w` in the config), the registers on the fault's path stay
 unmatched, and ABC's PDR finds the invariant. The wrappers beside the configs
@@ -437,8 +446,10 @@ follows.
 | m02 | lnl_tester_ingress | waived | armed and running come from disjoint states of the session controller |
 | m16 | lnl_slice_assembler | waived | pattern and literal commands reach the head with a zero count and group_done low |
 | m51 | lnl_scan_sequencer | proved | m51.eqy, sequencer and capture clock together (PDR from reset) |
+| m12 | lnl_decode_controller | proved | m12.eqy, advance_group never reads the default step (SAT) |
 | m56 | lnl_capture_clock | proved | m56.eqy, whole unit from reset, ports matched (PDR) |
 | m68 | lnl_tap_bridge | killed | test_tap.py::test_tap, bus outputs checked in a core reset |
+| m83 | lnl_huffman_decoder | proved | m83.sby, the controller and the former read the log2 length only for a row that completes a group (induction over two copies), then m83.eqy, the decoder alone with the log2 length shown only for such rows (PDR) |
 | m101 | lnl_decode_loop | proved | m101.eqy, nothing in the loop reads lbist_geometry (SAT) |
 | m102 | lnl_command_former | proved | m102.sby, the controller forms a continue entry only after a pushed group command (PDR from reset), then m102.eqy, the former alone from reset with such stage entries (PDR) |
 | m120 | lnl_axi_reader | proved | m120.eqy, burst lengths 1 to 16 (SAT) |
@@ -455,6 +466,54 @@ only, because a row that passes its catching test has not yet survived its
 other tests. Within `make ci` the runner skips its own run of the catching
 tests on the unchanged RTL, because the coverage pass runs the same tests on
 the same tree.
+
+### Table history
+
+The table keeps every id it ever held. Its git history shows no row whose old
+or new text was rewritten. m42's text took the spaces of its reformatted
+line, and m114 and m116 moved from lnl_core into the session controller with
+their lines. The rows that left the table are these.
+
+| Row | Fault as drawn | Status when it left | Why it left | Now |
+| --- | --- | --- | --- | --- |
+| m03 to m10 | bit window and row decoder | killed | lines gone when the decoder began to take a whole step per cycle | out |
+| m11 | lnl_decode_controller, the session start's `mask_word <= '0;` removed | drawn, never run | line deleted with the start-time clears that every header repeats | back on the header's clear of mask_word, killed |
+| m12 | lnl_decode_controller, `step = 2'd0;` ahead of advance_group's case, flipped to `2'd1` | drawn, never run | line deleted in the same change as m11's | back on the case's default arm, proved |
+| m13 | lnl_decode_queues, cmd_forward | killed, after it first survived | line gone when the controller moved to whole rows | out |
+| m22 | lnl_session_controller, the pass select | killed | line gone with the in-field session changes | out |
+| m40 | lnl_huffman_decoder, `dec.index[k] = '0;` | killed | line gone when each slot's index was formed once | out |
+| m43, m44 | lnl_apb_slave | killed | lines gone when APB transfers were answered from the register file's flops | out |
+| m83 | lnl_huffman_decoder, `dec.length_log2 = '0;` flipped to `'1` | drawn, never run | line gone in the same decoder change as m40's | back on the zero that the log2 length reads without a Length codeword, proved |
+| m116 | lnl_core, `resp.last_shift` dropped from pattern_end | killed, then marked gone | line gone when patterns began to count in the pulse cycle of the last unload shift | back on the compactor's last_pulse, which now holds the last-shift term, killed |
+
+Each returning row keeps its operator on the line that now does its old
+line's job. m11 removes the mask word's clear, which every header now makes,
+and test_decode_controller.py::test_decode_controller[restart_mid_mask] kills
+it. m12 flips step's default, now the case's default arm, which
+advance_group never reads (as on the first line, where the case overwrote
+step on every path). m83 flips the zero arm of the log2 read. On its first
+line the flip forced every log2 length to all ones, while here it only
+reaches rows without a Length codeword, which nothing reads, so it is proved
+equivalent. m116 drops the last-shift term, now in the compactor's
+last_pulse, so every unload shift ends a pattern, and
+test_compactor.py::test_random_masks_latency_context kills it. The four rows
+were committed before they ran and were run against their whole test lists
+(`mutants.py run --jobs 2 --record m11 m12 m83 m116`). m11 was killed after
+61 minutes, m116 after 14 minutes by
+test_top_sessions.py::test_top_session[top_c64_l16_capture_modes] through
+the compactor checker's last-pulse assertion, and m12 (50 minutes) and m83
+(29 minutes) survived before their proofs. With them the table holds 123
+rows: 109 killed, 10 proved equivalent, 2 waived (m02, m16) and 2 that do not
+build (m73, m124), and `mutants.py check` passes.
+
+The ids m130 and m131 were drawn on four branches at once, for six
+different faults. The merges kept the AXI reader's three rows as m130 to
+m132 and renumbered the others with their text unchanged: the capture
+clock's row became m133, the slice assembler's two rows m134 and m135, and
+the sequencer's row m136. No id has been reused for another fault after its
+row left. m33 to m46 and m129 entered the table with their outcome already
+recorded, in the commit that drew them, so for those rows the table was not
+committed before their run.
 
 ## Known issues
 

@@ -163,6 +163,68 @@ are in the release sections below.
 | `make gate-infield` | Reset from unknown state in Icarus with APB register reads, then one session on the synthesized in-field netlist |
 | `make pnr`, `make pnr-infield` | Layout of each build unit by unit with the stock OpenROAD flow (runs in syn/pnr/runs.mk, one config and one SDC template), at most two runs at once, then the sign-off table (syn/signoff.py) |
 
+## Layout sign-off after release 1.1
+
+Releases 1.0 and 1.1 went out without their `make pnr` sign-off. Three runs
+had not signed off: the two decode loop blocks, whose detailed route at
+CODE_BITS 12 did not finish on this machine, and the in-field register file,
+which missed setup by 1.8 ps. All three now sign off, so every run of
+`make pnr` and `make pnr-infield` is routed with no DRC and no antenna
+violation, no negative setup slack at WC and no negative hold slack at BC.
+
+The decode loop blocks are laid out at CODE_BITS 7. At 8 the tester block
+was 25,437 cells after clock-tree synthesis and hold repair, above the
+25,000 at which a loop block's detailed route fits in about 10 GB, so that
+run was stopped after global routing (which had no overflow). A code of 32
+codewords needs 5 bits, so at 7 the row decoder still takes every row shape.
+A block with a reduced CODE_BITS takes only profiles whose codes fit, so it
+serves the layout and its tests, never the product. The full-size loop is
+timed by `make synth` and `make synth-infield`. The reduced length is a
+tested one. test_decode_chain.py::test_reduced_code_length runs the loop
+block cycle by cycle on the model's schedule at CODE_BITS 7 and 16 with the
+tester's word geometry, and with the in-field word geometry (64-bit words,
+one lane) against the model's data only. test_window_decoder.py runs the
+window and decoder at 7 with the in-field words. Their cases reach every row
+shape, raw blocks straddling words, framing errors in every codeword
+position, and profiles whose longest code is exactly 7, which the model's
+encoder makes with `--code-bits 7`. Utilization and padding stay at 35% and
+one site, as the run table set them.
+
+The register file now copies the bus's write bit, address and data in every
+cycle and decodes the copy, because both hosts hold them from the cycle
+before req (the APB setup phase, and the TAP bridge's copy of its holding
+registers in its idle cycles, one cycle ahead of req). Of the bus only req
+and refuse reach the profile strobes in the cycle, the profile tables get
+the address and data from flops, and their read data joins the read mux at
+its last level. No cycle moved at the register bus, and the register file's
+unit test, the TAP, profile table and version tests, and the register
+access cases of both top-level test files pass on it. Both register files
+and the TAP were laid out again. The profile tables' address and data
+budget moved from 0.55 to 0.15 of the period, because they now come from
+flops. Their signed-off run (4876605, whose RTL is this tree's) assumed the
+later arrival, so it stands.
+
+| Run | RTL of commit | Cells after CTS | Area um2 | Setup WNS WC | Hold WNS BC | DRC | Antenna | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|
+| lnl_decode_loop_tester, CODE_BITS 7 | fb196f5 | 23,491 | 2,836.2 | +38.2 ps (loop +234.0 ps) | +15.8 ps | 0 | 0 | 85.7 min | 9.7 GB |
+| lnl_decode_loop_infield, CODE_BITS 7 | fb196f5 | 24,079 | 2,893.7 | +47.8 ps (loop +139.7 ps) | +16.7 ps | 0 | 0 | 116.0 min | 10.1 GB |
+| lnl_regfile_infield | 6858656 | 8,622 | 1,135.0 | +32.0 ps | +17.2 ps | 0 | 0 | 46.6 min | 3.7 GB |
+| lnl_regfile_tester | 6858656 | 8,144 | 1,078.2 | +59.7 ps | +22.3 ps | 0 | 0 | 48.1 min | 3.7 GB |
+| lnl_jtag_tap | 6858656 | 1,210 | 200.7 | +557.0 ps | +17.9 ps | 0 | 0 | 9.9 min | 2.9 GB |
+
+The loop blocks' RTL at fb196f5 is this tree's, and the run table of that
+commit differs from this tree's only in the loop blocks' CODE_BITS (set to 7
+for these runs), the register file's budgets and comments. The RTL of 6858656
+is this tree's. Each figure was read by syn/signoff.py from the run's reports.
+The two loop blocks ran side by side with simulations on the other cores. The
+in-field block's first detailed-route pass was ended by the kernel's
+out-of-memory killer at 7.6 GB, while the tester block's route and
+simulations shared the machine, and the run was resumed from its global route
+once memory allowed, so its run time includes the lost pass. The tester
+block's route went from 17,826 violations after its first pass to 0 after its
+sixth, and the in-field block's from 18,933 to 0 after its eighth. Each run's
+time is an upper bound, because every run shared the machine.
+
 ## Release 1.1
 
 Release 1.1 adds the pipelined scan enable for launch-on-shift. The
@@ -185,7 +247,7 @@ copy (see the known issues).
 | Stall overhead at Q = 4 with LOS captures, 256 x 1,024, 16 patterns | at most 20% | uniform set 8.4% (1,454 / 17,408, 8.4% at Q = 0), cone set 1.5% (266 / 17,408, 1.5% at Q = 0) | `make stall` |
 | Clock, tester build, flat | 333 MHz at the slow corner | +821 ps worst setup after synthesis, decoder loop +821 ps (105,179 cells, 9,638 flops, 13,795 um2) | `make synth` |
 | Clock, in-field build, flat | 333 MHz at the slow corner | +798 ps worst setup after synthesis, decoder loop +892 ps (117,620 cells, 11,871 flops, 15,289 um2) | `make synth-infield` |
-| Layout of the changed units | every net routed, no DRC, setup at WC and hold at BC met | 5 of the 6 changed units signed off (capture clock, slice assembler, scan sequencer, decode queues, tester register file). The in-field register file misses setup at WC by 1.8 ps after two attempts (see the known issues) | `make pnr`, `make pnr-infield` |
+| Layout of the changed units | every net routed, no DRC, setup at WC and hold at BC met | 5 of the 6 changed units signed off (capture clock, slice assembler, scan sequencer, decode queues, tester register file). The in-field register file missed setup at WC by 1.8 ps after two attempts, and signed off after the register file's request copy (see Layout sign-off after release 1.1) | `make pnr`, `make pnr-infield` |
 | Tests | all pass | 1,071 passed, 0 failed, 5 opt-in tests skipped (`pytest -n 3`) | `make test` |
 | Formal | every proof passes | 53 tasks passed, 0 failed, among them the capture clock's new burst-ending task and the assembler and FIFO proofs with the fill forecast and the next entry | `make formal` |
 | Gate level, tester netlist | reset from X, one top-level test | top_c1_l8_single_chain (41,804 checks) and top_c255_l16_dense_failed_clusters (82,318 checks) pass with 0 errors, the scan enable checked at the partition's flops | `make gate` |
@@ -193,10 +255,11 @@ copy (see the known issues).
 
 ## Release 1.0
 
-Release 1.0 has every feature listed above. Its layout sign-off is not met:
-every unit signed off except the two decode loop blocks, which had two
-attempts each and did not finish detailed routing on this machine (see the
-sign-off table and the known issues). Each figure below names the make
+Release 1.0 has every feature listed above. Its layout sign-off was not met
+when it went out: every unit signed off except the two decode loop blocks,
+which had two attempts each at CODE_BITS 12 and did not finish detailed
+routing on this machine. They signed off later at CODE_BITS 7 (see Layout
+sign-off after release 1.1). Each figure below names the make
 target that measured it and the tree it was measured on. Synthesis figures
 are after synthesis only, with no placement, clock tree or routing. Figures
 "on release 1.0's RTL" were measured on commit 624351e, the RTL of release
@@ -215,13 +278,13 @@ the section above.
 | Session time, 4,096 LBIST patterns plus 8 top-up patterns at 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles (50.7 ms at 333 MHz), equal to the model, on release 1.0's RTL | `make session-time` |
 | Clock, tester build, flat | 333 MHz at the slow corner | +907 ps worst setup after synthesis, decoder loop +911 ps, on release 1.0's RTL | `make synth` |
 | Clock, in-field build, flat | 333 MHz at the slow corner | +832 ps worst setup after synthesis, decoder loop +892 ps, on release 1.0's RTL | `make synth-infield` |
-| Layout | every net routed, no DRC, setup at WC and hold at BC met | not met: 21 of 23 runs signed off; the two decode loop blocks did not finish detailed routing after two attempts each (see the sign-off table) | `make pnr`, `make pnr-infield` |
+| Layout | every net routed, no DRC, setup at WC and hold at BC met | not met on release 1.0: 21 of 23 runs signed off, and the two decode loop blocks did not finish detailed routing at CODE_BITS 12 after two attempts each. Both signed off later at CODE_BITS 7 (see Layout sign-off after release 1.1) | `make pnr`, `make pnr-infield` |
 | Lint | no warning | no warning on both builds, waivers with reasons in syn/lint_waivers.vlt | `make lint` |
 | Elaboration | no unintended latch, loop, undriven or multiply driven net | none on both builds | `make elab` |
 | Tests | all pass | 698 passed, 0 failed, 3 opt-in tests skipped | `make test` (within `make ci`) |
 | Coverage | 90% lines, 90% branches, every cover point | 99.4% of lines (1,783 of 1,794), 98.8% of branches (898 of 909), 213 of 213 cover points, in the 2-core CI run below | `make coverage` (within `make ci`) |
 | Formal | every proof passes, bounded proofs state their depth | 52 tasks passed, 0 failed. The bounded proofs and their depths are in the known issues | `make formal` |
-| Planted faults, CI subset | every row killed or waived | 63 rows, 63 killed | `make mutants-ci` (within `make ci`) |
+| Planted faults, the CI subset of release 1.0 | every row killed or waived | 63 rows, 63 killed | `make mutants-ci` (within `make ci`) |
 | Planted faults, whole table | every survivor gets a test or an eqy or mcy proof, at most two waived | 116 rows: 103 killed, 8 proved equivalent (m51, m56, m101, m120, m123 and m127 with eqy, m102 and m128 with an sby proof and eqy), 2 waived (m02, m16), 2 do not build (m73, m124), and m116, whose line is gone, kept and marked so | `make mutants` (never run whole; rows run in groups), `make mutants-eqy` |
 | Gate level, tester netlist | reset from X with every control output known, one top-level test | leaves reset from X in Icarus with every control output known and IDCODE read back. top_c1_l8_single_chain (41,250 checks) and top_c255_l16_dense_failed_clusters (23 X chains masked, compare unloads, 76,948 checks) pass with 0 errors, on release 1.0's RTL | `make gate` |
 | Gate level, in-field netlist | the same | leaves reset from X in Icarus with every output known, with APB reads. infield_c130_l24_stream (28,844 checks) passes with 0 errors, on release 1.0's RTL | `make gate-infield` |
@@ -253,8 +316,9 @@ and one SDC template (syn/pnr/unit.sdc), at most two runs at once with four
 threads each, then syn/signoff.py reads every run's reports and prints the
 sign-off table. lnl_core and the two tops hold wiring only and are in no run;
 their full-size timing comes from `make synth` and `make synth-infield`. The
-decode loop blocks run at CODE_BITS 12 (about 50,000 cells at the full 16)
-and at 35% utilization with a site of padding on each side of every cell.
+decode loop blocks ran at CODE_BITS 12 for release 1.0 (about 50,000 cells at
+the full 16) and now run at 7, both at 35% utilization with a site of padding
+on each side of every cell.
 
 These runs signed off on release 1.0's RTL for the units they hold, each with
 the run table and SDC template of its time (the later changes to the
@@ -295,7 +359,8 @@ of the compactor, the APB slave and the AXI reader take their RTL from
 | lnl_response_checker | 9841027 | 333 | 46.0 | +549.8 ps | +18.7 ps | 0 | 0 | 3.1 min | 1.5 GB |
 | lnl_reset_sync | 6644556 | 14 | 3.0 | +577.8 ps | +22.5 ps | 0 | 0 | 1.8 min | 0.9 GB |
 
-The other runs have not signed off:
+The loop blocks' runs at CODE_BITS 12 did not sign off, and their runs at 7
+replace them:
 
 | Run | Result |
 |---|---|
@@ -333,7 +398,8 @@ The RTL of commit 3240524 is this tree's but for the register file and the
 TAP bridge. The sequencer's worst path is
 still rec.record to the pops, now through the launch hold as well, at
 +62.7 ps against +133.9 ps before the feature. The in-field register file
-misses setup after two attempts (see the known issues).
+missed setup after two attempts, and both register files were laid out
+again on the request copy (see Layout sign-off after release 1.1).
 
 ### What was run
 
@@ -397,7 +463,8 @@ each row in its own copy and runs its tests until one fails. The suite's
 collection hook in dv/tests/conftest.py puts the long modules (the top-level
 tests first) ahead of the rest, so a row with more than one test file does
 not run them in the listed order. A failing test, including a stop by a
-testbench's cycle watchdog or a bound checker's assertion, kills the row. A build error or a wall-clock time-out (three times the tests' time on
+testbench's cycle watchdog or a bound checker's assertion, kills the row. A
+build error or a wall-clock time-out (three times the tests' time on
 the unchanged RTL, at least 10 minutes) is an error, never a kill. Every
 module of the two builds gets one row per 60 lines of its file, rounded up,
 at least one and at most the lines that take a fault. At most one row in
@@ -406,8 +473,8 @@ reasoning. Rows are drawn with shuf by dv/mutants/draw.sh from the seeds in
 dv/tests/cases, the table is committed before any of its new rows runs, and a
 row leaves the table only when its line is gone. A row that left the table
 before it ever ran comes back under its own id, with its operator applied to
-the line that now does its line's job (see the table history below). A row whose fault does not
-build stays in the table with that reason, and counts as neither killed nor
+the line that now does its line's job (see the table history below). A row
+whose fault does not build stays in the table with that reason, and counts as neither killed nor
 survived.
 
 A row whose fault no reachable input can show is proved equivalent with eqy
@@ -438,8 +505,8 @@ decoder and the controller hides it. m83.sby runs two copies of the
 controller and the former from a common state, one of them with a free log2
 length on every row that completes no group, and proves by induction that
 their registers and outputs stay equal. m83.eqy then proves the decoder
-alone, with its log2 length shown only for a row that completes a group. Where the fault is hidden only by
-the states that reset leaves reachable, both sides start from the state after
+alone, with its log2 length shown only for a row that completes a group.
+Where the fault is hidden only by the states that reset leaves reachable, both sides start from the state after
 reset (`sim -w` in the config), the registers on the fault's path stay
 unmatched, and ABC's PDR finds the invariant. The wrappers beside the configs
 connect two units as the builds do, or give an input only the values that
@@ -448,10 +515,10 @@ follows.
 
 | Row | Unit | Outcome | Evidence |
 | --- | --- | --- | --- |
-| m02 | lnl_tester_ingress | waived | armed and running come from disjoint states of the session controller |
-| m16 | lnl_slice_assembler | waived | pattern and literal commands reach the head with a zero count and group_done low |
-| m51 | lnl_scan_sequencer | proved | m51.eqy, sequencer and capture clock together (PDR from reset) |
+| m02 | lnl_tester_ingress | proved | m02.sby, the tester session controller never gives armed and running together (induction, full size), then m02.eqy, the ingress with armed cleared while running (SAT) |
 | m12 | lnl_decode_controller | proved | m12.eqy, advance_group never reads the default step (SAT) |
+| m16 | lnl_slice_assembler | proved | m16.sby, the command former and the full decode queues give a pattern or literal head a zero count and hold a head until it pops or the queues clear (induction), then m16.eqy, the assembler alone from reset with such heads (PDR) |
+| m51 | lnl_scan_sequencer | proved | m51.eqy, sequencer and capture clock together (PDR from reset) |
 | m56 | lnl_capture_clock | proved | m56.eqy, whole unit from reset, ports matched (PDR) |
 | m68 | lnl_tap_bridge | killed | test_tap.py::test_tap, bus outputs checked in a core reset |
 | m83 | lnl_huffman_decoder | proved | m83.sby, the controller and the former read the log2 length only for a row that completes a group (induction over two copies), then m83.eqy, the decoder alone with the log2 length shown only for such rows (PDR) |
@@ -528,9 +595,11 @@ were committed before they ran and were run against their whole test lists
 61 minutes, m116 after 14 minutes by
 test_top_sessions.py::test_top_session[top_c64_l16_capture_modes] through
 the compactor checker's last-pulse assertion, and m12 (50 minutes) and m83
-(29 minutes) survived before their proofs. With them the table holds 123
-rows: 109 killed, 10 proved equivalent, 2 waived (m02, m16) and 2 that do not
-build (m73, m124), and `mutants.py check` passes.
+(29 minutes) survived before their proofs. The table holds 124 rows: 110
+killed, 12 proved equivalent and 2 that do not build (m73, m124). No row is
+waived, because m02 and m16, the two waived rows until then, are now proved
+with an sby file and an eqy config each. The register file's larger file
+added m137, which its catching test kills. `mutants.py check` passes.
 
 The ids m130 and m131 were drawn on four branches at once, for six
 different faults. The merges kept the AXI reader's three rows as m130 to
@@ -543,24 +612,12 @@ committed before their run.
 
 ## Known issues
 
-- `make pnr` and `make pnr-infield` do not pass (see the sign-off table).
-  Every unit signs off except the two decode loop blocks, which have each
-  had two attempts and are listed as misses. The tester loop block: At 45% detailed
-  routing cleared violations slowly (34,396, 13,627, 12,758 after its first
-  three passes) and was stopped after 90 minutes. At 35% with a site of cell
-  padding its timing after CTS and its global routing are clean, but its
-  detailed route again peaked above 12 GB, the kernel ended it while
-  simulations shared the machine, and its resumed first pass did not finish
-  before it was stopped. Neither attempt gives a routed figure. A loop
-  block's detailed route needs the machine to itself for two hours or more,
-  and its memory is above the 10 GB that two side-by-side runs may take each.
-  The in-field loop block's second attempt, at 35% with padding, was clean
-  after CTS (+19.2 ps setup, +20.1 ps hold) and in global routing, but its
-  detailed route peaked at 13.9 GB and left 27,736 violations after its
-  first pass (41 minutes), so it was stopped in its second pass. A routed
-  loop block needs a smaller block (a lower CODE_BITS, which the run table
-  allows), a machine with more memory, or a longer run than a working
-  session.
+- The loop blocks are laid out at CODE_BITS 7, not at the full 16, and the
+  in-field loop block runs at that length only against the model's data,
+  not on a predicted cycle schedule, and through lnl_decode_loop with the
+  in-field parameters rather than through lnl_decode_loop_infield itself.
+  Committing a profile does not check its codes against a reduced
+  CODE_BITS, so a reduced block given longer codes would not flag them.
 - The compactor's hold repair adds 1,131 buffers (3,841 cells after CTS
   against 2,090 after synthesis). Every scan_out bit reaches its capture
   flop through one gate, and the template gives scan_out a minimum delay of
@@ -573,21 +630,27 @@ committed before their run.
   to 0.55 of the period.
 - When simulations, syntheses or CI share a 24 GB machine with a loop
   block's detailed route, the kernel's out-of-memory killer may end the
-  route, so layouts need the machine without other large jobs.
-- The in-field register file has no met layout on the RTL of the pipelined
-  scan enable, after two attempts. On the RTL of commit 3240524 it misses
-  setup at WC by 1.8 ps from prof_cfg.rdata (0.87 of the period) to the
-  bus.rdata flops, because the profile read data enters the read mux six
-  gates from the flop. A second attempt with the profile read data moved to
-  the last mux level (commit 126aae5) stood at -46.8 ps after repair at
-  global routing on another path, bus.addr (0.42) through the address
-  decode to prof_cfg.commit and prof_cfg.activate (0.57), while the tester
-  build's register file met on it with +37.2 ps. That change was taken out
-  again. The register file now decodes a copy of the address, write bit and
-  data taken in the cycle before req, which the register bus holds there
-  (the APB setup phase, and the TAP bridge's copy in its idle cycles), and
-  the profile read data joins the read mux at its last level. This RTL has
-  not been laid out yet.
+  route, as it ended the in-field loop block's first pass at CODE_BITS 7
+  beside the tester block's route, so layouts need the machine without
+  other large jobs.
+- The register file decodes a copy of the write bit, address and data taken
+  in the cycle before req, so it relies on every host holding them there.
+  The APB slave passes the setup phase's fields and the TAP bridge copies
+  its holding registers in its idle cycles, so both do. An APB master that
+  skips the setup phase, or changes paddr between setup and access, reaches
+  the register file with the setup phase's fields. The register file's
+  checker asserts the hold in simulation, but the APB checker does not
+  assert that an access phase follows a setup phase. The copy flops have no
+  reset, because they load in every cycle, reset included, and an access
+  may begin in the first cycle after reset. Nothing reads them without req.
+- The register file's timing relies on synthesis keeping the nets marked
+  keep, where req, refuse and the start pin meet the terms known early.
+  Without them ABC put the profile read data six cells deep again. The file
+  is now 669 lines, past the requirements' guide of about 600 lines of
+  logic per file.
+- `make synth`, `make synth-infield`, `make gate` and `make gate-infield`
+  were not run on the register file's request copy. Their figures in the
+  release sections are from commits before it.
 - The per-unit budgets are matched across runs by hand in syn/pnr/runs.mk,
   and nothing in the repository checks that both sides of a crossing agree.
   A one-off script that read both builds' nets with Yosys found one slip
@@ -595,25 +658,28 @@ committed before their run.
   gives it), which is fixed. The script is not kept, because home-made timing
   and sign-off tools are outside the requirements' scope. Any change to the
   RTL or to syn/pnr runs every unit again.
-- The planted-fault table is not run whole, so no row's status comes from one
-  run of `make mutants`. m123 and m127 are proved with the units as black
-  boxes, and m102 and m128 by an sby proof of the neighbouring unit on the
-  unchanged RTL together with an eqy config whose wrapper relies on it (see
-  the planted faults). m128 survived its whole test list (937 s) before it
-  was proved. m114, which followed its line from lnl_core into the session
-  controller, is killed there by its top-level case.
-  Earlier attempts on the whole flattened build
-  either ran past 14 GB in one SAT partition or split into 31,632 partitions,
-  and one PDR partition ran out of memory while writing its AIG. The
-  register-file rows m24, m28, m104 to m106 and m108 to m111 were run again
-  against their catching test after the start-pin change and are all killed,
-  and m120 on its new line is proved again by m120.eqy. The waived and proved
-  rows are not in the CI subset, which holds kills only, and
-  `make mutants-eqy` is not part of `make ci`.
+- `make mutants` (every row against its whole test list) has not been run
+  as a whole, and CI runs each row against its catching test only, so a
+  row's killed status means that its catching test kills it. The four rows
+  that came back (m11, m12, m83, m116) were run against their whole lists.
+  m123 and m127 are proved with the units as black boxes, and m02, m16, m83,
+  m102 and m128 by an sby proof of the neighbouring unit on the unchanged RTL
+  together with an eqy config whose wrapper relies on it. m16's wrapper also
+  treats a clear of the queues as the session start, which holds because
+  lnl_core connects the queues' clear to the session's start, and m16.sby
+  names signals inside lnl_rf_fifo, so a rename breaks its build (not its
+  result). A black-box config could once miss an input that is tied
+  straight to a constant, because the tie's wire name was removed before
+  the comparison. m02, m101, m123 and m127 now keep the wires into their
+  boxes, and a planted tie into a boxed unit makes m127.eqy fail.
+- The suite's collection hook puts the top-level test files ahead of the
+  others, so `make mutants` does not run a row's test files in the listed
+  order, and a row whose unit test would kill it may wait for a long
+  top-level case first.
 - m73 and m124 flip a top's INFIELD tie, which lnl_core's word-shape check
   rejects at elaboration, so they never build. They stay in the table with
   that reason. The in-field top has no other line that takes a fault, so it
-  has no killed row and no row in the CI subset.
+  has no killed row.
 - Formal proofs are reduced. The row decoder is proved in one step, which is
   complete because it holds no state: every row shape at codes of up to 4
   bits, and at up to 6 bits for Cell and Length rows, Length rows, raw reads,

@@ -594,3 +594,46 @@ at the scan flops.
      - The pipeline depth is called Q (SE_TIMING.pipe), because the
        specification already uses D for the in-field start delay.
      - None needed
+
+Review of the per-chain diagnosis unload
+----------------------------------------
+
+The second later-work feature reads a pattern's responses chain by chain in
+passes of 16 chains, recirculating the chains between passes. One reviewer
+read the requirements, the plan and the specification of the block as built.
+The feature is not built yet, so no test covers these rows. Each row names
+the case that will cover it when the feature lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - 256 x 1,024, a diagnosis pattern with compare. Chain 20's scan path
+       has one inverting link, as stitching often leaves. The first pass
+       rotates it once, so the second pass reads its complement. Every shift
+       then mismatches on output 4, the failure log fills with 16 false
+       entries and drops the rest, and a real defect read in a later pass is
+       lost. Chains read in even passes come out right, and a partition
+       model with plain chains never shows it.
+     - Serious
+     - A 256-bit chain-polarity register, reset to zero and locked in a
+       session, is XORed into the recirculated bit. The model and the
+       partition model take per-chain inversions.
+     - Not built. Planned: a diagnosis case with chains of odd inversion
+       read in odd passes, with and without a planted defect, at zero
+       deviation and with the exact failure-log entries
+   * - 2
+     - The plan said that no budget moves, but the decode controller
+       rejects header bit 17 as reserved and counts L expect words, while a
+       diagnosis pattern with compare needs G x L, up to 16,384.
+     - Minor
+     - The controller takes bit 17 and counts G x L expect words. The loop
+       block is synthesized and laid out again with the other changed units.
+     - Not built. Planned: a diagnosis case with compare at 256 x 1,024, and
+       the loop block's synthesis and layout runs

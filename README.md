@@ -612,6 +612,13 @@ committed before their run.
 
 ## Known issues
 
+- The requirements' later work is built only as far as the pipelined scan
+  enable. The per-chain diagnosis unload, test-point control registers,
+  shift-power limiting by toggle-aware fill, several partitions with a
+  tester-channel allocator and the packetized streaming scan network are not
+  built. The diagnosis unload is planned and its plan reviewed (see the
+  design review), and it changes the loop block, the sequencer, the
+  compactor, the failure log and both register files.
 - The loop blocks are laid out at CODE_BITS 7, not at the full 16, and the
   in-field loop block runs at that length only against the model's data,
   not on a predicted cycle schedule, and through lnl_decode_loop with the

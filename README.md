@@ -225,6 +225,30 @@ block's route went from 17,826 violations after its first pass to 0 after its
 sixth, and the in-field block's from 18,933 to 0 after its eighth. Each run's
 time is an upper bound, because every run shared the machine.
 
+### What was run on this tree
+
+- `.ci/run` in a fresh clone of commit a35b63f on 4 cores (`taskset -c 0-3`)
+  with CI=true, while the in-field loop block's detailed route and other
+  simulations shared the machine: 2,535 s. lint and elab passed. Formal
+  passed 52 of 53 tasks, and lnl_bit_window's word16 task ran out of its
+  600 s under that load. `make mutants-ci` ran 121 rows: 108 killed, 10
+  proved, 0 waived, 2 no-build and 1 gone (m116, before it came back), with
+  0 survived and 0 errors. The tests passed (1,095 passed, 5 opt-in tests
+  skipped). Coverage reached 99.3% of lines and 98.5% of branches with 222
+  of 222 cover points, but failed on two exclusions of the register file's
+  read-mux defaults, which the unreset request copy reaches before the first
+  clock. Those exclusions were dropped (3359f80), and the coverage report on
+  the same data then passes with 99.2% of lines (1,850 of 1,864) and 98.4% of
+  branches (939 of 954).
+- The four rows that came back, in their CI form (`mutants.py run
+  --catching-only --no-base m11 m12 m83 m116`): m11 and m116 killed, m12
+  and m83 proved.
+- CI_8CORE_PLACEHOLDER
+- The layout runs in the table above, read by syn/signoff.py.
+- Not run on this tree: `make synth`, `make synth-infield`, `make gate`,
+  `make gate-infield`, `make stall`, `make session-time`, `make mutants` as a
+  whole, and the layout of the units that did not change.
+
 ## Release 1.1
 
 Release 1.1 adds the pipelined scan enable for launch-on-shift. The
@@ -365,7 +389,7 @@ replace them:
 | Run | Result |
 |---|---|
 | lnl_decode_loop_tester, CODE_BITS 12 | Second attempt, at 35% with padding: 36,130 cells after CTS, +56.0 ps setup (decoder loop +187.2 ps) and +20.0 ps hold after CTS, global routing without overflow (48.6% on M2). The kernel's out-of-memory killer ended its first detailed-routing pass at 12.5 GB while simulations shared the machine. Resumed from global routing, the pass was still unfinished after 40 minutes and was stopped. The first attempt, at 45%, was stopped after three passes and 90 minutes at 12,758 violations |
-| lnl_decode_loop_infield, CODE_BITS 12 | Second attempt, at 35% with padding, alone on the machine at first: 35,655 cells after CTS, +19.2 ps setup (decoder loop +118.9 ps) and +20.1 ps hold after CTS, global routing without overflow (48.0% on M2). Its first detailed-routing pass ended at 27,736 violations after 41 minutes at a peak of 13.9 GB, and the second pass was at 23,759 after 13 minutes when it was stopped, because it could not converge within the working session. The first attempt, at 45%, gave +16.1 ps and +20.0 ps after CTS and was stopped at global routing |
+| lnl_decode_loop_infield, CODE_BITS 12 | Second attempt, at 35% with padding, alone on the machine at first: 35,655 cells after CTS, +19.2 ps setup (decoder loop +118.9 ps) and +20.1 ps hold after CTS, global routing without overflow (48.0% on M2). Its first detailed-routing pass ended at 27,736 violations after 41 minutes at a peak of 13.9 GB, and the second pass was at 23,759 after 13 minutes when it was stopped, because it could not converge in the time left for it. The first attempt, at 45%, gave +16.1 ps and +20.0 ps after CTS and was stopped at global routing |
 Each run shared the machine with simulations and CI runs, so the run times
 are upper bounds.
 

@@ -243,7 +243,15 @@ time is an upper bound, because every run shared the machine.
 - The four rows that came back, in their CI form (`mutants.py run
   --catching-only --no-base m11 m12 m83 m116`): m11 and m116 killed, m12
   and m83 proved.
-- CI_8CORE_PLACEHOLDER
+- `.ci/run` in a fresh clone of commit 3359f80 (this tree's RTL, tests and
+  table) on 8 cores with CI=true and the machine otherwise idle: 1,168 s
+  (19.5 minutes), every stage passing. lint and elab took 25 s, formal
+  passed 53 of 53 tasks by 569 s, and `make mutants-ci` ran all 124 rows:
+  110 killed, 12 proved, 0 waived, 2 no-build, 0 survived and 0 errors, in
+  10.3 minutes (49.5 minutes of CPU, 65% of objects from the cache). The
+  tests passed (1,095 passed, 5 opt-in tests skipped), with 99.2% of lines
+  (1,850 of 1,864), 98.4% of branches (939 of 954) and 222 of 222 cover
+  points.
 - The layout runs in the table above, read by syn/signoff.py.
 - Not run on this tree: `make synth`, `make synth-infield`, `make gate`,
   `make gate-infield`, `make stall`, `make session-time`, `make mutants` as a

@@ -237,6 +237,7 @@ module lnl_core
       .expect_q   (expect_q),
       .cap        (cap),
       .unload     (unload),
+      .scan_out   (scan_out),
       .scan_in    (scan_in),
       .scan_enable(scan_enable),
       .shift_tick (shift_tick),

@@ -18,6 +18,10 @@ package lnl_pkg;
   localparam int unsigned LNL_OUTPUTS = 16;
   localparam int unsigned LNL_CHAINS_PER_OUTPUT = 48;
 
+  // Diagnosis unload: one pass of chain_length shifts per group of 16 chains
+  localparam int unsigned LNL_PASSES_MAX = LNL_CHAINS / LNL_OUTPUTS;
+  localparam int unsigned LNL_PASS_W = 4;
+
   // Clocking
   localparam int unsigned LNL_TICK_CYCLES = 4;
   localparam int unsigned LNL_PHASE_W = 2;
@@ -148,7 +152,7 @@ package lnl_pkg;
     logic [15:0] minor;
   } lnl_version_t;
 
-  localparam lnl_version_t LNL_VERSION = '{major: 16'd1, minor: 16'd1};
+  localparam lnl_version_t LNL_VERSION = '{major: 16'd1, minor: 16'd2};
   localparam logic [31:0] LNL_IDCODE = {
     LNL_VERSION.major[3:0], LNL_IDCODE_PART, LNL_IDCODE_MANUFACTURER, 1'b1
   };
@@ -217,7 +221,8 @@ package lnl_pkg;
 
   typedef struct packed {
     logic [3:0]     check;
-    logic [10:0]    reserved;
+    logic [9:0]     reserved;
+    logic           diagnose;
     logic           last;
     logic           compare;
     logic           swap;
@@ -306,6 +311,7 @@ package lnl_pkg;
     logic [7:0]                   seq;
     logic [LNL_CAPTURE_CODE_W-1:0] capture_code;
     logic                         compare;
+    logic                         diagnose;
     logic                         last;
     logic                         lbist;
     lnl_geometry_t                geometry;
@@ -325,6 +331,8 @@ package lnl_pkg;
   localparam int unsigned LNL_DESC_W = $bits(lnl_desc_t);
 
   typedef struct packed {
+    logic                          diagnose;
+    logic [LNL_PASS_W-1:0]         pass;
     logic [15:0]                   pattern;
     logic [LNL_SLICE_IDX_W-1:0]    slice;
     logic [LNL_OUTPUTS-1:0]        mismatch;
@@ -345,6 +353,7 @@ package lnl_pkg;
     logic [LNL_LFSR_W-1:0]               golden_lbist;
     logic [LNL_LFSR_W-1:0]               golden_final;
     logic [LNL_CHAINS-1:0]               static_mask;
+    logic [LNL_CHAINS-1:0]               chain_polarity;
     lnl_desc_t [LNL_DESCRIPTORS-1:0]     desc;
   } lnl_cfg_t;
 
@@ -414,6 +423,7 @@ package lnl_pkg;
   localparam logic [11:0] LNL_REG_LBIST_MISR_LO = 12'h016;
   localparam logic [11:0] LNL_REG_LBIST_MISR_HI = 12'h017;
   localparam logic [11:0] LNL_REG_STATIC_MASK = 12'h018;
+  localparam logic [11:0] LNL_REG_CHAIN_POLARITY = 12'h060;
   localparam logic [11:0] LNL_REG_DESC = 12'h020;
   localparam logic [11:0] LNL_REG_FAIL_LOG0 = 12'h030;
   localparam logic [11:0] LNL_REG_FAIL_LOG1 = 12'h031;

@@ -7,6 +7,8 @@ interface lnl_resp_if;
   logic                       compare;
   logic [    LNL_OUTPUTS-1:0] expected;
   logic [    LNL_OUTPUTS-1:0] enable;
+  logic                       diagnose;
+  logic [     LNL_PASS_W-1:0] pass;
   logic [               15:0] pattern;
   logic [LNL_SLICE_IDX_W-1:0] slice;
   logic                       lbist_end;
@@ -20,6 +22,8 @@ interface lnl_resp_if;
       output compare,
       output expected,
       output enable,
+      output diagnose,
+      output pass,
       output pattern,
       output slice,
       output lbist_end,
@@ -32,6 +36,8 @@ interface lnl_resp_if;
       input compare,
       input expected,
       input enable,
+      input diagnose,
+      input pass,
       input pattern,
       input slice,
       input lbist_end,

@@ -6,6 +6,9 @@ interface lnl_unload_if;
   logic                       sample;
   logic [LNL_CHAINS-1:0]      mask;
   logic                       compare;
+  // Diagnosis shifts bypass the XOR trees with the chains of this pass
+  logic                       diagnose;
+  logic [     LNL_PASS_W-1:0] pass;
   logic [LNL_EXPECT_BITS-1:0] expect_word;
   logic [15:0]                pattern;
   logic [LNL_SLICE_IDX_W-1:0] slice;
@@ -17,6 +20,8 @@ interface lnl_unload_if;
       output sample,
       output mask,
       output compare,
+      output diagnose,
+      output pass,
       output expect_word,
       output pattern,
       output slice,
@@ -28,6 +33,8 @@ interface lnl_unload_if;
       input sample,
       input mask,
       input compare,
+      input diagnose,
+      input pass,
       input expect_word,
       input pattern,
       input slice,

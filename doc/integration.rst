@@ -426,6 +426,33 @@ What the partition must meet
   signature is lost. Stream patterns can also mask per pattern (header mask
   mode).
 
+Chain polarity for diagnosis
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A diagnosis pattern (header bit 17) is unloaded chain by chain: one pass of
+chain_length shifts for each group of 16 chains, with output r showing chain
+16g + r in pass g. Between passes the block feeds every chain's scan-out back
+into its scan-in, so that the chain holds its captured response again for the
+next pass. A chain whose scan path inverts, for example through a lockup latch
+taken from an inverting output or a stitch to a flop's QN pin, would come back
+complemented, so the block XORs the fed-back bit with that chain's bit of
+CHAIN_POLARITY.
+
+Take the polarity from the chain stitching after scan insertion. Count the
+inversions on the path of chain c from the scan_in pin, through every cell and
+link, to the scan_out pin, and set bit c of CHAIN_POLARITY when the count is
+odd. Chains at or above the chain count do not matter. The register is
+configuration, so it is written before CTRL.start and locked during the
+session, and it resets to zero, which fits a partition without inverting
+paths. A wrong bit shows up only in diagnosis patterns: the chain it belongs
+to reads complemented in every odd pass, which looks like a failure of every
+cell of that chain.
+
+The fed-back bit is registered from scan_out in the phase-0 cycle of each
+shift tick, three cycles after the previous shift pulse. The SDCs time this
+path like the compactor's scan_out path, from the domain clocks with the
+partition's half of the period, so it needs no constraint of its own.
+
 Timing constraints
 ------------------
 
@@ -703,8 +730,8 @@ enables (events.txt).
 #. Write the session settings: LBIST (pattern count, cell, capture code and
    LNL_LBIST_ONLY), SE_TIMING (with LNL_SE_TIMING_PIPE for the scan-enable
    stages), WATCHDOG, LBIST_SEED, STREAM_SEED, GOLDEN_LBIST, GOLDEN_FINAL,
-   STATIC_MASK(0 to 7) and DESC(0 to 15). Each 64-bit value is two words, low
-   word first.
+   STATIC_MASK(0 to 7), CHAIN_POLARITY(0 to 7) and DESC(0 to 15). Each
+   64-bit value is two words, low word first.
 #. Write LNL_CTRL_START to CTRL and check that it completes without error.
    STATUS then reads armed.
 #. Drive the sync word 0xB38F on chan_in (bit c on channel c) in tick T_s,

@@ -168,7 +168,7 @@ sequence of patterns.
      - Codewords and raw blocks
      - Always, until the pattern's clusters are complete
    * - Expect section
-     - 32 raw bits per unload shift
+     - 32 raw bits per unload shift (L, or G x L in a diagnosis pattern)
      - Compare bit set
 
 Header fields:
@@ -199,7 +199,10 @@ Header fields:
    * - 16
      - last
      - Last pattern of the session
-   * - 27:17
+   * - 17
+     - diagnose
+     - Unload this pattern chain by chain (see Diagnosis unload)
+   * - 27:18
      - reserved
      - Must be zero
    * - 31:28
@@ -216,7 +219,9 @@ always masked. Mask mode 0 masks no chain below the chain count.
 
 An expect word has the expected compacted bits in bits 15:0 and the compare
 enables of the sixteen outputs in bits 31:16. There is one word per unload
-shift of the pattern, in unload order.
+shift of the pattern, in unload order. A pattern with chain length L has L
+unload shifts, and a diagnosis pattern has G x L, G being
+ceil(chain_count / 16), with the words of pass 0 first.
 
 Profiles and the code
 ---------------------
@@ -479,7 +484,8 @@ and expect words are pushed at the end of the cycle that completes them.
 A group command covers min(group clusters left, pattern clusters left). After
 the header (and mask) of a pattern, a group left over from the previous
 pattern is continued first. After a pattern's last cluster the decoder reads
-the expect words (if the compare bit is set), then the next header, or stops
+the expect words (if the compare bit is set, one per unload shift, so G x L
+for a diagnosis pattern), then the next header, or stops
 after the last pattern. It stops at the end of a cycle in which it raises a
 decode error, and at the end of the error cycle of any other error (see
 Errors).
@@ -512,11 +518,12 @@ Scan sequencer
 * A tick in which a load or unload is due but a condition fails is a stall
   tick. Ticks before the earliest shift that scan-enable setup allows are not
   stall ticks, and a tick that waits for the next pattern's record is one.
-* Pattern p + 1 loads while pattern p unloads, if p has no compare bit, p is
-  not the last pattern and both have the same chain length. Otherwise p
+* Pattern p + 1 loads while pattern p unloads, if p has neither the compare
+  nor the diagnose bit, p is not the last pattern and both have the same
+  chain length. Otherwise p
   unloads alone, shifting zeros in, and p + 1 then loads alone. The first
   pattern loads alone, and the last one unloads alone (the flush).
-* When p has neither the compare nor the last bit, the first shift after its
+* When p has none of the compare, diagnose and last bits, the first shift after its
   capture also needs the record of p + 1 in the record queue, because its
   chain length decides between overlap and unload alone. The record is popped
   at the first load shift of p + 1.
@@ -836,11 +843,71 @@ chains after masking. The MISR step is the LFSR step above with the 16
 compacted bits XORed into bits 15:0 of the new state.
 
 A compare pattern's unload compares the compacted bits with the expect word.
-Any enabled output that differs writes one failure log entry.
+Any enabled output that differs writes one failure log entry, which holds the
+pattern number, the unload shift within the pass, the mismatch mask of the
+enabled outputs that differ, the pass and the diagnose bit. An ordinary
+pattern has pass 0 and diagnose 0.
 
 At the end of a session without error, pass is set when the final signature
 matches GOLDEN_FINAL, the LBIST signature matches GOLDEN_LBIST (only checked
 when N > 0) and no expect word differed. Otherwise fail is set.
+
+Diagnosis unload
+~~~~~~~~~~~~~~~~
+
+A stream pattern with the diagnose bit is unloaded chain by chain instead of
+compacted, so that every failing bit names its chain and cell. Let L be its
+chain length and G = ceil(chain_count / 16), from 1 to 16. Its unload is an
+unload alone of G passes of L shifts each, back to back, with no capture and
+no scan-enable change between passes. Unload shift u = gL + j (pass g from 0,
+shift j from 0 to L - 1 within the pass) follows every rule of an unload shift
+above: it is decided in a phase-0 cycle, needs and pops an expect word when
+the pattern has the compare bit, and shows its 16 bits on chan_out, in the
+MISR and at the response checker in the same cycles. Scan enable stays high
+from the first shift of pass 0 to the last shift of pass G - 1, also with a
+scan-enable pipeline. LBIST patterns have no header and are never diagnosed,
+and a top-up pattern of the in-field build can be.
+
+* In a shift of pass g, output r shows chain 16g + r after masking. The XOR
+  trees are not used, so a masked chain and a chain at or above the chain
+  count read as zero, and in a last pass with fewer than 16 chains the upper
+  outputs read as zero.
+* In a shift of pass g < G - 1 the pattern recirculates: scan_in[c] is
+  scan_out[c] as it stands in the shift's phase-0 cycle, XORed with bit c of
+  CHAIN_POLARITY, for every chain c. The partition must therefore show the
+  next scan-out bit within three cycles of a shift pulse. In the shifts of the
+  last pass scan_in is zero, as in any unload alone, and the next pattern
+  loads alone after it. The last pass of the last pattern is the flush.
+* The unload of a diagnosis pattern is decided without the next pattern's
+  record, as for a compare pattern.
+* A failure-log entry of a shift of pass g has pass g, diagnose 1 and the
+  shift j within the pass, so the failing chain is 16g + r for a set mismatch
+  bit r and the failing cell is L - 1 - j.
+* SHIFTS counts every diagnosis shift. The pattern's last unload shift is the
+  last shift of pass G - 1, which PATTERNS, the final compare and the error
+  rules refer to.
+* A stop, abort or core reset in mid-pass follows the ordinary rules. The
+  chains are then left part-way through a rotation.
+
+Let v[c] be 1 when the scan path of chain c from scan_in to scan_out inverts
+an odd number of times. The integrator writes v into CHAIN_POLARITY (see the
+integration guide). A recirculated bit then reaches scan_out again after L
+shifts unchanged, so each pass sees every chain hold its captured response
+again. If CHAIN_POLARITY[c] differs from v[c], chain c is complemented by each
+pass, and the bits it shows in pass g are those of pass 0 inverted when g is
+odd. The design does not use CHAIN_POLARITY anywhere else.
+
+For example, take 200 chains of 1,024 cells (G = 13) with the compare bit.
+The unload has 13,312 shifts and the expect section 13,312 words. Pass 12
+shows chains 192 to 199 on outputs 0 to 7, and outputs 8 to 15 read zero.
+A defect that flips the captured bit of cell 100 in chain 37 shows in pass 2
+at output 5 in shift 923, and its failure-log entry has pass 2, diagnose 1,
+shift 923 and mismatch bit 5, provided output 5 is enabled in that expect
+word.
+
+The X rule does not change. A pattern without the compare bit goes into the
+MISR, so its mask must cover every chain that can capture an X, in every
+pass.
 
 Errors
 ~~~~~~
@@ -1092,7 +1159,7 @@ reset value is not given resets to zero.
    * - 0x031
      - FAIL_LOG1
      - RO
-     - Oldest entry: 15:0 pattern number
+     - Oldest entry: 15:0 pattern number, 19:16 pass, 20 diagnose
    * - 0x032
      - FAIL_LOG_STATUS
      - RO
@@ -1101,7 +1168,7 @@ reset value is not given resets to zero.
    * - 0x03F
      - VERSION
      - RO
-     - 31:16 major, 15:0 minor release number, 0x00010000 for release 1.0
+     - 31:16 major, 15:0 minor release number, 0x00010002 for release 1.2
    * - 0x040
      - PROFILE_CTRL
      - WO
@@ -1113,6 +1180,11 @@ reset value is not given resets to zero.
        8 last commit refused, 15:12 refusal reason (1 symbol count, 2 Kraft
        sum, 3 log2_len, 4 fail index, 5 chain_count, 6 chain_length, the
        first that fails in this order)
+   * - 0x060 to 0x067
+     - CHAIN_POLARITY
+     - RW
+     - Chains 32i to 32i + 31 at address 0x060 + i, 1 for a scan path that
+       inverts an odd number of times (see Diagnosis unload)
    * - 0x080 to 0x083
      - PROF_LEN_COUNT
      - RW

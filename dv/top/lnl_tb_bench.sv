@@ -26,6 +26,7 @@ module lnl_tb_bench
   ) u_partition (
       .clk(clk),
       .rst_n(rst_n),
+      .cycle(cycle),
       .scan_in(scan_in),
       .scan_out(scan_out),
       .scan_enable(scan_enable),

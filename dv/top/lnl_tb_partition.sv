@@ -7,6 +7,7 @@ module lnl_tb_partition #(
 ) (
     input  logic               clk,
     input  logic               rst_n,
+    input  int                 cycle,
     input  logic [ CHAINS-1:0] scan_in,
     output logic [ CHAINS-1:0] scan_out,
     input  logic               scan_enable,
@@ -15,6 +16,14 @@ module lnl_tb_partition #(
 );
 
   import lnl_tb_cloud_pkg::*;
+  import lnl_tb_pkg::lnl_tb_case;
+  import lnl_tb_pkg::active_case;
+  import lnl_tb_pkg::start_cycle;
+  import lnl_tb_pkg::session_checks;
+  import lnl_tb_pkg::rotations_checked;
+  import lnl_tb_pkg::rotate_check_t;
+  import lnl_tb_pkg::check_count;
+  import lnl_tb_pkg::fail;
   import lnl_tb_pkg::partition_count;
   import lnl_tb_pkg::partition_length;
   import lnl_tb_pkg::fault_active;
@@ -23,6 +32,8 @@ module lnl_tb_partition #(
   import lnl_tb_pkg::SE_PIPE_MAX;
 
   localparam int unsigned DOMAIN_CHAINS = CHAINS / DOMAINS;
+  localparam realtime SAMPLE_DELAY = 0.5ns;
+  localparam int unsigned PRINTED_CHAINS = 5;
 
   lnl_tb_cloud_rows cloud;
   row_vector_t cells[CHAINS];
@@ -35,6 +46,19 @@ module lnl_tb_partition #(
   logic rst;
   logic [SE_PIPE_MAX:1] se_stage;
 
+  // Inverting links of the case: bit k of a chain's links feeds cell k, and bit
+  // L, L being the chain length, feeds scan_out
+  logic [ROWS:0] links[CHAINS];
+  lnl_tb_case linked_case = null;
+
+  // Cells after the last capture pulse of the latest pattern, defects included
+  row_vector_t snapshot[CHAINS];
+  int snapshot_pattern = -1;
+  int unsigned snapshot_count = 0;
+  int unsigned snapshot_length = 0;
+  int captured_patterns = 0;
+  bit capture_open = 1'b0;
+
   initial begin
     string path;
     if (!$value$plusargs("cloud_table=%s", path)) path = "build/cloud/cloud_gates.txt";
@@ -43,6 +67,7 @@ module lnl_tb_partition #(
       shift_pulses[domain]   = 0;
       capture_pulses[domain] = 0;
     end
+    for (int chain = 0; chain < CHAINS; chain++) links[chain] = '0;
   end
 
   // Scan-enable stages on clk, reset with the core
@@ -60,6 +85,15 @@ module lnl_tb_partition #(
   // The stage count follows the case, and changes only between sessions
   assign scan_enable_flops = se_stages == 0 ? scan_enable : se_stage[se_stages];
 
+  // The links are wiring, so they stay when the test program drops its case
+  // between sessions
+  always @(posedge clk) begin
+    if (active_case != null && active_case != linked_case) begin
+      linked_case = active_case;
+      for (int chain = 0; chain < CHAINS; chain++) links[chain] = active_case.link_invert[chain];
+    end
+  end
+
   // Cloud values from the state before this edge, with fresh X-source values
   function automatic void evaluate_once();
     row_vector_t present[CHAINS];
@@ -75,7 +109,8 @@ module lnl_tb_partition #(
   endfunction
 
   // Scan flops. Domains can rise in different deltas of one edge, so each
-  // domain is taken once per clk high phase.
+  // domain is taken once per clk high phase. A shifted bit is inverted by
+  // the link it crosses into its cell.
   always @(posedge domain_clk[0] or posedge domain_clk[1] or posedge domain_clk[2] or
            posedge domain_clk[3]) begin
     for (int domain = 0; domain < DOMAINS; domain++) begin
@@ -85,7 +120,7 @@ module lnl_tb_partition #(
           for (
               int chain = domain * DOMAIN_CHAINS; chain < (domain + 1) * DOMAIN_CHAINS; chain++
           ) begin
-            cells[chain] <= {cells[chain][ROWS-2:0], scan_in[chain]};
+            cells[chain] <= {cells[chain][ROWS-2:0], scan_in[chain]} ^ links[chain][ROWS-1:0];
           end
           shift_pulses[domain]++;
         end else begin
@@ -96,16 +131,129 @@ module lnl_tb_partition #(
             cells[chain] <= captured[chain];
           end
           capture_pulses[domain]++;
+          capture_open = 1'b1;
         end
       end
     end
   end
 
-  always @(negedge clk) handled = '0;
+  // Pattern numbers count capture bursts from the session start
+  always @(posedge clk) begin
+    #(SAMPLE_DELAY);
+    if (cycle == start_cycle) begin
+      captured_patterns = 0;
+      capture_open = 1'b0;
+      snapshot_pattern = -1;
+      rotations_checked = 0;
+    end
+  end
+
+  // A burst is over once scan enable is high again at the flops, which is
+  // at least U cycles before the next shift. The defects of the pattern are
+  // planted here, as flips of the captured bits.
+  always @(negedge clk) begin
+    handled = '0;
+    if (capture_open && scan_enable_flops === 1'b1) begin
+      capture_open = 1'b0;
+      for (int chain = 0; chain < CHAINS; chain++) snapshot[chain] = cells[chain];
+      if (linked_case != null) begin
+        foreach (linked_case.defects[n]) begin
+          if (linked_case.defects[n].pattern == captured_patterns) begin
+            snapshot[linked_case.defects[n].chain][linked_case.defects[n].row] ^= 1'b1;
+            $display("defect: chain %0d cell %0d flipped after the capture of pattern %0d",
+                     linked_case.defects[n].chain, linked_case.defects[n].row, captured_patterns);
+          end
+        end
+        foreach (linked_case.defects[n]) begin
+          if (linked_case.defects[n].pattern == captured_patterns) begin
+            cells[linked_case.defects[n].chain] <= snapshot[linked_case.defects[n].chain];
+          end
+        end
+      end
+      snapshot_pattern = captured_patterns;
+      snapshot_count   = partition_count;
+      snapshot_length  = partition_length;
+      captured_patterns++;
+    end
+  end
+
+  // Recirculating passes of a diagnosis unload
+  always @(posedge clk) begin
+    #(SAMPLE_DELAY);
+    if (session_checks && start_cycle >= 0 && active_case != null &&
+        active_case.rotate_checks.exists(
+            cycle - start_cycle
+        )) begin
+      check_rotation(active_case.rotate_checks[cycle-start_cycle]);
+    end
+  end
+
+  // A chain whose CHAIN_POLARITY bit differs from the parity of its links
+  // comes back complemented from every pass
+  function automatic void check_rotation(rotate_check_t rotation);
+    int unsigned length;
+    int wrong_chains;
+    logic [ROWS:0] path;
+    logic complemented;
+    row_vector_t expected;
+    row_vector_t in_chain;
+    rotations_checked++;
+    check_count++;
+    if (snapshot_pattern != rotation.pattern) begin
+      fail($sformatf(
+           "rotation after pass %0d of pattern %0d: the last capture was of pattern %0d",
+           rotation.pass,
+           rotation.pattern,
+           snapshot_pattern
+           ));
+      return;
+    end
+    length   = snapshot_length;
+    in_chain = '0;
+    for (int row = 0; row < length; row++) in_chain[row] = 1'b1;
+    path = '0;
+    for (int link = 0; link <= length; link++) path[link] = 1'b1;
+    wrong_chains = 0;
+    for (int chain = 0; chain < snapshot_count; chain++) begin
+      complemented = (^(links[chain] & path)) ^ linked_case.chain_polarity[chain];
+      expected = snapshot[chain];
+      if (complemented && rotation.pass % 2 == 0) expected = ~expected;
+      check_count++;
+      if ((cells[chain] & in_chain) !== (expected & in_chain)) begin
+        wrong_chains++;
+        if (wrong_chains <= PRINTED_CHAINS) begin
+          for (int row = 0; row < length; row++) begin
+            if (cells[chain][row] !== expected[row]) begin
+              fail($sformatf(
+                   "after pass %0d of pattern %0d: chain %0d cell %0d is %b, expected %b%s",
+                   rotation.pass,
+                   rotation.pattern,
+                   chain,
+                   row,
+                   cells[chain][row],
+                   expected[row],
+                   complemented ? " (complemented pass)" : ""
+                   ));
+              break;
+            end
+          end
+        end
+      end
+    end
+    if (wrong_chains > PRINTED_CHAINS) begin
+      fail($sformatf(
+           "after pass %0d of pattern %0d: %0d chains differ from their captured values",
+           rotation.pass,
+           rotation.pattern,
+           wrong_chains
+           ));
+    end
+  endfunction
 
   // Chains past the chain count are absent and read as zero
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_scan_out
-    assign scan_out[chain] = (chain < partition_count ? cells[chain][partition_length-1] : 1'b0) ^
+    assign scan_out[chain] = (chain < partition_count ?
+        cells[chain][partition_length-1] ^ links[chain][partition_length] : 1'b0) ^
         (fault_active && chain == fault_chain);
   end
 

@@ -13,6 +13,8 @@ package lnl_tb_pkg;
   localparam logic [11:0] REG_SE_TIMING = 12'h009;
   localparam int unsigned SE_TIMING_PIPE_LSB = 16;
   localparam int unsigned SE_TIMING_PIPE_W = 3;
+  localparam logic [11:0] REG_CHAIN_POLARITY = 12'h060;
+  localparam int unsigned POLARITY_WORDS = CHAINS / 32;
 
   // Register-request crossing: a request is handed over at the rising tck
   // edge that leaves Update-DR, and the core performs it in cycle u + 2, edge u
@@ -48,6 +50,19 @@ package lnl_tb_pkg;
     int chain_count;
     int chain_length;
   } load_check_t;
+
+  // Captured bit of one cell flipped at the capture of one pattern
+  typedef struct {
+    int pattern;
+    int chain;
+    int row;
+  } defect_t;
+
+  // Chains back at their captured values after a recirculating pass
+  typedef struct {
+    int pattern;
+    int pass;
+  } rotate_check_t;
 
   // Register access that the core must perform in one given cycle
   typedef struct {
@@ -101,9 +116,17 @@ package lnl_tb_pkg;
     bit light = 0;
     // Scan-enable stages, from the SE_TIMING write of config.txt
     int pipe = 0;
+    // Partition of the case: link k of a chain feeds cell k, link L feeds scan_out
+    logic [ROWS:0] link_invert[CHAINS];
+    int inverting_links = 0;
+    defect_t defects[$];
+    rotate_check_t rotate_checks[int];
+    // CHAIN_POLARITY as config.txt writes it
+    logic [CHAINS-1:0] chain_polarity = '0;
 
     function new(string directory);
       this.directory = directory;
+      foreach (link_invert[chain]) link_invert[chain] = '0;
     endfunction
 
     protected function int open(string name, bit required);
@@ -245,6 +268,11 @@ package lnl_tb_pkg;
             timed.op.kind = kind == "write" ? OP_WRITE : OP_READ;
             timed_ops.push_back(timed);
           end
+          "rotate": begin
+            rotate_check_t rotation;
+            void'($sscanf(line, "%s %d %d %d", word, cycle, rotation.pattern, rotation.pass));
+            rotate_checks[cycle] = rotation;
+          end
           "error": error_cycle = cycle;
           "geometry": void'($sscanf(line, "%s %d %d", word, first_count, first_length));
           "done": done_from = cycle;
@@ -280,6 +308,55 @@ package lnl_tb_pkg;
       end
     endfunction
 
+    local function void read_polarity();
+      int word;
+      foreach (config_ops[n]) begin
+        word = int'(config_ops[n].addr) - int'(REG_CHAIN_POLARITY);
+        if (config_ops[n].kind == OP_WRITE && word >= 0 && word < POLARITY_WORDS) begin
+          chain_polarity[32*word+:32] = config_ops[n].data;
+        end
+      end
+    endfunction
+
+    // partition.txt is optional, and without it every chain is plain
+    local function void read_partition();
+      int fd;
+      string line;
+      string word;
+      int chain;
+      int link;
+      defect_t defect;
+      fd = open("partition.txt", 0);
+      if (fd == 0) return;
+      while ($fgets(
+          line, fd
+      )) begin
+        if ($sscanf(line, "%s", word) != 1 || word[0] == "#") continue;
+        case (word)
+          "invert": begin
+            if ($sscanf(
+                    line, "%s %d %d", word, chain, link
+                ) != 3 || chain < 0 || chain >= CHAINS || link < 0 || link > ROWS) begin
+              $fatal(1, "TEST FAILED: bad line in partition.txt: %s", line);
+            end
+            link_invert[chain][link] = ~link_invert[chain][link];
+            inverting_links++;
+          end
+          "defect": begin
+            if ($sscanf(
+                    line, "%s %d %d %d", word, defect.pattern, defect.chain, defect.row
+                ) != 4 || defect.pattern < 0 || defect.chain < 0 || defect.chain >= CHAINS ||
+                    defect.row < 0 || defect.row >= ROWS) begin
+              $fatal(1, "TEST FAILED: bad line in partition.txt: %s", line);
+            end
+            defects.push_back(defect);
+          end
+          default: $fatal(1, "TEST FAILED: bad line in partition.txt: %s", line);
+        endcase
+      end
+      $fclose(fd);
+    endfunction
+
     // The monitor expects the port at flops - Q, so the model's port edges must agree
     local function void check_port_events();
       int   change;
@@ -312,13 +389,19 @@ package lnl_tb_pkg;
     function void read();
       read_ops("config.txt", config_ops);
       read_pipe();
+      read_polarity();
       read_ops("final.txt", final_ops);
       read_stream();
       read_events();
+      read_partition();
       check_port_events();
       $display("case %s: %0d config ops, %0d stream words, %0d shifts, %0d loads, end %0d, Q %0d",
                directory, config_ops.size(), stream_word.size(), shift_mask.size(),
                load_checks.size(), end_cycle, pipe);
+      if (inverting_links > 0 || defects.size() > 0 || rotate_checks.size() > 0) begin
+        $display("case %s: %0d inverting links, %0d defects, %0d rotations", directory,
+                 inverting_links, defects.size(), rotate_checks.size());
+      end
     endfunction
   endclass
 
@@ -342,6 +425,7 @@ package lnl_tb_pkg;
   int shift_pulses_seen = 0;
   int capture_pulses_seen = 0;
   int loads_checked = 0;
+  int rotations_checked = 0;
   int unsigned partition_count = CHAINS;
   int unsigned partition_length = ROWS;
   // Scan-enable stages built into the partition, set before each session

@@ -203,6 +203,11 @@ package lnl_tb_test_pkg;
       else jtag.run_ops(the_case.final_ops);
       $display("session done: %0d shift and %0d capture pulses, %0d loads checked, %0d words",
                shift_pulses_seen, capture_pulses_seen, loads_checked, words_driven);
+      if (rotations_checked != the_case.rotate_checks.size()) begin
+        fail($sformatf(
+             "%0d of %0d rotations were checked", rotations_checked, the_case.rotate_checks.size()
+             ));
+      end
       if (words_driven != the_case.stream_word.size()) begin
         fail($sformatf(
              "only %0d of %0d stream words were driven", words_driven, the_case.stream_word.size()

@@ -51,7 +51,7 @@ module lnl_tb_partition #(
   logic [ROWS:0] links[CHAINS];
   lnl_tb_case linked_case = null;
 
-  // Cells after the last capture pulse of the latest pattern, defects included
+  // Cells after the last capture pulse of the latest pattern
   row_vector_t snapshot[CHAINS];
   int snapshot_pattern = -1;
   int unsigned snapshot_count = 0;
@@ -128,7 +128,7 @@ module lnl_tb_partition #(
           for (
               int chain = domain * DOMAIN_CHAINS; chain < (domain + 1) * DOMAIN_CHAINS; chain++
           ) begin
-            cells[chain] <= captured[chain];
+            cells[chain] <= captured[chain] ^ defect_flips(chain);
           end
           capture_pulses[domain]++;
           capture_open = 1'b1;
@@ -148,28 +148,30 @@ module lnl_tb_partition #(
     end
   end
 
+  // A planted defect inverts the captured bit in every capture pulse of its
+  // domain in its pattern, so a later pulse sees the inverted value
+  function automatic row_vector_t defect_flips(int chain);
+    row_vector_t flips;
+    flips = '0;
+    if (linked_case == null) return flips;
+    foreach (linked_case.defects[n]) begin
+      if (linked_case.defects[n].pattern == captured_patterns &&
+          linked_case.defects[n].chain == chain) begin
+        flips[linked_case.defects[n].row] ^= 1'b1;
+        $display("defect: chain %0d cell %0d inverted in a capture pulse of pattern %0d", chain,
+                 linked_case.defects[n].row, captured_patterns);
+      end
+    end
+    return flips;
+  endfunction
+
   // A burst is over once scan enable is high again at the flops, which is
-  // at least U cycles before the next shift. The defects of the pattern are
-  // planted here, as flips of the captured bits.
+  // at least U cycles before the next shift
   always @(negedge clk) begin
     handled = '0;
     if (capture_open && scan_enable_flops === 1'b1) begin
       capture_open = 1'b0;
       for (int chain = 0; chain < CHAINS; chain++) snapshot[chain] = cells[chain];
-      if (linked_case != null) begin
-        foreach (linked_case.defects[n]) begin
-          if (linked_case.defects[n].pattern == captured_patterns) begin
-            snapshot[linked_case.defects[n].chain][linked_case.defects[n].row] ^= 1'b1;
-            $display("defect: chain %0d cell %0d flipped after the capture of pattern %0d",
-                     linked_case.defects[n].chain, linked_case.defects[n].row, captured_patterns);
-          end
-        end
-        foreach (linked_case.defects[n]) begin
-          if (linked_case.defects[n].pattern == captured_patterns) begin
-            cells[linked_case.defects[n].chain] <= snapshot[linked_case.defects[n].chain];
-          end
-        end
-      end
       snapshot_pattern = captured_patterns;
       snapshot_count   = partition_count;
       snapshot_length  = partition_length;

@@ -12,8 +12,9 @@ from . import cubes, decoder, profile
 from .bits import to_words
 from .capture import standin_capture
 from .code import MAX_LENGTH
+from .partition import parse_defects, parse_links
 from .profile import Descriptor, clusters_per_slice, last_width
-from .session import SessionConfig, build_stream, run_session
+from .session import SessionConfig, build_stream, entry_fields, run_session
 
 SE_TIMING_PIPE_LSB = 16
 
@@ -70,13 +71,20 @@ def make_session(args):
         patterns = cubes.cube_set(args.cubes, args.patterns, args.chains, args.length)
     else:
         patterns = cubes.uniform_cubes(args.patterns, args.chains, args.length, args.seed)
-    per_slice = clusters_per_slice(args.chains)
+    swap_geometry = getattr(args, "swap_geometry", "")
+    if swap_geometry:
+        # the patterns from the swap on take the second profile's geometry
+        if not args.swap or args.patterns < 2:
+            raise SystemExit("--swap-geometry needs --swap and at least two patterns")
+        chains, length = (int(v) for v in swap_geometry.split(":"))
+        half = args.patterns // 2
+        patterns[half:] = cubes.uniform_cubes(args.patterns - half, chains, length, args.seed + 1)
     codes = [int(c) for c in getattr(args, "capture_codes", "").split(",") if c] or list(range(len(DESCRIPTORS)))
     for i, cube in enumerate(patterns):
         cube.capture_code = codes[i % len(codes)]
         cube.mask_mode = (i % 4) if not x_chains else 1 + i % 3
         if cube.mask_mode == 1:
-            cube.mask = sum(1 << int(c) for c in rng.choice(args.chains, 2)) | sum(1 << c for c in x_chains)
+            cube.mask = sum(1 << int(c) for c in rng.choice(cube.chain_count, 2)) | sum(1 << c for c in x_chains)
         cube.compare = args.compare and i % 2 == 1
         if cube.compare and x_chains:
             # leave the X chains to the compare enables
@@ -85,13 +93,16 @@ def make_session(args):
         if args.fail_last:
             # dense last clusters in every fail_every-th slice, sent as failed clusters
             every = args.fail_every
-            forced = np.zeros((args.length, per_slice), dtype=bool)
+            forced = np.zeros((cube.chain_length, clusters_per_slice(cube.chain_count)), dtype=bool)
             forced[::every, -1] = True
             cube.forced_failures = forced
-            width = last_width(args.chains)
-            lo = args.chains - width
+            width = last_width(cube.chain_count)
+            lo = cube.chain_count - width
             cube.care[::every, lo:] = 1
             cube.value[::every, lo:] = rng.integers(0, 2, (len(cube.care[::every]), width))
+    for index in diagnosed_patterns(getattr(args, "diagnose", ""), args.patterns):
+        patterns[index].diagnose = True
+    config.partition, config.chain_polarity = partition_of(args, patterns)
     shape_stream(args, patterns)
     capture = load_capture(args.capture)
     encoding = build_stream(patterns, config, capture=capture,
@@ -106,6 +117,49 @@ def make_session(args):
     return patterns, config, encoding, capture
 
 
+def diagnosed_patterns(text, count):
+    """Stream pattern indices of --diagnose, "all" for every one."""
+    if not text:
+        return []
+    if text == "all":
+        return list(range(count))
+    picks = sorted({int(v) for v in text.split(",")})
+    if picks[0] < 0 or picks[-1] >= count:
+        raise SystemExit(f"--diagnose {text} names a pattern outside the {count} stream patterns")
+    return picks
+
+
+def partition_of(args, patterns):
+    """Inverting links and defects of the partition, and what the case writes
+    into CHAIN_POLARITY (None for no write, which leaves the reset value 0)."""
+    chains = parse_links(getattr(args, "invert", ""))
+    chains.defects = parse_defects(getattr(args, "defect", ""))
+    lengths = [args.length] * args.lbist + [cube.chain_length for cube in patterns]
+    counts = [args.chains] * args.lbist + [cube.chain_count for cube in patterns]
+    for defect in chains.defects:
+        if not 0 <= defect.pattern < len(lengths):
+            raise SystemExit(f"--defect names pattern {defect.pattern}, which the session does not have")
+        chains.flips(defect.pattern, lengths[defect.pattern], counts[defect.pattern])
+    if max((link for links in chains.links.values() for link in links), default=0) > max(lengths):
+        raise SystemExit("--invert names a link past the longest chain")
+    polarity = getattr(args, "polarity", "auto")
+    if polarity == "zero":
+        value = None
+    elif polarity == "auto":
+        # the parity of each chain's links at the first stream pattern's length
+        value = chains.parity_word(patterns[0].chain_length) if chains.links else None
+    else:
+        value = sum(1 << int(c) for c in polarity.split(",") if c)
+    return chains, value
+
+
+def diagnosis_options(args):
+    """Any option of the diagnosis unload or the partition, which switches on
+    the case files of the diagnosis unload."""
+    return bool(getattr(args, "diagnose", "") or getattr(args, "invert", "") or getattr(args, "defect", "")
+                or getattr(args, "polarity", "auto") != "auto")
+
+
 def force_failures(cube, forced):
     if cube.forced_failures is None:
         cube.forced_failures = np.zeros_like(forced)
@@ -116,15 +170,14 @@ def shape_stream(args, patterns):
     """Cube changes that give the stream a wanted shape. They draw from their
     own generator, so cases without them keep their streams."""
     rng = np.random.default_rng(args.seed + 7919)
-    per_slice = clusters_per_slice(args.chains)
     if args.dense_fail:
         # a share of clusters sent as failed clusters, half of them with
         # 70% care bits so that raw blocks and dictionary blocks mix
         for cube in patterns:
-            forced = rng.random((args.length, per_slice)) < args.dense_fail / 100
+            forced = rng.random((cube.chain_length, clusters_per_slice(cube.chain_count))) < args.dense_fail / 100
             force_failures(cube, forced)
             for row, cluster in np.argwhere(forced & (rng.random(forced.shape) < 0.5)):
-                chains = np.arange(64 * cluster, min(64 * cluster + 64, args.chains))
+                chains = np.arange(64 * cluster, min(64 * cluster + 64, cube.chain_count))
                 care = rng.random(len(chains)) < 0.7
                 cube.care[row, chains] = care
                 cube.value[row, chains] = care & (rng.random(len(chains)) < 0.5)
@@ -132,16 +185,16 @@ def shape_stream(args, patterns):
         # a share of clusters sent as failed clusters of random bytes, which
         # the dictionary rarely holds, so most blocks are raw
         for cube in patterns:
-            forced = rng.random((args.length, per_slice)) < args.raw_fail / 100
+            forced = rng.random((cube.chain_length, clusters_per_slice(cube.chain_count))) < args.raw_fail / 100
             force_failures(cube, forced)
             for row, cluster in np.argwhere(forced):
-                chains = np.arange(64 * cluster, min(64 * cluster + 64, args.chains))
+                chains = np.arange(64 * cluster, min(64 * cluster + 64, cube.chain_count))
                 cube.care[row, chains] = 1
                 cube.value[row, chains] = rng.random(len(chains)) < 0.5
     if args.end_groups:
         # every run stops at a pattern end, so the last group of a pattern ends there
         for cube in patterns[1:]:
-            forced = np.zeros((args.length, per_slice), dtype=bool)
+            forced = np.zeros((cube.chain_length, clusters_per_slice(cube.chain_count)), dtype=bool)
             forced[0, 0] = True
             force_failures(cube, forced)
     if args.split_swap:
@@ -253,10 +306,14 @@ def register_writes(config, profiles, result):
         writes.append((profile.REG_WATCHDOG, config.watchdog))
     writes.append((profile.REG_SE_TIMING, config.setup | config.hold << 8 | config.pipe << SE_TIMING_PIPE_LSB))
     for address, value in ((profile.REG_LBIST_SEED, config.lbist_seed), (profile.REG_STREAM_SEED, config.stream_seed),
-                           (profile.REG_GOLDEN_LBIST, result.misr_lbist), (profile.REG_GOLDEN_FINAL, result.misr_final)):
+                           (profile.REG_GOLDEN_LBIST, result.golden_lbist),
+                           (profile.REG_GOLDEN_FINAL, result.golden_final)):
         writes += [(address, value & 0xFFFFFFFF), (address + 1, value >> 32)]
     for i in range(8):
         writes.append((profile.REG_STATIC_MASK + i, (config.static_mask >> (32 * i)) & 0xFFFFFFFF))
+    if getattr(config, "chain_polarity", None) is not None:
+        for i in range(8):
+            writes.append((profile.REG_CHAIN_POLARITY + i, (config.chain_polarity >> (32 * i)) & 0xFFFFFFFF))
     for i, word in enumerate(config.descriptors):
         writes.append((profile.REG_DESC + i, word))
     writes.append((profile.REG_CTRL, profile.CTRL_START))
@@ -308,7 +365,7 @@ def write_chain(args):
 
     write_lines(out / "regs.txt", [f"{a:03x} {d:08x}" for a, d in register_writes(config, encoding.profiles, result)])
     write_lines(out / "stream.hex", [f"{w:04x}" for w in to_words(encoding.bits)])
-    write_lines(out / "slices.hex", [slice_hex(row) for pattern in result.loaded for row in pattern])
+    write_lines(out / "slices.hex", [slice_hex(row) for pattern in result.slices for row in pattern])
     records = []
     for i, record in enumerate(result.decoded.records):
         records.append(" ".join(f"{v:x}" for v in (args.lbist + i, record.seq, record.capture_code, int(record.compare),
@@ -320,8 +377,10 @@ def write_chain(args):
     return result
 
 
-def top_operations(config, profiles, result):
-    """Register operations before the start and checks after done."""
+def top_operations(config, profiles, result, pops=False):
+    """Register operations before the start and checks after done. With pops,
+    every failure-log entry is read and popped after a session without error
+    too, where otherwise only the oldest is read."""
     setup = []
     for address, data in register_writes(config, profiles, result):
         setup.append(f"write {address:03x} {data:08x}")
@@ -340,16 +399,19 @@ def top_operations(config, profiles, result):
         reads = counters + misr_reads_after_error(result)
         final += [f"read {address:03x} {data:08x} ffffffff" for address, data in reads]
         return setup, final + fail_log_operations(result.expect_mismatches)
-    status = 0x4 | (0x8 if result.passed else 0x10) | 1 << 13
+    status = 0x4 | (0x8 if result.passed else 0x10) | (result.misr_final == result.golden_final) << 13
     status_mask = 0x3F1F
     if config.lbist_patterns:
-        status |= 1 << 12
+        status |= (result.misr_lbist == result.golden_lbist) << 12
     else:
         status_mask &= ~(1 << 12)
     final.append(f"read {0x002:03x} {status:08x} {status_mask:08x}")
     reads = counters + [(0x014, result.misr_final & 0xFFFFFFFF), (0x015, result.misr_final >> 32)]
     if config.lbist_patterns:
         reads += [(0x016, result.misr_lbist & 0xFFFFFFFF), (0x017, result.misr_lbist >> 32)]
+    if pops:
+        final += [f"read {address:03x} {data:08x} ffffffff" for address, data in reads]
+        return setup, final + fail_log_operations(result.expect_mismatches)
     log = result.expect_mismatches[:16]
     reads.append((0x032, len(log) | (1 << 8 if len(result.expect_mismatches) > 16 else 0)
                   | max(0, len(result.expect_mismatches) - 16) << 16))
@@ -375,6 +437,12 @@ def misr_reads_after_error(result):
     return reads
 
 
+def fail_log_words(entry):
+    """FAIL_LOG0 and FAIL_LOG1 of a failure-log entry."""
+    pattern, shift, mismatch, rotation, diagnose = entry_fields(entry)
+    return mismatch | shift << 16 | 1 << 31, pattern | rotation << 16 | diagnose << 20
+
+
 def fail_log_operations(mismatches, entries=16):
     """Read FAIL_LOG_STATUS, then read and pop every entry the log holds, oldest
     first, and check that it is empty. The pops leave the overflow flag and
@@ -383,9 +451,10 @@ def fail_log_operations(mismatches, entries=16):
     dropped = max(0, len(mismatches) - entries)
     status = len(held) | (1 << 8 if dropped else 0) | min(dropped, 0xFFFF) << 16
     ops = [f"read {0x032:03x} {status:08x} ffffffff"]
-    for pattern, shift, mismatch in held:
-        ops += [f"read {0x030:03x} {mismatch | shift << 16 | 1 << 31:08x} ffffffff",
-                f"read {0x031:03x} {pattern:08x} ffffffff",
+    for entry in held:
+        first, second = fail_log_words(entry)
+        ops += [f"read {0x030:03x} {first:08x} ffffffff",
+                f"read {0x031:03x} {second:08x} ffffffff",
                 f"write {0x001:03x} 00000008"]
     ops += [f"read {0x032:03x} 00000000 0000001f", f"read {0x030:03x} 00000000 80000000"]
     return ops
@@ -456,7 +525,47 @@ def top_events(result):
     for n, (cycle, _, _, value, enable) in enumerate(unloads):
         last = unloads[n + 1][0] - 1 if n + 1 < len(unloads) else cycle + 3
         events.append((cycle, f"out {cycle} {last} {value:04x} {enable:04x}"))
+    events += rotate_events(result)
     return [text for _, text in sorted(events, key=lambda e: e[0])]
+
+
+def rotate_events(result):
+    """A rotate event in the cycle after the last pulse of every recirculating
+    pass that pulsed and leaves every chain holding its captured values. A pass
+    after which a chain with a wrong polarity bit holds them inverted has none."""
+    pulses = {unload: pulse for pulse, _, unload in result.timing.shifts if unload is not None}
+    events = []
+    for pattern, rotation in result.rotations:
+        last = (pattern, (rotation + 1) * result.patterns[pattern].length - 1)
+        if last in pulses:
+            cycle = pulses[last] + 1
+            events.append((cycle, f"rotate {cycle} {pattern} {rotation}"))
+    return events
+
+
+def partition_lines(config):
+    """partition.txt: the inverting links and the planted defects."""
+    chains = config.chains
+    lines = [f"invert {chain} {link}" for chain in sorted(chains.links) for link in sorted(chains.links[chain])]
+    lines += [f"defect {d.pattern} {d.chain} {d.cell}" for d in chains.defects]
+    return lines
+
+
+def write_partition(out, config):
+    """Write partition.txt when the chains are not plain."""
+    lines = partition_lines(config)
+    if lines:
+        write_lines(pathlib.Path(out) / "partition.txt", lines)
+
+
+def diagnosis_status(result):
+    """status.json fields of the diagnosis unload."""
+    diagnosed = [n for n, pattern in enumerate(result.patterns) if pattern.diagnose]
+    return {"diagnose_patterns": len(diagnosed), "diagnose_pattern_numbers": diagnosed,
+            "diagnose_passes": sum(result.patterns[n].passes for n in diagnosed),
+            "diagnose_mismatches": len(result.diagnosis_entries),
+            "rotations": [list(r) for r in result.rotations],
+            "golden_misr": f"{result.golden_final:016x}", "golden_lbist_misr": f"{result.golden_lbist:016x}"}
 
 
 def write_top(args):
@@ -475,7 +584,8 @@ def write_top(args):
     timing = result.timing
     words = to_words(encoding.bits)
 
-    setup, final = top_operations(config, encoding.profiles, result)
+    diagnosis = diagnosis_options(args)
+    setup, final = top_operations(config, encoding.profiles, result, pops=diagnosis)
     write_lines(out / "config.txt", setup)
     write_lines(out / "final.txt", final)
     write_lines(out / "stream.txt", [f"{tick} {word:04x}" for (tick, _), word in zip(timing.taken_ticks, words)])
@@ -490,6 +600,7 @@ def write_top(args):
     write_lines(out / "events.txt", events)
     for index, rows in enumerate(result.loaded):
         write_lines(out / f"load_{index}.txt", [slice_hex(row) for row in rows])
+    write_partition(out, config)
     status = summary(args, patterns, encoding, result)
     status.update({"fail": not result.passed and not timing.error_code,
                    "patterns_done": timing.registers["PATTERNS"], "gates_open": timing.gates_open,
@@ -497,6 +608,8 @@ def write_top(args):
                    "unloads": [[pulse, *unload] for pulse, _, unload in timing.shifts if unload is not None],
                    "fail_log": [list(m) for m in result.expect_mismatches],
                    "x_chains": args.resolved_x_chains, "shapes": stream_shapes(result)})
+    if diagnosis:
+        status.update(diagnosis_status(result))
     (out / "status.json").write_text(json.dumps(status, indent=1) + "\n")
     return result
 
@@ -543,6 +656,17 @@ def case_parser():
         sub.add_argument("--abort-cycle", type=int, help="cycle from S in which the core sees CTRL.abort")
         sub.add_argument("--probe", type=int, default=0, help="read STATUS this many cycles after an error")
         sub.add_argument("--probe-patterns", action="store_true", help="read PATTERNS in place of STATUS")
+        sub.add_argument("--swap-geometry", default="",
+                         help="CHAINS:LENGTH of the patterns from the swap on (needs --swap)")
+        if name == "top":
+            sub.add_argument("--diagnose", default="",
+                             help="comma-separated stream patterns (0 first) with the diagnose bit, or all")
+            sub.add_argument("--invert", default="", help="inverting links as comma-separated chain:link pairs")
+            sub.add_argument("--polarity", default="auto",
+                             help="CHAIN_POLARITY: auto (parity of each chain's links), zero (not written) "
+                                  "or comma-separated chains whose bit is set")
+            sub.add_argument("--defect", default="",
+                             help="flip a captured cell, as PATTERN:CHAIN:CELL (comma-separated for several)")
         sub.add_argument("--out", required=True)
     return parser
 

@@ -48,3 +48,14 @@ def misr(words, state=0):
     for word in words:
         state = prpg.misr_step(state, int(word))
     return state
+
+
+def bypass(rows, mask, group, unknown=None):
+    """Diagnosis shifts of one pass: output r shows chain 16 * group + r after masking."""
+    chains = np.arange(OUTPUTS) + OUTPUTS * group
+    keep = ~mask_bits(mask)[chains]
+    words = (rows[:, chains].astype(np.int64) * keep) @ WEIGHTS
+    if unknown is None:
+        return words.astype(np.int64), np.zeros(len(rows), dtype=np.int64)
+    x_outputs = (unknown[:, chains].astype(np.int64) * keep) @ WEIGHTS
+    return (words & ~x_outputs).astype(np.int64), x_outputs.astype(np.int64)

@@ -8,7 +8,7 @@ import numpy as np
 from . import prpg
 from .bits import BitReader
 from .code import MAX_LENGTH
-from .profile import CLUSTER_WIDTH, MAX_CHAINS, Header, cluster_widths
+from .profile import CLUSTER_WIDTH, MAX_CHAINS, Header, cluster_widths, diagnosis_passes
 
 BLOCK_BITS = 8
 
@@ -101,6 +101,15 @@ class Record:
     mask: int
     swap: bool = False
     clusters: tuple = None
+    diagnose: bool = False
+
+    @property
+    def passes(self):
+        return diagnosis_passes(self.chain_count) if self.diagnose else 1
+
+    @property
+    def unload_shifts(self):
+        return self.passes * self.chain_length
 
 
 @dataclass
@@ -191,7 +200,7 @@ class Decoder:
         record = Record(seq=header.seq, capture_code=header.capture_code, mask_mode=header.mask_mode,
                         compare=header.compare, last=header.last, chain_count=profile.chain_count,
                         chain_length=profile.chain_length, mask=mask | mask_above(profile.chain_count),
-                        swap=header.swap)
+                        swap=header.swap, diagnose=header.diagnose)
         self.records.append(record)
 
         widths = cluster_widths(profile.chain_count)
@@ -233,7 +242,7 @@ class Decoder:
 
         words = []
         if header.compare:
-            for _ in range(profile.chain_length):
+            for _ in range(record.unload_shifts):
                 words.append(self.raw(32, "an expect section"))
                 self.act(EXPECT_WORD, 32, expect=1)
         self.expect.append(words)

@@ -7,7 +7,7 @@ import numpy as np
 from . import prpg
 from .bits import BitWriter
 from .code import MAX_LENGTH, MAX_SYMBOLS, len_count_of, limited_lengths
-from .profile import CLUSTER_WIDTH, Header, Profile, cluster_widths, clusters_per_slice
+from .profile import CLUSTER_WIDTH, Header, Profile, cluster_widths, clusters_per_slice, diagnosis_passes
 
 MAX_LOG2_LEN = 12
 BLOCK_BITS = 8
@@ -25,6 +25,7 @@ class CubePattern:
     compare: bool = False
     swap: bool = False
     forced_failures: np.ndarray = None
+    diagnose: bool = False
 
     @property
     def chain_length(self):
@@ -33,6 +34,11 @@ class CubePattern:
     @property
     def chain_count(self):
         return self.care.shape[1]
+
+    @property
+    def unload_shifts(self):
+        passes = diagnosis_passes(self.chain_count) if self.diagnose else 1
+        return passes * self.chain_length
 
 
 @dataclass
@@ -272,7 +278,7 @@ class Encoder:
             if p.compare:
                 assert expect is not None, "compare patterns need expected responses"
                 words = list(expect(i, slices[i]))
-                assert len(words) == p.chain_length
+                assert len(words) == p.unload_shifts
                 expect_words.append(words)
             else:
                 expect_words.append([])
@@ -289,7 +295,8 @@ class Encoder:
             code = profiles[s].code()
             cell_index, length_index, block_index, block_choice = symbol_maps[s]
             header = Header(seq=i & 0xFF, capture_code=p.capture_code, mask_mode=p.mask_mode,
-                            swap=p.swap and i > 0, compare=p.compare, last=i == len(patterns) - 1)
+                            swap=p.swap and i > 0, compare=p.compare, last=i == len(patterns) - 1,
+                            diagnose=p.diagnose)
             headers.append(header)
             header_positions.append(len(writer))
             writer.raw(header.word(), 32)

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 from .ingress import Ingress
 from .predictor import ERROR_BUS, ERROR_UNDERRUN
-from .session import run_session
+from .session import entry_fields, run_session
 
 WORD_BITS = 64
 WORD_BYTES = 8
@@ -249,13 +249,13 @@ class InfieldResult:
 def run_infield(config, bits, profiles, setup, faults=None, goldens=None, keep=True, **options):
     """Predict one in-field session.
 
-    goldens is (GOLDEN_LBIST, GOLDEN_FINAL), by default the model's own
-    signatures. options go to run_session (capture, abort_cycle).
+    goldens is (GOLDEN_LBIST, GOLDEN_FINAL), by default the good machine's
+    signatures from the model. options go to run_session (capture, abort_cycle).
     """
     ingress = InfieldIngress(setup, faults, reading=not config.lbist_only)
     result = run_session(config, bits, profiles, report_errors=True, keep=keep, ingress=ingress, **options)
     timing = result.timing
-    golden_lbist, golden_final = goldens if goldens else (result.misr_lbist, result.misr_final)
+    golden_lbist, golden_final = goldens if goldens else (result.golden_lbist, result.golden_final)
 
     error = timing.error_code
     mismatches = result.expect_mismatches
@@ -285,9 +285,9 @@ def run_infield(config, bits, profiles, setup, faults=None, goldens=None, keep=T
                                     | (1 << 8 if len(mismatches) > FAIL_LOG_ENTRIES else 0)
                                     | max(0, len(mismatches) - FAIL_LOG_ENTRIES) << 16)
     if mismatches:
-        pattern, shift, mismatch = mismatches[0]
+        pattern, shift, mismatch, rotation, diagnose = entry_fields(mismatches[0])
         registers["FAIL_LOG0"] = mismatch | shift << 16 | 1 << 31
-        registers["FAIL_LOG1"] = pattern
+        registers["FAIL_LOG1"] = pattern | rotation << 16 | diagnose << 20
 
     return InfieldResult(session=result, setup=setup, ingress_log=ingress.log, error_code=error,
                          error_cycle=timing.error_cycle, done_cycle=timing.done_cycle,

@@ -35,6 +35,18 @@ class SessionPattern:
     last: bool
     stream: bool
     descriptor: object
+    passes: int = 1
+    diagnose: bool = False
+
+    @property
+    def unloads(self):
+        """Unload shifts, G x L for a diagnosis pattern."""
+        return self.passes * self.length
+
+    @property
+    def alone(self):
+        """The unload is decided without the next record and shifts zeros in."""
+        return self.compare or self.diagnose or self.last
 
 
 @dataclass
@@ -174,7 +186,7 @@ def upcoming_load(patterns, mode, load_pattern, load_index, unload_pattern):
         return load_pattern, load_index
     if mode == "decide":
         current = patterns[unload_pattern]
-        if not (current.compare or current.last) and unload_pattern + 1 < len(patterns):
+        if not current.alone and unload_pattern + 1 < len(patterns):
             if patterns[unload_pattern + 1].length == current.length:
                 return unload_pattern + 1, 0
     return None
@@ -341,7 +353,7 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
             ready = True
             if mode == "decide":
                 current = patterns[unload_pattern]
-                if current.compare or current.last:
+                if current.alone:
                     mode = "unload"
                 else:
                     upcoming = patterns[unload_pattern + 1] if unload_pattern + 1 < len(patterns) else None
@@ -456,7 +468,7 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
                 load_index += 1
             if unloading:
                 unload_index += 1
-                if unload_index == patterns[unload_pattern].length:
+                if unload_index == patterns[unload_pattern].unloads:
                     unload_ends.append(pulse)
             if loading and load_index == patterns[load_pattern].length:
                 descriptor = patterns[load_pattern].descriptor
@@ -469,7 +481,7 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
                 earliest = last_pulse + hold + setup
                 mode = "decide"
                 unload_pattern, unload_index = load_pattern, 0
-            elif mode == "unload" and unload_index == patterns[unload_pattern].length:
+            elif mode == "unload" and unload_index == patterns[unload_pattern].unloads:
                 if patterns[unload_pattern].last:
                     final_cycle = pulse + 2
                     mode = "done"

@@ -20,6 +20,10 @@ REG_GOLDEN_LBIST = 0x010
 REG_GOLDEN_FINAL = 0x012
 REG_STATIC_MASK = 0x018
 REG_DESC = 0x020
+REG_FAIL_LOG0 = 0x030
+REG_FAIL_LOG1 = 0x031
+REG_FAIL_LOG_STATUS = 0x032
+REG_CHAIN_POLARITY = 0x060
 REG_PROFILE_CTRL = 0x040
 REG_PROFILE_STATUS = 0x041
 REG_LEN_COUNT = 0x080
@@ -32,6 +36,10 @@ REG_DICT = 0x0A0
 PROFILE_COMMIT = 0x1
 PROFILE_ACTIVATE = 0x2
 CTRL_START = 0x1
+CTRL_POP = 0x8
+
+OUTPUTS = 16
+PASSES_MAX = MAX_CHAINS // OUTPUTS
 
 
 def clusters_per_slice(chain_count):
@@ -40,6 +48,11 @@ def clusters_per_slice(chain_count):
 
 def last_width(chain_count):
     return chain_count - CLUSTER_WIDTH * (clusters_per_slice(chain_count) - 1)
+
+
+def diagnosis_passes(chain_count):
+    """G, the passes of a diagnosis unload: one per group of 16 chains."""
+    return -(-chain_count // OUTPUTS)
 
 
 def cluster_widths(chain_count):
@@ -118,18 +131,21 @@ class Header:
     swap: bool = False
     compare: bool = False
     last: bool = False
+    diagnose: bool = False
 
     def word(self):
         body = (self.seq & 0xFF) | (self.capture_code & 0xF) << 8 | (self.mask_mode & 3) << 12
         body |= int(self.swap) << 14 | int(self.compare) << 15 | int(self.last) << 16
+        body |= int(self.diagnose) << 17
         return body | header_check(body) << 28
 
     @classmethod
     def parse(cls, word):
         body = word & 0x0FFFFFFF
-        valid = (word >> 28) == header_check(body) and (word >> 17) & 0x7FF == 0
+        valid = (word >> 28) == header_check(body) and (word >> 18) & 0x3FF == 0
         header = cls(seq=word & 0xFF, capture_code=(word >> 8) & 0xF, mask_mode=(word >> 12) & 3,
-                     swap=bool(word >> 14 & 1), compare=bool(word >> 15 & 1), last=bool(word >> 16 & 1))
+                     swap=bool(word >> 14 & 1), compare=bool(word >> 15 & 1), last=bool(word >> 16 & 1),
+                     diagnose=bool(word >> 17 & 1))
         return header, valid
 
 

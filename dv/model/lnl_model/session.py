@@ -8,8 +8,9 @@ from . import compactor, prpg
 from .capture import standin_capture
 from .decoder import Decoded, decode, mask_above
 from .encoder import encode
+from .partition import Partition
 from .predictor import SessionPattern, capture_schedule, predict
-from .profile import DEFAULT_DESCRIPTOR, MAX_CHAINS, Descriptor, clusters_per_slice
+from .profile import DEFAULT_DESCRIPTOR, MAX_CHAINS, Descriptor, clusters_per_slice, diagnosis_passes
 
 DOMAIN_CHAINS = 64
 
@@ -28,6 +29,17 @@ class SessionConfig:
     static_mask: int = 0
     watchdog: int = 0
     lbist_only: bool = False
+    partition: Partition = None
+    # None leaves CHAIN_POLARITY at its reset value, unwritten
+    chain_polarity: int = None
+
+    @property
+    def chains(self):
+        return self.partition if self.partition is not None else Partition()
+
+    @property
+    def polarity(self):
+        return self.chain_polarity or 0
 
 
 @dataclass
@@ -48,6 +60,10 @@ class SessionResult:
     x_violations: list
     expect_mismatches: list
     loaded_chain_counts: list
+    slices: list = None
+    golden_final: int = 0
+    golden_lbist: int = 0
+    rotations: list = field(default_factory=list)
 
     @property
     def error_code(self):
@@ -55,7 +71,13 @@ class SessionResult:
 
     @property
     def passed(self):
-        return not self.expect_mismatches
+        return (not self.expect_mismatches and self.misr_final == self.golden_final
+                and self.misr_lbist == self.golden_lbist)
+
+    @property
+    def diagnosis_entries(self):
+        """Failure-log entries of diagnosis shifts, before the log drops any."""
+        return [entry for entry in self.expect_mismatches if len(entry) > 3 and entry[4]]
 
 
 def iter_lbist_slices(config, chain_count, chain_length):
@@ -77,11 +99,13 @@ def lbist_slices(config, chain_count, chain_length):
     return list(iter_lbist_slices(config, chain_count, chain_length))
 
 
-def apply_capture(capture, slices, descriptor, chain_count=MAX_CHAINS):
+def apply_capture(capture, slices, descriptor, chain_count=MAX_CHAINS, flips=()):
     """Captured values and X flags of a loaded pattern (rows in slice order).
 
     Chains at or above the chain count are not part of the partition and read
-    as zero in every capture cycle.
+    as zero in every capture cycle. flips lists (row, chain) cells of a planted
+    defect, which take the inverted value in every capture pulse of their
+    domain.
     """
     values = slices.astype(bool)
     unknown = np.zeros_like(values)
@@ -96,6 +120,9 @@ def apply_capture(capture, slices, descriptor, chain_count=MAX_CHAINS):
             chains = slice(DOMAIN_CHAINS * domain, DOMAIN_CHAINS * (domain + 1))
             values[:, chains] = new_values[:, chains]
             unknown[:, chains] = new_unknown[:, chains]
+        for row, chain in flips:
+            if chain // DOMAIN_CHAINS in by_cycle[cycle]:
+                values[row, chain] = not values[row, chain]
         values[:, chain_count:] = False
         unknown[:, chain_count:] = False
     return values, unknown
@@ -116,15 +143,38 @@ def expect_words(words, x_words):
     return [int(w) & 0xFFFF | (~int(x) & 0xFFFF) << 16 for w, x in zip(words, x_words)]
 
 
+def unload_response(chains, values, unknown, mask, pattern, polarity, chain_count):
+    """Compacted words and X outputs of every unload shift of a captured
+    pattern, and the diagnosis passes after which every chain holds its
+    captured values again."""
+    if not pattern.diagnose:
+        words, x_words = compactor.compact(chains.unload(values), mask, unknown)
+        return words, x_words, []
+    reads, holding = chains.recirculate(values, pattern.passes, polarity, chain_count)
+    length = pattern.length
+    words, x_words = [], []
+    for group in range(pattern.passes):
+        shown, x_shown = compactor.bypass(reads[group * length:(group + 1) * length], mask, group, unknown)
+        words.append(shown)
+        x_words.append(x_shown)
+    return np.concatenate(words), np.concatenate(x_words), holding
+
+
 def build_stream(cubes, config, capture=standin_capture, **options):
-    """Encode cubes, with expect sections from the capture function."""
+    """Encode cubes, with expect sections from the capture function. The
+    expected responses are the good machine's: no planted defect, and every
+    chain's polarity bit matching its scan path."""
     masks = effective_masks(cubes, config.static_mask)
+    chains = config.chains
 
     def expect(index, slices):
         cube = cubes[index]
         descriptor = Descriptor.parse(config.descriptors[cube.capture_code])
-        values, unknown = apply_capture(capture, slices, descriptor, cube.chain_count)
-        words, x_words = compactor.compact(values, masks[index], unknown)
+        values, unknown = apply_capture(capture, chains.load(slices), descriptor, cube.chain_count)
+        passes = diagnosis_passes(cube.chain_count) if cube.diagnose else 1
+        pattern = SessionPattern(cube.chain_length, 0, True, False, True, descriptor, passes, cube.diagnose)
+        words, x_words, _ = unload_response(chains, values, unknown, masks[index], pattern,
+                                            chains.parity_word(cube.chain_length), cube.chain_count)
         return expect_words(words, x_words)
 
     return encode(cubes, config.stream_seed, expect=expect, **options)
@@ -143,9 +193,10 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
         decoded = decode(bits, profiles, config.stream_seed, static_mask=config.static_mask,
                          report_errors=report_errors)
     lbist_geometry = profiles[0]
+    chains = config.chains
 
     # session patterns
-    patterns, loaded, masks, compares, counts = [], [], [], [], []
+    patterns, stimulus, loaded, masks, compares, counts = [], [], [], [], [], []
     if config.lbist_patterns:
         descriptor = Descriptor.parse(config.descriptors[config.lbist_capture])
         per_slice = clusters_per_slice(lbist_geometry.chain_count)
@@ -153,15 +204,18 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
         for n in range(config.lbist_patterns):
             last = config.lbist_only and n == config.lbist_patterns - 1
             patterns.append(SessionPattern(lbist_geometry.chain_length, per_slice, False, last, False, descriptor))
-            loaded.append(next(lbist) if keep else None)
+            stimulus.append(next(lbist) if keep else None)
+            loaded.append(chains.load(stimulus[-1]) if keep else None)
             masks.append(config.static_mask | mask_above(lbist_geometry.chain_count))
             counts.append(lbist_geometry.chain_count)
             compares.append(None)
     for record, slices, words in zip(decoded.records, decoded.slices, decoded.expect):
         descriptor = Descriptor.parse(config.descriptors[record.capture_code])
         patterns.append(SessionPattern(record.chain_length, clusters_per_slice(record.chain_count),
-                                       record.compare, record.last, True, descriptor))
-        loaded.append(slices)
+                                       record.compare, record.last, True, descriptor, record.passes,
+                                       record.diagnose))
+        stimulus.append(slices)
+        loaded.append(chains.load(slices))
         masks.append(record.mask)
         counts.append(record.chain_count)
         compares.append(words if record.compare else None)
@@ -177,21 +231,32 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
     left = timing.unload_ticks
     unloaded = []
     for pattern in patterns:
-        unloaded.append(min(pattern.length, left))
+        unloaded.append(min(pattern.unloads, left))
         left -= unloaded[-1]
     if keep:
         pulsed = [unload for _, _, unload in timing.shifts if unload is not None]
         assert pulsed == [(p, j) for p, count in enumerate(unloaded) for j in range(count)]
 
-    # responses
+    # responses, and the good machine's signatures where a defect or a wrong
+    # polarity bit changes them
     captured, unload_words, unload_x, enables = [], [], [], []
-    x_violations, mismatches = [], []
-    misr_state = 0
-    misr_lbist = 0
+    x_violations, mismatches, rotations = [], [], []
+    misr_state = golden_state = 0
+    misr_lbist = golden_lbist = 0
     for index, pattern in enumerate(patterns):
-        rows = loaded[index] if loaded[index] is not None else next(lbist)
-        values, unknown = apply_capture(capture, rows, pattern.descriptor, counts[index])
-        words, x_words = compactor.compact(values, masks[index], unknown)
+        rows = loaded[index] if loaded[index] is not None else chains.load(next(lbist))
+        count = counts[index]
+        flips = chains.flips(index, pattern.length, count)
+        values, unknown = apply_capture(capture, rows, pattern.descriptor, count, flips)
+        words, x_words, holding = unload_response(chains, values, unknown, masks[index], pattern,
+                                                  config.polarity, count)
+        rotations.extend((index, rotation) for rotation in holding)
+        parity = chains.parity_word(pattern.length)
+        wrong = pattern.diagnose and (config.polarity ^ parity) & ((1 << count) - 1)
+        good_words = words
+        if flips or wrong:
+            good_values = apply_capture(capture, rows, pattern.descriptor, count)[0] if flips else values
+            good_words, _, _ = unload_response(chains, good_values, unknown, masks[index], pattern, parity, count)
         if keep:
             captured.append((values, unknown))
         unload_words.append(words)
@@ -201,17 +266,26 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
             enable = np.array([w >> 16 for w in compares[index]], dtype=np.int64)
             expected = np.array([w & 0xFFFF for w in compares[index]], dtype=np.int64)
             bad = ((expected ^ words) & enable) | (x_words & enable)
-            mismatches.extend((index, j, int(b)) for j, b in enumerate(bad[:shifted]) if b)
+            mismatches.extend(fail_entry(pattern, index, u, int(b)) for u, b in enumerate(bad[:shifted]) if b)
             misr_input = words & enable
+            golden_input = good_words & enable
         else:
             enable = (~x_words) & 0xFFFF
-            x_violations.extend((index, j) for j, x in enumerate(x_words[:shifted]) if x)
+            x_violations.extend((index, u) for u, x in enumerate(x_words[:shifted]) if x)
             misr_input = words
+            golden_input = good_words
         enables.append(enable)
-        for j in range(shifted):
-            misr_state = prpg.misr_step(misr_state, int(misr_input[j]))
-        if index == config.lbist_patterns - 1 and shifted == pattern.length:
+        same = golden_state == misr_state and good_words is words
+        for u in range(shifted):
+            misr_state = prpg.misr_step(misr_state, int(misr_input[u]))
+        if same:
+            golden_state = misr_state
+        else:
+            for u in range(shifted):
+                golden_state = prpg.misr_step(golden_state, int(golden_input[u]))
+        if index == config.lbist_patterns - 1 and shifted == pattern.unloads:
             misr_lbist = misr_state
+            golden_lbist = golden_state
 
     chan_out = []
     for pulse, _, unload in timing.shifts:
@@ -223,4 +297,20 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
                          captured=captured, unload_words=unload_words, unload_x=unload_x,
                          compare_enables=enables, timing=timing, chan_out=chan_out,
                          misr_final=misr_state, misr_lbist=misr_lbist, x_violations=x_violations,
-                         expect_mismatches=mismatches, loaded_chain_counts=counts)
+                         expect_mismatches=mismatches, loaded_chain_counts=counts, slices=stimulus,
+                         golden_final=golden_state, golden_lbist=golden_lbist, rotations=rotations)
+
+
+def fail_entry(pattern, index, shift, mismatch):
+    """A failure-log entry: (pattern, shift, mismatch) of an ordinary pattern,
+    with pass and diagnose added for a diagnosis shift, whose shift counts
+    within its pass."""
+    if not pattern.diagnose:
+        return index, shift, mismatch
+    rotation, shift = divmod(shift, pattern.length)
+    return index, shift, mismatch, rotation, 1
+
+
+def entry_fields(entry):
+    """pattern, shift, mismatch, pass and diagnose of a failure-log entry."""
+    return tuple(entry) + (0, 0) if len(entry) == 3 else tuple(entry)

@@ -251,3 +251,13 @@ def test_top_diagnosis_stop_base(design):
     case_dir = case("diag_c64_l16_stop_base")
     check_schedule("diag_c64_l16_stop_base", case_dir)
     lnl_tb_run.run_case(design, case_dir)
+
+
+# Inverting links and defects on ordinary patterns: pattern 1 has no expect
+# section, so its defect reaches the MISR only, and pattern 2 compares, so
+# its two defects give entries with pass 0 and diagnose 0
+def test_top_diagnosis_defects_on_ordinary_patterns():
+    status = status_of(case("diag_c64_l16_links_and_defect_ordinary"))
+    entries = [entry(e) for e in status["fail_log"]]
+    assert entries and all(e[0] == 2 and e[3:] == (0, 0) for e in entries), entries
+    assert status["diagnose_mismatches"] == 0 and status["fail"], status

@@ -18,6 +18,10 @@ from .session import SessionConfig, build_stream, entry_fields, run_session
 
 SE_TIMING_PIPE_LSB = 16
 
+# Options of the diagnosis unload and the partition, with their defaults. A
+# tool that builds its own argument set (the in-field testbench's) adds these.
+DIAGNOSIS_DEFAULTS = dict(diagnose="", invert="", polarity="auto", defect="")
+
 DESCRIPTORS = [
     Descriptor(),
     Descriptor(los=True),
@@ -156,8 +160,7 @@ def partition_of(args, patterns):
 def diagnosis_options(args):
     """Any option of the diagnosis unload or the partition, which switches on
     the case files of the diagnosis unload."""
-    return bool(getattr(args, "diagnose", "") or getattr(args, "invert", "") or getattr(args, "defect", "")
-                or getattr(args, "polarity", "auto") != "auto")
+    return any(getattr(args, name, default) != default for name, default in DIAGNOSIS_DEFAULTS.items())
 
 
 def force_failures(cube, forced):
@@ -564,7 +567,7 @@ def diagnosis_status(result):
     return {"diagnose_patterns": len(diagnosed), "diagnose_pattern_numbers": diagnosed,
             "diagnose_passes": sum(result.patterns[n].passes for n in diagnosed),
             "diagnose_mismatches": len(result.diagnosis_entries),
-            "rotations": [list(r) for r in result.rotations],
+            "rotations": [[int(n) for n in text.split()[2:]] for _, text in rotate_events(result)],
             "golden_misr": f"{result.golden_final:016x}", "golden_lbist_misr": f"{result.golden_lbist:016x}"}
 
 
@@ -659,13 +662,14 @@ def case_parser():
         sub.add_argument("--swap-geometry", default="",
                          help="CHAINS:LENGTH of the patterns from the swap on (needs --swap)")
         if name == "top":
-            sub.add_argument("--diagnose", default="",
+            sub.add_argument("--diagnose", default=DIAGNOSIS_DEFAULTS["diagnose"],
                              help="comma-separated stream patterns (0 first) with the diagnose bit, or all")
-            sub.add_argument("--invert", default="", help="inverting links as comma-separated chain:link pairs")
-            sub.add_argument("--polarity", default="auto",
+            sub.add_argument("--invert", default=DIAGNOSIS_DEFAULTS["invert"],
+                             help="inverting links as comma-separated chain:link pairs")
+            sub.add_argument("--polarity", default=DIAGNOSIS_DEFAULTS["polarity"],
                              help="CHAIN_POLARITY: auto (parity of each chain's links), zero (not written) "
                                   "or comma-separated chains whose bit is set")
-            sub.add_argument("--defect", default="",
+            sub.add_argument("--defect", default=DIAGNOSIS_DEFAULTS["defect"],
                              help="flip a captured cell, as PATTERN:CHAIN:CELL (comma-separated for several)")
         sub.add_argument("--out", required=True)
     return parser

@@ -363,3 +363,22 @@ def test_infield_failure_log_registers_carry_pass_and_diagnose():
     assert result.failed and result.error_code == 0
     assert result.registers["FAIL_LOG0"] == 1 << 31 | 27 << 16 | 1 << 5
     assert result.registers["FAIL_LOG1"] == 1 | 2 << 16 | 1 << 20
+
+
+def test_geometry_change_after_a_diagnosis_pattern(tmp_path):
+    out = tmp_path / "case"
+    cases.main(["top", "--seed", "5", "--chains", "64", "--length", "16", "--patterns", "4", "--swap",
+                "--swap-geometry", "40:8", "--diagnose", "1", "--compare", "--capture", "standin",
+                "--out", str(out)])
+    status = json.loads((out / "status.json").read_text())
+    assert status["pass"] and status["diagnose_passes"] == 4
+    events = [line.split() for line in (out / "events.txt").read_text().splitlines()]
+    assert [e[2:] for e in events if e[0] == "load"] == [["0", "64", "16"], ["1", "64", "16"],
+                                                         ["2", "40", "8"], ["3", "40", "8"]]
+    assert len((out / "load_2.txt").read_text().split()) == 8
+    unloads = [u for u in status["unloads"] if u[1] == 1]
+    assert [u[2] for u in unloads] == list(range(64))
+    # the shorter pattern loads alone after the last pass, eight shifts before its capture
+    capture = next(int(e[1]) for e in events if e[0] == "load" and e[2] == "2")
+    shifts = [int(e[1]) for e in events if e[0] == "shift" and unloads[-1][0] < int(e[1]) < capture]
+    assert len(shifts) == 8 and not [u for u in status["unloads"] if unloads[-1][0] < u[0] < capture]

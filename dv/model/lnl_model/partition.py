@@ -58,6 +58,8 @@ class Partition:
         return np.bitwise_xor.reduce(self.inverting(length), axis=0)
 
     def parity_word(self, length):
+        if not self.links:
+            return 0
         return sum(1 << int(c) for c in np.flatnonzero(self.parity(length)))
 
     def load(self, slices):

@@ -238,7 +238,7 @@ def test_recirculation_against_a_bit_walk(polarity):
     rng = np.random.default_rng(8)
     captured = rng.integers(0, 2, (length, 256)).astype(bool)
     captured[:, count:] = False
-    reads, holding = chains.recirculate(captured, passes, value, count)
+    reads, checked = chains.recirculate(captured, passes, value, count)
 
     for c in range(count):
         cells = [int(captured[length - 1 - m, c]) for m in range(length)]
@@ -256,7 +256,7 @@ def test_recirculation_against_a_bit_walk(polarity):
         assert np.array_equal(reads[length:2 * length, c], ~reads[:length, c]) == (polarity == "wrong")
         assert np.array_equal(reads[2 * length:, c], reads[:length, c])
     assert np.array_equal(reads[length:2 * length, 21], reads[:length, 21])
-    assert holding == ([0, 1] if polarity == "matching" else [1])
+    assert checked == [0, 1]
 
 
 def test_matching_polarity_passes_and_wrong_polarity_logs_odd_passes():
@@ -272,7 +272,7 @@ def test_matching_polarity_passes_and_wrong_polarity_logs_odd_passes():
     assert [e[3:] for e in wrong.expect_mismatches] == [(1, 1)] * 8
     assert [e[2] for e in wrong.expect_mismatches] == [1 << 3] * 8
     assert [e[1] for e in wrong.expect_mismatches] == list(range(8))
-    assert wrong.rotations == [(2, 1), (3, 1)]
+    assert wrong.rotations == matching.rotations
     # the pattern without compare changes the signature only
     assert wrong.misr_final != wrong.golden_final and wrong.misr_lbist == wrong.golden_lbist
     assert (wrong.timing.registers, wrong.chan_out[0][0]) == (matching.timing.registers, matching.chan_out[0][0])
@@ -335,8 +335,7 @@ def test_diagnosis_case_files(tmp_path):
 
     events = (out / "events.txt").read_text().splitlines()
     rotates = [e.split() for e in events if e.startswith("rotate")]
-    # a wrong bit leaves chain 19 complemented after pass 0
-    assert [r[2:] for r in rotates] == [["2", "1"], ["3", "1"]]
+    assert [r[2:] for r in rotates] == [["2", "0"], ["2", "1"], ["3", "0"], ["3", "1"]]
     shifts = {int(e.split()[1]) for e in events if e.startswith("shift")}
     assert all(int(r[1]) - 1 in shifts for r in rotates)
     loads = {int(e.split()[2]) for e in events if e.startswith("load")}

@@ -534,8 +534,7 @@ def top_events(result):
 
 def rotate_events(result):
     """A rotate event in the cycle after the last pulse of every recirculating
-    pass that pulsed and leaves every chain holding its captured values. A pass
-    after which a chain with a wrong polarity bit holds them inverted has none."""
+    pass that pulsed."""
     pulses = {unload: pulse for pulse, _, unload in result.timing.shifts if unload is not None}
     events = []
     for pattern, rotation in result.rotations:

@@ -97,9 +97,9 @@ class Partition:
         pass but the last.
 
         Returns the scan_out rows of every unload shift, in unload order, and the
-        passes after which every chain holds its captured values again. A chain
-        whose polarity bit matches its path must hold them after every pass,
-        and any other chain must hold them inverted after an odd number of
+        recirculating passes, each checked on its own result. A chain whose
+        polarity bit matches its path must hold its captured values after every
+        pass, and any other chain must hold them inverted after an odd number of
         passes, or the model itself is wrong.
         """
         length = len(rows)
@@ -110,7 +110,7 @@ class Partition:
         wrong = feedback ^ self.parity(length)[:count]
         cells = captured.copy()
         reads = np.zeros((passes * length, MAX_CHAINS), dtype=bool)
-        holding = []
+        checked = []
         for rotation in range(passes):
             last = rotation == passes - 1
             for j in range(length):
@@ -126,9 +126,8 @@ class Partition:
             if not np.array_equal(cells, expected):
                 bad = sorted(set(np.flatnonzero((cells ^ expected).any(axis=0)).tolist()))
                 raise AssertionError(f"chains {bad} do not hold their captured values after pass {rotation}")
-            if not (wrong & inverted).any():
-                holding.append(rotation)
-        return reads, holding
+            checked.append(rotation)
+        return reads, checked
 
 
 def parse_links(text):

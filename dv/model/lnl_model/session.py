@@ -145,19 +145,18 @@ def expect_words(words, x_words):
 
 def unload_response(chains, values, unknown, mask, pattern, polarity, chain_count):
     """Compacted words and X outputs of every unload shift of a captured
-    pattern, and the diagnosis passes after which every chain holds its
-    captured values again."""
+    pattern, and its recirculating diagnosis passes."""
     if not pattern.diagnose:
         words, x_words = compactor.compact(chains.unload(values), mask, unknown)
         return words, x_words, []
-    reads, holding = chains.recirculate(values, pattern.passes, polarity, chain_count)
+    reads, checked = chains.recirculate(values, pattern.passes, polarity, chain_count)
     length = pattern.length
     words, x_words = [], []
     for group in range(pattern.passes):
         shown, x_shown = compactor.bypass(reads[group * length:(group + 1) * length], mask, group, unknown)
         words.append(shown)
         x_words.append(x_shown)
-    return np.concatenate(words), np.concatenate(x_words), holding
+    return np.concatenate(words), np.concatenate(x_words), checked
 
 
 def build_stream(cubes, config, capture=standin_capture, **options):
@@ -248,9 +247,9 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
         count = counts[index]
         flips = chains.flips(index, pattern.length, count)
         values, unknown = apply_capture(capture, rows, pattern.descriptor, count, flips)
-        words, x_words, holding = unload_response(chains, values, unknown, masks[index], pattern,
+        words, x_words, checked = unload_response(chains, values, unknown, masks[index], pattern,
                                                   config.polarity, count)
-        rotations.extend((index, rotation) for rotation in holding)
+        rotations.extend((index, rotation) for rotation in checked)
         parity = chains.parity_word(pattern.length)
         wrong = pattern.diagnose and (config.polarity ^ parity) & ((1 << count) - 1)
         good_words = words

@@ -47,6 +47,7 @@ module lnl_decode_controller
   localparam int unsigned MASK_HELD_W = LNL_CHAINS - LNL_WINDOW_VIEW;
   localparam int unsigned SLOTS = LNL_ROW_CODES;
   localparam int unsigned POSITION_W = LNL_BLOCK_IDX_W;
+  localparam int unsigned OUTPUT_LSB_W = $clog2(LNL_OUTPUTS);
   localparam logic [LNL_CMD_CNT_W-1:0] CMD_DEPTH = LNL_CMD_CNT_W'(LNL_CMD_DEPTH);
   localparam logic [LNL_REC_CNT_W-1:0] REC_DEPTH = LNL_REC_CNT_W'(LNL_REC_DEPTH);
   localparam logic [LNL_EXPECT_CNT_W-1:0] EXPECT_DEPTH = LNL_EXPECT_CNT_W'(LNL_EXPECT_DEPTH);
@@ -128,6 +129,7 @@ module lnl_decode_controller
     record.seq = header.seq;
     record.capture_code = header.capture_code;
     record.compare = header.compare;
+    record.diagnose = header.diagnose;
     record.last = header.last;
     record.lbist = 1'b0;
     record.mask = mask;
@@ -150,6 +152,7 @@ module lnl_decode_controller
   logic [LNL_INDEX_W-1:0] cell_index;
   logic [LNL_GROUP_W-1:0] group_left;
   logic [LNL_CHAIN_LEN_W-1:0] expect_left;
+  logic [LNL_PASS_W-1:0] passes_left;
 
   // Pattern geometry, valid from the cycle after the header
   lnl_geometry_t geometry;
@@ -177,6 +180,12 @@ module lnl_decode_controller
   end
 
   assign pattern_left = pattern_clusters - placed;
+
+  // Passes after the first, one per 16 chains beyond the first 16
+  logic [LNL_PASS_W-1:0] extra_passes;
+
+  assign extra_passes = header_current.diagnose ?
+      LNL_PASS_W'((geometry.chain_count - 1'b1) >> OUTPUT_LSB_W) : '0;
 
   // Width and block count of the next cluster
   assign at_last_pos = (slice_pos == last_pos);
@@ -413,6 +422,7 @@ module lnl_decode_controller
       cell_index <= '0;
       group_left <= '0;
       expect_left <= '0;
+      passes_left <= '0;
     end else if (session.start) begin
       state <= ST_HEADER;
       mode <= LNL_MODE_CELL;
@@ -486,10 +496,22 @@ module lnl_decode_controller
         expect_left <= geometry.chain_length;
       end
 
+      // A diagnosis pattern reads L words once per pass. The pass count is
+      // loaded in every cycle outside the expect state, from registers only,
+      // to keep it off the row's pattern-end decode.
+      if (state != ST_EXPECT) begin
+        passes_left <= extra_passes;
+      end
+
       if (fire_expect) begin
         expect_left <= expect_left - 1'b1;
         if (expect_left == LNL_CHAIN_LEN_W'(1)) begin
-          state <= header_current.last ? ST_IDLE : ST_HEADER;
+          if (passes_left != '0) begin
+            expect_left <= geometry.chain_length;
+            passes_left <= passes_left - 1'b1;
+          end else begin
+            state <= header_current.last ? ST_IDLE : ST_HEADER;
+          end
         end
       end
 

@@ -48,7 +48,8 @@ def binary():
                      [str(ROOT / s) for s in SOURCES])
 
 
-def make_case(name, case):
+def make_case(name, case, **overrides):
+    case = {**case, **overrides}
     rng = random.Random(case["seed"])
     first_log2 = case.get("first_log2", -1)
     profiles = []
@@ -70,16 +71,18 @@ def make_case(name, case):
         error=case.get("error", ""),
         first_log2=first_log2,
         last_pos_fail=case.get("last_pos_fail", False),
+        swap_at=tuple(case.get("swap_at", ())),
+        diagnose_rate=case.get("diagnose_rate", 0.0),
+        diagnose_at=tuple(case.get("diagnose_at", ())),
+        compare_at=tuple(case.get("compare_at", ())),
+        reserved_bit=case.get("reserved_bit", -1),
     )
     directory = SCRATCH / name
     expected = stream.write_case(directory, case["seed"], profiles, opts)
     return directory, expected
 
 
-@pytest.mark.parametrize("name", sorted(CASES))
-def test_decode_controller(binary, name):
-    case = CASES[name]
-    directory, expected = make_case(name, case)
+def run_case(binary, name, case, directory, expected):
     error = case.get("error", "")
     if error == "swap_without_shadow" or name == "swap_without_shadow":
         assert expected.error_code == stream.PROFILE
@@ -97,6 +100,75 @@ def test_decode_controller(binary, name):
         assert points, "case has no new mask"
         args.append(f"+restart_at={points[len(points) // 2]}")
     sim.run(binary, args, seed=case["seed"])
+
+
+@pytest.mark.parametrize("name", sorted(CASES))
+def test_decode_controller(binary, name):
+    case = CASES[name]
+    directory, expected = make_case(name, case)
+    run_case(binary, name, case, directory, expected)
+
+
+@pytest.mark.parametrize("bit", range(18, 28))
+def test_reserved_bit_refused(binary, bit):
+    """Every reserved header bit gives a framing error, with or without the diagnose bit."""
+    name = f"reserved_bit_{bit}"
+    case = CASES["reserved_bits"]
+    diagnose_at = [4] if bit % 2 else []
+    directory, expected = make_case(name, case, reserved_bit=bit, diagnose_at=diagnose_at)
+    header = expected.tokens[expected.error_token][1]
+    assert header >> 18 & 0x3FF == 1 << (bit - 18)
+    assert header >> 17 & 1 == bit % 2
+    run_case(binary, name, case, directory, expected)
+
+
+def expect_sections(expected):
+    """Expect tokens after each header, with that pattern's record."""
+    sections = []
+    for token in expected.tokens:
+        if token[0] == stream.HEADER:
+            sections.append(0)
+        elif token[0] == stream.EXPECT:
+            sections[-1] += 1
+    return list(zip(expected.records, sections))
+
+
+def spec_expect_words(chain_count, chain_length, compare, diagnose):
+    """L words per compare pattern, G x L with G = ceil(chain_count / 16) when diagnosed."""
+    if not compare:
+        return 0
+    passes = (chain_count + 15) // 16 if diagnose else 1
+    return passes * chain_length
+
+
+DIAGNOSIS_CASES = sorted(n for n in CASES if n.startswith("diagnose"))
+
+
+@pytest.mark.parametrize("name", DIAGNOSIS_CASES)
+def test_diagnosis_case_sections(name):
+    """The diagnosis cases hold G x L expect words after a diagnosis compare pattern."""
+    _, expected = make_case(name, CASES[name])
+    sections = expect_sections(expected)
+    assert len(sections) == CASES[name]["patterns"]
+    for record, words in sections:
+        _, _, _, compare, diagnose, _, chain_count, chain_length, _ = record
+        assert words == spec_expect_words(chain_count, chain_length, compare, diagnose)
+    assert any(r[3] and r[4] for r, _ in sections)
+    assert any(r[3] and not r[4] for r, _ in sections)
+
+
+def test_diagnosis_geometries():
+    """The diagnosis cases reach every chain count the feature needs, and 16,384 words."""
+    counts = set()
+    longest = 0
+    for name in DIAGNOSIS_CASES:
+        _, expected = make_case(name, CASES[name])
+        for record, words in expect_sections(expected):
+            if record[3] and record[4]:
+                counts.add(record[6])
+                longest = max(longest, words)
+    assert {1, 16, 17, 200, 256} <= counts
+    assert longest == 16384
 
 
 def test_group_spans_patterns():

@@ -2,48 +2,53 @@
 module lnl_decode_controller_chk
   import lnl_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst,
-    input logic                                   start,
-    input logic            [                 2:0] state,
-    input lnl_dec_mode_e                          mode,
-    input logic                                   dec_go,
-    input lnl_dec_op_e                            dec_op,
-    input logic                                   dec_room,
-    input logic            [ LNL_BLOCK_CNT_W-1:0] dec_blocks_left,
-    input logic                                   dec_take,
-    input logic                                   dec_complete,
-    input logic                                   dec_fail_cluster,
-    input logic            [   LNL_ROW_CODES-1:0] dec_taken,
-    input logic            [   LNL_ROW_CNT_W-1:0] dec_blocks_taken,
-    input logic                                   fire_header,
-    input logic                                   fire_mask,
-    input logic                                   fire_continue,
-    input logic                                   fire_row,
-    input logic                                   fire_expect,
-    input logic                                   row_group,
-    input logic                                   row_literal,
-    input logic                                   short_cluster,
-    input logic                                   header_accept,
-    input logic                                   header_new_mask,
-    input logic                                   header_swap,
-    input logic                                   complete,
-    input logic                                   cmd_push,
-    input logic                                   cmd_pushed,
-    input lnl_stage_kind_e                        stage_kind,
-    input logic            [     LNL_GROUP_W-1:0] stage_count,
-    input logic            [   LNL_CMD_CNT_W-1:0] cmd_count,
-    input logic                                   cmd_pop,
-    input logic            [ LNL_BLOCK_CNT_W-1:0] blocks_left,
-    input logic                                   rec_push,
-    input logic            [   LNL_REC_CNT_W-1:0] rec_count,
-    input logic                                   expect_push,
-    input logic            [LNL_EXPECT_CNT_W-1:0] expect_count,
-    input logic                                   swap_req,
-    input logic                                   error_detect,
-    input lnl_error_e                             error_detect_code,
-    input logic                                   error_valid,
-    input lnl_error_e                             error_code
+    input logic                                    clk,
+    input logic                                    rst,
+    input logic                                    start,
+    input logic                                    stop,
+    input logic            [                  2:0] state,
+    input lnl_dec_mode_e                           mode,
+    input logic                                    dec_go,
+    input lnl_dec_op_e                             dec_op,
+    input logic                                    dec_room,
+    input logic            [  LNL_BLOCK_CNT_W-1:0] dec_blocks_left,
+    input logic                                    dec_take,
+    input logic                                    dec_complete,
+    input logic                                    dec_fail_cluster,
+    input logic            [    LNL_ROW_CODES-1:0] dec_taken,
+    input logic            [    LNL_ROW_CNT_W-1:0] dec_blocks_taken,
+    input logic                                    fire_header,
+    input logic                                    fire_mask,
+    input logic                                    fire_continue,
+    input logic                                    fire_row,
+    input logic                                    fire_expect,
+    input logic                                    row_group,
+    input logic                                    row_literal,
+    input logic                                    short_cluster,
+    input logic                                    header_accept,
+    input logic                                    header_new_mask,
+    input logic                                    header_swap,
+    input logic                                    header_diagnose,
+    input logic                                    rec_diagnose,
+    input logic            [LNL_CHAIN_COUNT_W-1:0] chain_count,
+    input logic            [  LNL_CHAIN_LEN_W-1:0] chain_length,
+    input logic                                    complete,
+    input logic                                    cmd_push,
+    input logic                                    cmd_pushed,
+    input lnl_stage_kind_e                         stage_kind,
+    input logic            [      LNL_GROUP_W-1:0] stage_count,
+    input logic            [    LNL_CMD_CNT_W-1:0] cmd_count,
+    input logic                                    cmd_pop,
+    input logic            [  LNL_BLOCK_CNT_W-1:0] blocks_left,
+    input logic                                    rec_push,
+    input logic            [    LNL_REC_CNT_W-1:0] rec_count,
+    input logic                                    expect_push,
+    input logic            [ LNL_EXPECT_CNT_W-1:0] expect_count,
+    input logic                                    swap_req,
+    input logic                                    error_detect,
+    input lnl_error_e                              error_detect_code,
+    input logic                                    error_valid,
+    input lnl_error_e                              error_code
 );
 
   localparam logic [2:0] ST_IDLE = 3'd0;
@@ -279,6 +284,45 @@ module lnl_decode_controller_chk
   a_header_pushes_pattern :
   assert property (cmd_push && stage_kind == LNL_STAGE_PATTERN |-> pattern_q);
 
+  // Diagnose bit of the pattern in progress
+  logic diagnose_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || start) begin
+      diagnose_q <= 1'b0;
+    end else if (header_accept) begin
+      diagnose_q <= header_diagnose;
+    end
+  end
+
+  a_record_diagnose :
+  assert property (rec_push |-> rec_diagnose == (header_accept ? header_diagnose : diagnose_q));
+
+  // Expect words of the pattern against L, or G x L for a diagnosis pattern
+  localparam int unsigned WORDS_W = LNL_CHAIN_LEN_W + LNL_PASS_W;
+
+  logic [ WORDS_W-1:0] words_read;
+  logic [ WORDS_W-1:0] words_due;
+  logic [LNL_PASS_W:0] passes;
+
+  assign passes = (LNL_PASS_W + 1)'((chain_count + (LNL_OUTPUTS - 1)) >> $clog2(LNL_OUTPUTS));
+  assign words_due = diagnose_q ? WORDS_W'(passes) * WORDS_W'(chain_length) :
+      WORDS_W'(chain_length);
+
+  always_ff @(posedge clk) begin
+    if (rst || start || header_accept) begin
+      words_read <= '0;
+    end else if (expect_push) begin
+      words_read <= words_read + 1'b1;
+    end
+  end
+
+  a_expect_words_bounded :
+  assert property (expect_push |-> words_read < words_due);
+
+  a_expect_section_whole :
+  assert property (expect_push && !stop |=> state == ST_EXPECT || start || words_read == words_due);
+
   // Errors
   a_error_code :
   assert property (error_valid |-> error_code inside {LNL_ERR_FRAMING, LNL_ERR_PROFILE});
@@ -378,12 +422,24 @@ module lnl_decode_controller_chk
   c_room_stops_row :
   cover property (step_go && !dec_room && mode == LNL_MODE_LENGTH);
 
+  c_diagnose_record :
+  cover property (rec_push && rec_diagnose);
+
+  c_diagnosis_pass_turn :
+  cover property (expect_push && diagnose_q && words_read == WORDS_W'(chain_length) - 1'b1 &&
+                  chain_count > LNL_CHAIN_COUNT_W'(LNL_OUTPUTS));
+
+  c_diagnosis_section_end :
+  cover property (expect_push && diagnose_q && chain_count > LNL_CHAIN_COUNT_W'(LNL_OUTPUTS) &&
+                  words_read == words_due - 1'b1);
+
 endmodule
 
 bind lnl_decode_controller lnl_decode_controller_chk u_decode_controller_chk (
     .clk              (clk),
     .rst              (rst),
     .start            (session.start),
+    .stop             (session.stop),
     .state            (state),
     .mode             (mode),
     .dec_go           (dec.go),
@@ -406,6 +462,10 @@ bind lnl_decode_controller lnl_decode_controller_chk u_decode_controller_chk (
     .header_accept    (header_accept),
     .header_new_mask  (header.mask_mode == lnl_pkg::LNL_MASK_NEW),
     .header_swap      (header.swap),
+    .header_diagnose  (header.diagnose),
+    .rec_diagnose     (rec_data.diagnose),
+    .chain_count      (geometry.chain_count),
+    .chain_length     (geometry.chain_length),
     .complete         (complete),
     .cmd_push         (stage_push),
     .cmd_pushed       (stage.push),

@@ -25,6 +25,9 @@ KIND_GROUP, KIND_LITERAL, KIND_PATTERN = 0, 1, 2
 FRAMING, PROFILE = 1, 2
 CHAINS = 256
 BLOCK_BITS = 8
+OUTPUTS = 16
+DIAGNOSE_BIT = 17
+RESERVED_BITS = range(18, 28)
 
 
 def header_check(body):
@@ -34,10 +37,18 @@ def header_check(body):
     return check
 
 
-def make_header(seq, capture, mask_mode, swap, compare, last, reserved=0):
+def make_header(seq, capture, mask_mode, swap, compare, last, diagnose=0, reserved=0):
+    """reserved is a mask of header bits, which must lie in 27:18."""
+    assert reserved & ~sum(1 << b for b in RESERVED_BITS) == 0
     body = (seq | capture << 8 | mask_mode << 12 | swap << 14 | compare << 15 | last << 16
-            | reserved << 17)
+            | diagnose << DIAGNOSE_BIT | reserved)
     return body | header_check(body) << 28
+
+
+def expect_words(chain_count, chain_length, diagnose):
+    """Expect section of a compare pattern: L words, or G x L with G = ceil(chain_count / 16)."""
+    passes = -(-chain_count // OUTPUTS) if diagnose else 1
+    return passes * chain_length
 
 
 @dataclass
@@ -106,6 +117,12 @@ class Options:
     first_log2: int = -1
     last_pos_fail: bool = False
     swap_at: tuple = ()
+    # Diagnose bit: drawn at this rate, and always set on the listed patterns
+    diagnose_rate: float = 0.0
+    diagnose_at: tuple = ()
+    compare_at: tuple = ()
+    # Header bit of the reserved error, or -1 for a random one of 27:18
+    reserved_bit: int = -1
     # Groups never run past their pattern
     exact_end: bool = False
 
@@ -150,16 +167,22 @@ def generate(seed, profiles, opts, static_mask):
         last = int(i == opts.patterns - 1)
         swap = int(rng.random() < opts.swap_rate or i in opts.swap_at)
         mode = rng.choice(opts.modes)
-        compare = int(rng.random() < opts.compare_rate)
+        compare = int(rng.random() < opts.compare_rate or i in opts.compare_at)
+        # No draw without a rate, so the older cases keep their streams
+        diagnose = int(i in opts.diagnose_at
+                       or (opts.diagnose_rate > 0 and rng.random() < opts.diagnose_rate))
         capture = rng.randrange(16)
         seq = i & 0xFF
         reserved = 0
         if opts.error == "bad_seq" and last:
             seq = (seq + 1) & 0xFF
         if opts.error == "reserved" and last:
-            reserved = 1 << rng.randrange(11)
+            bit = opts.reserved_bit
+            if bit < 0:
+                bit = rng.choice(RESERVED_BITS)
+            reserved = 1 << bit
         header = make_header(seq, capture, mask_mode=mode, swap=swap, compare=compare,
-                             last=last, reserved=reserved)
+                             last=last, diagnose=diagnose, reserved=reserved)
         if opts.error == "bad_check" and last:
             header ^= 1 << (28 + rng.randrange(4))
         token(HEADER, header, bits=32)
@@ -192,7 +215,8 @@ def generate(seed, profiles, opts, static_mask):
             mask = 0
         for c in range(prof.chain_count, CHAINS):
             mask |= 1 << c
-        out.records.append((opts.lbist + i, i & 0xFF, capture, compare, last, *geometry, mask))
+        out.records.append((opts.lbist + i, i & 0xFF, capture, compare, diagnose, last,
+                            *geometry, mask))
 
         k = prof.clusters
         total = prof.chain_length * k
@@ -290,7 +314,7 @@ def generate(seed, profiles, opts, static_mask):
         if invalid_at == i:
             invalid_at += 1
         if compare:
-            for _ in range(prof.chain_length):
+            for _ in range(expect_words(prof.chain_count, prof.chain_length, diagnose)):
                 word = rng.getrandbits(32)
                 token(EXPECT, word, flags=EXPECT_WORD, bits=32)
                 out.expects.append(word)
@@ -310,8 +334,8 @@ def write_case(directory, seed, profiles, opts, static_mask=None):
     lines = [f"{kind} {count:x} {cell:x} {cc:x} {cl:x} {lit:016x}"
              for kind, count, cell, cc, cl, lit in exp.cmds]
     (directory / "cmds.txt").write_text("\n".join(lines) + "\n")
-    lines = [f"{p:x} {s:x} {cap:x} {cmp} {last} {cc:x} {cl:x} {mask:064x}"
-             for p, s, cap, cmp, last, cc, cl, mask in exp.records]
+    lines = [f"{p:x} {s:x} {cap:x} {cmp} {diag} {last} {cc:x} {cl:x} {mask:064x}"
+             for p, s, cap, cmp, diag, last, cc, cl, mask in exp.records]
     (directory / "records.txt").write_text("\n".join(lines) + "\n")
     (directory / "expects.txt").write_text("".join(f"{w:08x}\n" for w in exp.expects))
     config = [

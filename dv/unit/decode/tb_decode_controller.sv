@@ -113,6 +113,7 @@ module tb_decode_controller;
   int rec_seq[MaxItems];
   int rec_capture[MaxItems];
   int rec_compare[MaxItems];
+  int rec_diagnose[MaxItems];
   int rec_last[MaxItems];
   int rec_cc[MaxItems];
   int rec_cl[MaxItems];
@@ -194,17 +195,18 @@ module tb_decode_controller;
     for (int i = 0; i < n_records; i++) begin
       n = $fscanf(
           fd,
-          "%h %h %h %d %d %h %h %h",
+          "%h %h %h %d %d %d %h %h %h",
           rec_pattern[i],
           rec_seq[i],
           rec_capture[i],
           rec_compare[i],
+          rec_diagnose[i],
           rec_last[i],
           rec_cc[i],
           rec_cl[i],
           mask
       );
-      if (n != 8) fail("short records.txt");
+      if (n != 9) fail("short records.txt");
       rec_mask[i] = mask;
     end
     $fclose(fd);
@@ -659,7 +661,8 @@ module tb_decode_controller;
         if (ri >= n_records) fail("extra record");
         if (int'(got_rec.pattern) != rec_pattern[ri] || int'(got_rec.seq) != rec_seq[ri] ||
             int'(got_rec.capture_code) != rec_capture[ri] ||
-            int'(got_rec.compare) != rec_compare[ri] || int'(got_rec.last) != rec_last[ri] ||
+            int'(got_rec.compare) != rec_compare[ri] ||
+            int'(got_rec.diagnose) != rec_diagnose[ri] || int'(got_rec.last) != rec_last[ri] ||
             got_rec.lbist || int'(got_rec.geometry.chain_count) != rec_cc[ri] ||
             int'(got_rec.geometry.chain_length) != rec_cl[ri]) begin
           fail($sformatf("record %0d fields", ri));

@@ -159,6 +159,9 @@ module lnl_decode_account_formal
       // Mask words
       i_mask_reads :
       assert ((state != STATE_MASK) || (u_account_formal_chk.mask_reads == u_front.u_controller.mask_word));
+      i_mask_diagnose :
+      assert ((state != STATE_MASK)
+          || (u_account_formal_chk.header_diagnose == u_front.u_controller.header_current.diagnose));
 
       // Failed cluster in progress
       i_literal_stage :
@@ -181,6 +184,62 @@ module lnl_decode_account_formal
     end
   end
 
+  // Expect words of the pattern in progress against L, or G x L with
+  // G = ceil(chain_count / 16) for a diagnosis pattern. The count restarts
+  // outside the expect state, so it still holds the whole section in the
+  // cycle after the last word.
+  localparam logic [2:0] STATE_EXPECT = 3'd5;
+  localparam int unsigned WORDS_W = LNL_CHAIN_LEN_W + LNL_PASS_W;
+
+  logic [LNL_CHAIN_LEN_W-1:0] length;
+  logic [   LNL_PASS_W+1-1:0] passes;
+  logic [        WORDS_W-1:0] words_due;
+  logic [        WORDS_W-1:0] words_read;
+  logic [        WORDS_W-1:0] words_counted;
+  logic                       expect_q;
+
+  assign length = prof.active.geometry.chain_length;
+  assign passes = (LNL_PASS_W + 1)'((prof.active.geometry.chain_count
+      + LNL_CHAIN_COUNT_W'(LNL_OUTPUTS - 1)) >> $clog2(
+      LNL_OUTPUTS
+  ));
+  assign words_due = u_front.u_controller.header_current.diagnose ?
+      WORDS_W'(passes) * WORDS_W'(length) : WORDS_W'(length);
+  assign words_counted = WORDS_W'(u_front.u_controller.extra_passes - u_front.u_controller.passes_left)
+      * WORDS_W'(length) + WORDS_W'(length - u_front.u_controller.expect_left);
+
+  always_ff @(posedge clk) begin
+    if (rst || session.start || (state != STATE_EXPECT)) begin
+      words_read <= '0;
+    end else if (expect_push) begin
+      words_read <= words_read + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || session.start) begin
+      expect_q <= 1'b0;
+    end else begin
+      expect_q <= expect_push;
+    end
+  end
+
+  always_comb begin
+    if (started && !rst && !session.start) begin
+      a_expect_words_bounded : assert (!expect_push || (words_read < words_due));
+      a_expect_section_whole :
+      assert (!expect_q || (state == STATE_EXPECT) || (words_read == words_due));
+
+      i_expect_left :
+      assert ((state != STATE_EXPECT) || ((u_front.u_controller.expect_left != '0)
+          && (u_front.u_controller.expect_left <= length)));
+      i_passes_left :
+      assert ((state != STATE_EXPECT)
+          || (u_front.u_controller.passes_left <= u_front.u_controller.extra_passes));
+      i_expect_words : assert ((state != STATE_EXPECT) || (words_read == words_counted));
+    end
+  end
+
   // Every kind of entry can be pushed
   always_comb begin
     if (started && !rst && !session.start) begin
@@ -194,6 +253,9 @@ module lnl_decode_account_formal
           && (u_account_formal_chk.blocks_owed > LNL_BLOCK_CNT_W'(4)));
       c_mask_record : cover (rec_push && (state == STATE_MASK));
       c_expect : cover (expect_push);
+      c_diagnosis_section_end :
+      cover (expect_push && u_front.u_controller.header_current.diagnose && (passes > 5'd1)
+          && (words_read == words_due - 1'b1));
     end
   end
 

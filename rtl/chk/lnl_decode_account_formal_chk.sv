@@ -132,6 +132,15 @@ module lnl_decode_account_formal_chk
     end
   end
 
+  // Diagnose bit of the last header, for the record pushed with the mask
+  logic header_diagnose;
+
+  always_ff @(posedge clk) begin
+    if (header_take) begin
+      header_diagnose <= header.diagnose;
+    end
+  end
+
   // Mask words read since the header
   logic [           1:0]               mask_reads;
   logic [ MaskReads-2:0][ViewBits-1:0] mask_words;
@@ -234,11 +243,12 @@ module lnl_decode_account_formal_chk
   a_account_mask_record :
   assert property (@(posedge clk) disable iff (rst || clear)
       !(raw64_take && (mask_reads == 2'(MaskReads - 1)))
-      || (rec_push && (rec_data.mask == mask_expected)));
+      || (rec_push && (rec_data.mask == mask_expected) && (rec_data.diagnose == header_diagnose)));
   a_account_header_record :
   assert property (@(posedge clk) disable iff (rst || clear)
       !(rec_push && !raw64_take) || (header_take && (rec_data.seq == header.seq)
       && (rec_data.capture_code == header.capture_code) && (rec_data.compare == header.compare)
-      && (rec_data.last == header.last) && !rec_data.lbist));
+      && (rec_data.last == header.last) && (rec_data.diagnose == header.diagnose)
+      && !rec_data.lbist));
 
 endmodule

@@ -99,7 +99,30 @@ def run_case(binary, name, case, directory, expected):
                   if roles[k] == stream.MASK and roles[k - 1] == stream.MASK]
         assert points, "case has no new mask"
         args.append(f"+restart_at={points[len(points) // 2]}")
+    for key in ("restart", "reset"):
+        if case.get(key) == "diagnosis_pass":
+            # stop and start again, or reset, after the first pass of a diagnosis section
+            points = later_pass_words(expected)
+            assert points, "case has no second diagnosis pass"
+            args.append(f"+{key}_at={points[len(points) // 2]}")
     sim.run(binary, args, seed=case["seed"])
+
+
+def later_pass_words(expected):
+    """Token positions of expect words past the first pass of a diagnosis pattern."""
+    points = []
+    record = -1
+    words = 0
+    for k, token in enumerate(expected.tokens):
+        if token[0] == stream.HEADER:
+            record += 1
+            words = 0
+        elif token[0] == stream.EXPECT:
+            _, _, _, _, diagnose, _, _, chain_length, _ = expected.records[record]
+            if diagnose and words > chain_length:
+                points.append(k)
+            words += 1
+    return points
 
 
 @pytest.mark.parametrize("name", sorted(CASES))

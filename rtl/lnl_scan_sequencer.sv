@@ -7,6 +7,9 @@
 // flop stages between scan_enable and the scan flops, every edge leaves Q
 // cycles early, an LOS launch is committed Q + 1 cycles ahead from the
 // assembler's fill forecast, and the session end follows a copy of the stages.
+// A diagnosis pattern unloads alone in one pass of chain_length shifts per
+// group of 16 chains, and every pass but the last feeds scan_out back into
+// scan_in through the chain polarity, so each pass starts from the capture.
 module lnl_scan_sequencer
   import lnl_pkg::*;
 (
@@ -22,6 +25,7 @@ module lnl_scan_sequencer
            lnl_expect_if.consumer                    expect_q,
            lnl_capture_if.sequencer                  cap,
            lnl_unload_if.sequencer                   unload,
+    input  logic                    [LNL_CHAINS-1:0] scan_out,
     output logic                    [LNL_CHAINS-1:0] scan_in,
     output logic                                     scan_enable,
     output logic                                     shift_tick,
@@ -32,6 +36,7 @@ module lnl_scan_sequencer
   localparam int unsigned EDGE_W = AGE_W + 1;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
   localparam int unsigned LEN_W = LNL_CHAIN_LEN_W;
+  localparam int unsigned GROUP_SHIFT = $clog2(LNL_OUTPUTS);
 
   typedef enum logic [3:0] {
     SEQ_IDLE       = 4'd0,
@@ -92,6 +97,7 @@ module lnl_scan_sequencer
   lnl_record_t                          unload_record;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [             LEN_W-1:0] unload_count;
+  logic        [        LNL_PASS_W-1:0] unload_pass;
   logic                                 unload_lbist_end;
   logic                                 unload_alone;
 
@@ -104,7 +110,10 @@ module lnl_scan_sequencer
   logic        [             LEN_W-1:0] load_length;
   logic        [LNL_CAPTURE_CODE_W-1:0] load_code;
   logic        [             LEN_W-1:0] unload_length;
+  logic        [        LNL_PASS_W-1:0] pass_final;
+  logic                                 pass_last;
   logic                                 unload_last;
+  logic                                 recirculate;
   logic                                 load_last;
   logic                                 do_load;
   logic                                 do_unload;
@@ -192,7 +201,12 @@ module lnl_scan_sequencer
   // enable_age, but its setup was met when it was committed
   assign timing_ok = (enable_age >= setup_port - AGE_W'(2)) || launch_committed;
   assign unload_length = unload_record.geometry.chain_length;
-  assign unload_last = (unload_count == unload_length - 1'b1);
+
+  // Passes of the unload: G = ceil(chain_count / 16) for a diagnosis pattern
+  assign pass_final = unload_record.diagnose
+      ? LNL_PASS_W'((unload_record.geometry.chain_count - 1'b1) >> GROUP_SHIFT) : '0;
+  assign pass_last = (unload_count == unload_length - 1'b1);
+  assign unload_last = pass_last && (unload_pass == pass_final);
   assign load_last = (load_count == load_length - 1'b1);
   assign capture_los = (cfg.desc[load_code].mode == LNL_CAPTURE_LOS);
 
@@ -201,7 +215,7 @@ module lnl_scan_sequencer
     do_unload = 1'b0;
     ready     = 1'b0;
     if (unload_valid && !load_started) begin
-      if (unload_record.compare || unload_record.last || unload_alone
+      if (unload_record.compare || unload_record.diagnose || unload_record.last || unload_alone
           || (next_valid && next_record.geometry.chain_length != unload_length)) begin
         do_unload = 1'b1;
         ready     = !unload_record.compare || expect_q.valid;
@@ -443,17 +457,22 @@ module lnl_scan_sequencer
     if (rst || session.start) begin
       unload_valid     <= 1'b0;
       unload_count     <= '0;
+      unload_pass      <= '0;
       unload_alone     <= 1'b0;
       unload_lbist_end <= 1'b0;
     end else if (state == SEQ_CAPTURE && cap.burst_done) begin
       unload_valid     <= 1'b1;
       unload_count     <= '0;
+      unload_pass      <= '0;
       unload_alone     <= 1'b0;
       unload_lbist_end <= load_lbist_end;
     end else if (shift_now && do_unload) begin
       unload_valid <= !unload_last;
-      unload_count <= unload_last ? '0 : unload_count + 1'b1;
+      unload_count <= pass_last ? '0 : unload_count + 1'b1;
       unload_alone <= !unload_last && !do_load;
+      if (pass_last) begin
+        unload_pass <= unload_last ? '0 : unload_pass + 1'b1;
+      end
     end
   end
 
@@ -465,12 +484,20 @@ module lnl_scan_sequencer
     end
   end
 
+  // Recirculation in every pass of a diagnosis unload but its last. scan_out
+  // comes straight from the port through one XOR and one AND-OR level, so it
+  // keeps the partition budget of the compactor's scan_out flop.
+  assign recirculate = do_unload && !do_load && unload_record.diagnose
+      && (unload_pass != pass_final);
+
   // Scan data and unload strobe
   always_ff @(posedge clk) begin
     if (rst) begin
       scan_in            <= '0;
       sample_q           <= 1'b0;
       unload.compare     <= 1'b0;
+      unload.diagnose    <= 1'b0;
+      unload.pass        <= '0;
       unload.expect_word <= '0;
       unload.pattern     <= '0;
       unload.slice       <= '0;
@@ -480,10 +507,13 @@ module lnl_scan_sequencer
     end else begin
       sample_q <= shift_now && do_unload;
       if (shift_now) begin
-        scan_in <= do_load ? slice.data : '0;
+        scan_in <= ({LNL_CHAINS{do_load}} & slice.data)
+            | ({LNL_CHAINS{recirculate}} & (scan_out ^ cfg.chain_polarity));
       end
       if (shift_now && do_unload) begin
         unload.compare     <= unload_record.compare;
+        unload.diagnose    <= unload_record.diagnose;
+        unload.pass        <= unload_pass;
         unload.expect_word <= unload_record.compare ? expect_q.word : '0;
         unload.pattern     <= unload_record.pattern;
         unload.slice       <= LNL_SLICE_IDX_W'(unload_count);

@@ -24,6 +24,10 @@ def run(binary, scenario, seed=1, **plusargs):
     result.update(zip(("overlaps", "alone", "los_checked"), map(int, extra.groups())))
     pipe = re.search(r"launch_stalls (\d+) commits (\d+)", out)
     result.update(zip(("launch_stalls", "commits"), map(int, pipe.groups())))
+    diag = re.search(r"diagnose (\d+) passes (\d+) rotations (\d+) views (\d+) recirculated (\d+)",
+                     out)
+    result.update(zip(("diagnosed", "passes", "rotations", "views", "recirculated"),
+                      map(int, diag.groups())))
     return result
 
 
@@ -239,3 +243,107 @@ def test_pipeline_depth_changes_between_sessions(binary):
 def test_start_during_final_hold_with_pipeline(binary, pipe, seed):
     result = run(binary, "restart_in_hold", seed=seed, pipe=pipe, repeats=12)
     assert result["patterns"] >= 12 * 3
+
+
+# Per-chain diagnosis unload. The testbench's chains have random inverting
+# links; each recirculating pass must leave every chain holding its capture,
+# and every unload shift must show the captured cells on scan_out.
+
+def groups(chains):
+    return -(-chains // 16)
+
+
+def check_diagnosis(result, chains, length, patterns, sessions=1):
+    passes = groups(chains)
+    assert result["diagnosed"] == patterns * sessions
+    assert result["passes"] == patterns * passes * sessions
+    assert result["rotations"] == patterns * (passes - 1) * sessions
+    assert result["recirculated"] == patterns * (passes - 1) * length * sessions
+
+
+# G = 1, 2, 13 (a last group of 8 chains) and 16
+@pytest.mark.parametrize("chains", [16, 32, 200, 256])
+@pytest.mark.parametrize("compare", [0, 1])
+def test_diagnosis_unload_geometries(binary, chains, compare):
+    length = 12
+    result = run(binary, "diagnose", chains=chains, length=length, compare=compare,
+                 expect_min=4 if compare else 0, expect_max=9 if compare else 0, repeats=2)
+    check_diagnosis(result, chains, length, 2, sessions=2)
+    # Ordinary patterns of the same length overlap only where no diagnosis
+    # pattern is between them: each session has the first load alone and the
+    # loads after the two diagnosis patterns alone
+    assert result["overlaps"] == 2 * 2
+    assert result["alone"] == 2 * 3
+    if compare:
+        assert result["stalls"] > 0
+
+
+@pytest.mark.parametrize("chains,length", [(1, 1), (17, 1), (200, 64), (241, 23)])
+def test_diagnosis_unload_lengths(binary, chains, length):
+    result = run(binary, "diagnose", chains=chains, length=length, compare=1, expect_min=6,
+                 expect_max=8)
+    check_diagnosis(result, chains, length, 2)
+
+
+# LBIST patterns before the stream are never diagnosed
+def test_diagnosis_after_lbist(binary):
+    result = run(binary, "diagnose", chains=100, length=5, lbist=2, repeats=2)
+    check_diagnosis(result, 100, 5, 2, sessions=2)
+    assert result["patterns"] == 2 * 7
+
+
+# CHAIN_POLARITY written wrong for random chains: they read complemented in
+# odd passes, as the testbench's chains predict
+@pytest.mark.parametrize("seed", [1, 2])
+def test_diagnosis_wrong_polarity(binary, seed):
+    result = run(binary, "diagnose", seed=seed, chains=77, length=9, wrong=1)
+    check_diagnosis(result, 77, 9, 2)
+
+
+@pytest.mark.parametrize("chains", [16, 130])
+@pytest.mark.parametrize("compare", [0, 1])
+def test_diagnosis_pattern_last(binary, chains, compare):
+    result = run(binary, "diagnose", chains=chains, length=5, compare=compare, diag_last=1,
+                 expect_max=7, repeats=3)
+    check_diagnosis(result, chains, 5, 3, sessions=3)
+    assert result["patterns"] == 3 * 6
+
+
+@pytest.mark.parametrize("pipe", [0, 4])
+@pytest.mark.parametrize("chains", [48, 256])
+def test_diagnosis_with_los(binary, pipe, chains):
+    result = run(binary, "diagnose", mode=1, pipe=pipe, chains=chains, length=7, compare=1,
+                 expect_max=5, diag_last=1, repeats=2)
+    check_diagnosis(result, chains, 7, 3, sessions=2)
+    assert result["los"] == 2 * 6
+    if pipe:
+        assert result["commits"] == result["los"]
+
+
+# A stop in mid-pass; the next session unloads its diagnosis patterns from
+# pass 0 again
+@pytest.mark.parametrize("seed", [1, 2, 3, 4])
+@pytest.mark.parametrize("pipe", [0, 4])
+def test_diagnosis_stop_mid_pass(binary, seed, pipe):
+    result = run(binary, "diagnose_stop", seed=seed, pipe=pipe, chains=100, length=6, repeats=4)
+    assert result["diagnosed"] < 4 * 2
+    assert result["passes"] > 0
+
+
+# Every stream pattern diagnosed, with random stops and a core reset in mid-pass
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_diagnosis_error_stop(binary, seed):
+    run(binary, "error_stop", seed=seed, diagnose_all=1, repeats=15)
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+def test_diagnosis_reset_mid_pass(binary, seed):
+    run(binary, "reset_mid_pattern", seed=seed, diagnose_all=1, repeats=4)
+
+
+@pytest.mark.parametrize("seed", range(1, 5))
+@pytest.mark.parametrize("pipe", [0, 4])
+def test_random_sessions_with_diagnosis(binary, seed, pipe):
+    result = run(binary, "random_diagnose", seed=seed, pipe=pipe, repeats=40)
+    assert result["diagnosed"] > 20
+    assert result["rotations"] > 0

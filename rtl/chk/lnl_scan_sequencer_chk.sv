@@ -2,51 +2,64 @@
 module lnl_scan_sequencer_chk
   import lnl_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst,
-    input logic              [              3:0] state,
-    input logic              [  LNL_PHASE_W-1:0] phase,
-    input logic                                  start,
-    input logic                                  stop,
-    input logic              [     LNL_SE_W-1:0] se_setup,
-    input logic              [     LNL_SE_W-1:0] se_hold,
-    input logic              [LNL_SE_PIPE_W-1:0] se_pipe,
-    input logic                                  scan_enable,
-    input logic              [LNL_SE_PIPE_MAX:1] se_copy,
-    input logic                                  shift,
-    input logic                                  burst_start,
-    input lnl_capture_mode_e                     burst_mode,
-    input logic                                  pulse,
-    input logic                                  slice_take,
-    input logic                                  slice_valid,
-    input logic                                  record_pop,
-    input logic                                  record_valid,
-    input logic                                  expect_pop,
-    input logic                                  expect_valid,
-    input logic                                  sample,
-    input logic                                  shift_tick,
-    input logic                                  stall_tick,
-    input logic                                  shift_now,
-    input logic                                  stall_now,
-    input logic                                  do_load,
-    input logic                                  do_unload,
-    input logic                                  load_started,
-    input logic                                  next_valid,
-    input logic                                  unload_compare,
-    input logic                                  unload_final,
-    input logic                                  unload_lbist,
-    input logic                                  unload_last,
-    input logic                                  decide,
-    input logic                                  timing_ok,
-    input logic                                  launch_tick,
-    input logic                                  load_lbist,
-    input logic                                  next_lbist,
-    input logic                                  launch_commit,
-    input logic                                  launch_committed,
-    input logic                                  launch_held
+    input logic                                      clk,
+    input logic                                      rst,
+    input logic              [                  3:0] state,
+    input logic              [      LNL_PHASE_W-1:0] phase,
+    input logic                                      start,
+    input logic                                      stop,
+    input logic              [         LNL_SE_W-1:0] se_setup,
+    input logic              [         LNL_SE_W-1:0] se_hold,
+    input logic              [    LNL_SE_PIPE_W-1:0] se_pipe,
+    input logic                                      scan_enable,
+    input logic              [    LNL_SE_PIPE_MAX:1] se_copy,
+    input logic                                      shift,
+    input logic                                      burst_start,
+    input lnl_capture_mode_e                         burst_mode,
+    input logic                                      pulse,
+    input logic                                      slice_take,
+    input logic                                      slice_valid,
+    input logic                                      record_pop,
+    input logic                                      record_valid,
+    input logic                                      expect_pop,
+    input logic                                      expect_valid,
+    input logic                                      sample,
+    input logic                                      shift_tick,
+    input logic                                      stall_tick,
+    input logic                                      shift_now,
+    input logic                                      stall_now,
+    input logic                                      do_load,
+    input logic                                      do_unload,
+    input logic                                      load_started,
+    input logic                                      next_valid,
+    input logic                                      unload_compare,
+    input logic                                      unload_final,
+    input logic                                      unload_lbist,
+    input logic                                      unload_last,
+    input logic                                      decide,
+    input logic                                      timing_ok,
+    input logic                                      launch_tick,
+    input logic                                      load_lbist,
+    input logic                                      next_lbist,
+    input logic                                      launch_commit,
+    input logic                                      launch_committed,
+    input logic                                      launch_held,
+    input logic              [       LNL_CHAINS-1:0] scan_in,
+    input logic              [       LNL_CHAINS-1:0] scan_out,
+    input logic              [       LNL_CHAINS-1:0] chain_polarity,
+    input logic                                      unload_valid,
+    input logic                                      unload_diagnose,
+    input logic              [       LNL_PASS_W-1:0] unload_pass,
+    input logic              [  LNL_CHAIN_LEN_W-1:0] unload_count,
+    input logic              [  LNL_CHAIN_LEN_W-1:0] unload_length,
+    input logic              [LNL_CHAIN_COUNT_W-1:0] unload_chains,
+    input logic                                      sample_diagnose,
+    input logic              [       LNL_PASS_W-1:0] sample_pass
 );
 
   localparam logic [3:0] LAST_STATE = 4'd8;
+  localparam logic [3:0] SHIFT_STATE = 4'd1;
+  localparam int unsigned GROUP_BITS = $clog2(LNL_OUTPUTS);
   localparam logic [LNL_SE_W-1:0] AGE_MAX = '1;
 
   logic                     enable_before;
@@ -68,6 +81,19 @@ module lnl_scan_sequencer_chk
   logic                     launch_before;
   logic [     LNL_SE_W-1:0] setup_taken;
   logic [     LNL_SE_W-1:0] hold_taken;
+
+  // Diagnosis unload
+  logic [   LNL_PASS_W-1:0] group_last;
+  logic                     diag_active;
+  logic                     diag_midway;
+  logic                     diag_shift;
+  logic                     pass_end;
+  logic                     recirculating;
+  logic                     recirculated;
+  logic                     zero_filled;
+  logic [   LNL_CHAINS-1:0] recirculated_bits;
+  logic                     scan_enable_before;
+  logic                     stop_before;
 
   // Scan-enable timing of the session, as taken at its start
   always_ff @(posedge clk) begin
@@ -128,6 +154,31 @@ module lnl_scan_sequencer_chk
   assign enable_since   = (enable_changed || flops_start) ? '0 : enable_age;
   assign launch_lbist   = load_started ? load_lbist : next_lbist;
   assign pulse_since    = pulse ? '0 : pulse_age;
+
+  // Last pass of the unload, G - 1 = (chain_count - 1) / 16 for a diagnosis pattern
+  assign group_last     = unload_diagnose ? LNL_PASS_W'((unload_chains - 1'b1) >> GROUP_BITS) : '0;
+  assign diag_active    = unload_valid && unload_diagnose;
+  assign diag_midway    = diag_active && (unload_pass != '0 || unload_count != '0);
+  assign diag_shift     = shift_now && do_unload && diag_active;
+  assign pass_end       = (unload_count == unload_length - 1'b1);
+  assign recirculating  = diag_shift && !do_load && unload_pass != group_last;
+
+  // scan_in after each diagnosis shift, from scan_out of its decision cycle
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      recirculated       <= 1'b0;
+      zero_filled        <= 1'b0;
+      recirculated_bits  <= '0;
+      scan_enable_before <= 1'b0;
+      stop_before        <= 1'b0;
+    end else begin
+      recirculated       <= recirculating;
+      zero_filled        <= diag_shift && unload_pass == group_last;
+      recirculated_bits  <= scan_out ^ chain_polarity;
+      scan_enable_before <= scan_enable;
+      stop_before        <= stop;
+    end
+  end
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (rst) state <= LAST_STATE);
@@ -222,6 +273,62 @@ module lnl_scan_sequencer_chk
   a_lbist_launch_committed :
   assert property (@(posedge clk) disable iff (rst)
       decide && timing_ok && launch_tick && launch_lbist |-> !launch_held);
+
+  // Diagnosis unload: G passes, the last ending the pattern
+  a_pass_range :
+  assert property (@(posedge clk) disable iff (rst) diag_active |-> unload_pass <= group_last);
+
+  a_pass_zero_outside :
+  assert property (@(posedge clk) disable iff (rst) !diag_active |-> unload_pass == '0);
+
+  a_unload_last_pass :
+  assert property (@(posedge clk) disable iff (rst)
+      unload_valid |-> unload_last == (pass_end && unload_pass == group_last));
+
+  a_sample_pass_zero :
+  assert property (@(posedge clk) disable iff (rst) sample && !sample_diagnose |-> sample_pass == '0);
+
+  a_recirculate_data :
+  assert property (@(posedge clk) disable iff (rst) recirculated |-> scan_in == recirculated_bits);
+
+  a_last_pass_zero :
+  assert property (@(posedge clk) disable iff (rst) zero_filled |-> scan_in == '0);
+
+  a_no_load_in_diagnosis :
+  assert property (@(posedge clk) disable iff (rst) shift_now && do_load |-> !diag_active);
+
+  a_diagnosis_enable_steady :
+  assert property (@(posedge clk) disable iff (rst)
+      state == SHIFT_STATE && diag_midway |-> scan_enable && scan_enable_before && se_flops);
+
+  c_diag_first_pass :
+  cover property (@(posedge clk) disable iff (rst)
+      diag_shift && unload_pass == '0 && pass_end && group_last != '0);
+
+  c_diag_last_pass :
+  cover property (@(posedge clk) disable iff (rst) diag_shift && unload_last && group_last != '0);
+
+  c_diag_single_pass :
+  cover property (@(posedge clk) disable iff (rst) diag_shift && unload_last && group_last == '0);
+
+  c_diag_sixteen_passes :
+  cover property (@(posedge clk) disable iff (rst) diag_shift && unload_last && group_last == '1);
+
+  c_diag_partial_group :
+  cover property (@(posedge clk) disable iff (rst)
+      diag_shift && unload_pass == group_last && group_last != '0
+      && unload_chains[GROUP_BITS-1:0] != '0);
+
+  c_diag_expect_stall :
+  cover property (@(posedge clk) disable iff (rst)
+      stall_now && diag_active && unload_compare && !expect_valid);
+
+  c_diag_flush :
+  cover property (@(posedge clk) disable iff (rst) diag_shift && unload_last && unload_final);
+
+  c_diag_stop_mid_pass :
+  cover property (@(posedge clk) disable iff (rst)
+      stop && !stop_before && state != '0 && diag_active && unload_count != '0);
 
   // Stall causes
   c_stall_slice :
@@ -343,5 +450,16 @@ bind lnl_scan_sequencer lnl_scan_sequencer_chk u_chk (
     .next_lbist      (next_lbist),
     .launch_commit   (launch_commit),
     .launch_committed(launch_committed),
-    .launch_held     (launch_held)
+    .launch_held     (launch_held),
+    .scan_in         (scan_in),
+    .scan_out        (scan_out),
+    .chain_polarity  (cfg.chain_polarity),
+    .unload_valid    (unload_valid),
+    .unload_diagnose (unload_record.diagnose),
+    .unload_pass     (unload_pass),
+    .unload_count    (unload_count),
+    .unload_length   (unload_length),
+    .unload_chains   (unload_record.geometry.chain_count),
+    .sample_diagnose (unload.diagnose),
+    .sample_pass     (unload.pass)
 );

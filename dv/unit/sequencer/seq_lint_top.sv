@@ -27,12 +27,15 @@ module seq_lint_top
     output logic                                  sample,
     output logic          [       LNL_CHAINS-1:0] sample_mask,
     output logic                                  sample_compare,
+    output logic                                  sample_diagnose,
+    output logic          [       LNL_PASS_W-1:0] sample_pass,
     output logic          [                 31:0] sample_expect,
     output logic          [                 15:0] sample_pattern,
     output logic          [  LNL_SLICE_IDX_W-1:0] sample_slice,
     output logic                                  sample_last,
     output logic                                  sample_lbist_end,
     output logic                                  sample_final,
+    input  logic          [       LNL_CHAINS-1:0] scan_out,
     output logic          [       LNL_CHAINS-1:0] scan_in,
     output logic                                  scan_enable,
     output logic                                  shift_tick,
@@ -70,6 +73,8 @@ module seq_lint_top
   assign sample                 = unload.sample;
   assign sample_mask            = unload.mask;
   assign sample_compare         = unload.compare;
+  assign sample_diagnose        = unload.diagnose;
+  assign sample_pass            = unload.pass;
   assign sample_expect          = unload.expect_word;
   assign sample_pattern         = unload.pattern;
   assign sample_slice           = unload.slice;
@@ -87,6 +92,7 @@ module seq_lint_top
       .expect_q   (expect_q),
       .cap        (cap),
       .unload     (unload),
+      .scan_out   (scan_out),
       .scan_in    (scan_in),
       .scan_enable(scan_enable),
       .shift_tick (shift_tick),

@@ -13,4 +13,5 @@ rtl/chk/lnl_scan_sequencer_chk.sv
 dv/unit/common/lnl_unit_pkg.sv
 dv/unit/common/lnl_unit_clock.sv
 dv/unit/common/lnl_unit_domain_monitor.sv
+dv/unit/sequencer/seq_chain_model.sv
 dv/unit/sequencer/tb_scan_sequencer.sv

@@ -48,11 +48,21 @@ module tb_scan_sequencer;
   int                              ready_offset;
   int unsigned                     ready_lead;
   int                              stop_offset;
+  // Diagnosis patterns: their chain count and length, every stream pattern
+  // diagnosed, chains whose polarity is written wrong, and the pass and shift
+  // after which a stop is raised (no stop for a negative pass)
+  int unsigned                     diag_chains;
+  int unsigned                     diag_length;
+  logic                            diag_all;
+  logic          [ LNL_CHAINS-1:0] polarity_error;
+  int                              stop_pass;
+  int unsigned                     stop_shift;
 
   logic                            clk;
   logic                            rst;
   lnl_cfg_t                        cfg;
   logic          [ LNL_CHAINS-1:0] scan_in;
+  logic          [ LNL_CHAINS-1:0] scan_out;
   logic                            scan_enable;
   logic                            shift_tick;
   logic                            stall_tick;
@@ -76,6 +86,7 @@ module tb_scan_sequencer;
       .expect_q   (expect_q),
       .cap        (cap),
       .unload     (unload),
+      .scan_out   (scan_out),
       .scan_in    (scan_in),
       .scan_enable(scan_enable),
       .shift_tick (shift_tick),
@@ -251,6 +262,14 @@ module tb_scan_sequencer;
 
   assign enable_at_flops = (pipe == 0) ? scan_enable : stage[pipe];
 
+  seq_chain_model u_chains (
+      .clk            (clk),
+      .domain_clk     (domain_clk),
+      .enable_at_flops(enable_at_flops),
+      .scan_in        (scan_in),
+      .scan_out       (scan_out)
+  );
+
   // The capture clock's burst_ending against the expected pulses: high in
   // the cycle before a burst's last pulse, low under halt and in reset
   always @(negedge clk) begin
@@ -301,20 +320,38 @@ module tb_scan_sequencer;
     logic [31:0]           expect_word;
     logic [15:0]           pattern;
     int unsigned           slice;
+    logic                  diagnose;
+    int unsigned           pass;
+    logic                  recirculate;
     logic                  last_shift;
     logic                  lbist_end;
     logic                  final_shift;
+    // scan_out before the pulse edge, from the chains' captured cells
+    logic [LNL_CHAINS-1:0] view;
   } shift_check_t;
 
-  shift_check_t shift_checks       [$];
-  event         launch_decided;
-  event         launch_commit_seen;
-  logic         error_at_launch;
-  int unsigned  session_start;
-  int unsigned  session_end;
-  int unsigned  final_pulse;
-  int unsigned  stop_cycle;
-  logic         stopping;
+  // After a recirculating pass every chain holds its capture again
+  typedef struct {
+    int unsigned cycle;
+    int unsigned rotations;
+  } rotate_check_t;
+
+  shift_check_t  shift_checks       [$];
+  rotate_check_t rotate_checks      [$];
+  event          stop_point;
+  int unsigned   diag_patterns;
+  int unsigned   diag_passes;
+  int unsigned   rotations_checked;
+  int unsigned   views_checked;
+  int unsigned   recirculated;
+  event          launch_decided;
+  event          launch_commit_seen;
+  logic          error_at_launch;
+  int unsigned   session_start;
+  int unsigned   session_end;
+  int unsigned   final_pulse;
+  int unsigned   stop_cycle;
+  logic          stopping;
 
   function automatic logic [LNL_CHAINS-1:0] lbist_mask();
     logic [LNL_CHAINS-1:0] mask;
@@ -381,7 +418,8 @@ module tb_scan_sequencer;
     ok         = 1'b0;
     first_load = 1'b0;
     if (unload_on && !load_on) begin
-      if (unload_pattern.record.compare || unload_pattern.record.last || unload_alone) begin
+      if (unload_pattern.record.compare || unload_pattern.record.diagnose
+          || unload_pattern.record.last || unload_alone) begin
         do_unload = 1'b1;
       end else if (next_valid && next.record.geometry.chain_length
                    != unload_pattern.record.geometry.chain_length) begin
@@ -414,6 +452,10 @@ module tb_scan_sequencer;
     logic         committed;
     lnl_desc_t    desc;
     shift_check_t check;
+    int unsigned  length;
+    int unsigned  passes;
+    int unsigned  pass;
+    int unsigned  shift;
 
     // Start in cycle S: gates closed from S + 1, scan enable high at the
     // flops from S + 1 + Q
@@ -499,14 +541,35 @@ module tb_scan_sequencer;
         load_count++;
       end
       if (do_unload) begin
-        exp_sample[n+1]   = 1'b1;
-        check.sample      = 1'b1;
-        check.mask        = unload_pattern.record.mask;
-        check.compare     = unload_pattern.record.compare;
-        check.pattern     = unload_pattern.record.pattern;
-        check.slice       = unload_count;
-        check.last_shift  = (unload_count + 1 == unload_pattern.record.geometry.chain_length);
-        check.lbist_end   = check.last_shift && unload_pattern.lbist_final;
+        length           = unload_pattern.record.geometry.chain_length;
+        passes           = unload_passes(unload_pattern.record);
+        pass             = unload_count / length;
+        shift            = unload_count % length;
+        exp_sample[n+1]  = 1'b1;
+        check.sample     = 1'b1;
+        check.mask       = unload_pattern.record.mask;
+        check.compare    = unload_pattern.record.compare;
+        check.pattern    = unload_pattern.record.pattern;
+        check.slice      = shift;
+        check.diagnose   = unload_pattern.record.diagnose;
+        check.pass       = pass;
+        check.last_shift = (unload_count + 1 == passes * length);
+        check.lbist_end  = check.last_shift && unload_pattern.lbist_final;
+        // A pass of a chain with the wrong polarity sees its capture
+        // complemented once per rotation before it
+        check.view       = u_chains.view(shift);
+        if (pass % 2 == 1) check.view ^= u_chains.parity() ^ cfg.chain_polarity;
+        // Every pass but the last recirculates scan_out as it stands now
+        if (pass + 1 < passes) begin
+          check.scan_in     = u_chains.scan_out ^ cfg.chain_polarity;
+          check.recirculate = 1'b1;
+          recirculated++;
+          if (shift + 1 == length) rotate_checks.push_back('{cycle: n + 3, rotations: pass + 1});
+        end
+        if (unload_pattern.record.diagnose && shift + 1 == length) diag_passes++;
+        if (unload_pattern.record.diagnose && int'(pass) == stop_pass && shift == stop_shift) begin
+          ->stop_point;
+        end
         check.final_shift = check.last_shift && unload_pattern.record.last;
         if (unload_pattern.record.compare) begin
           exp_exp_pop[n]    = 1'b1;
@@ -517,10 +580,11 @@ module tb_scan_sequencer;
       end
       shift_checks.push_back(check);
 
-      if (do_unload && unload_count == unload_pattern.record.geometry.chain_length) begin
+      if (do_unload && unload_count == passes * length) begin
         unload_on    = 1'b0;
         unload_alone = 1'b0;
         patterns_done++;
+        if (unload_pattern.record.diagnose) diag_patterns++;
         if (!do_load) alone_unloads++;
         if (do_load && load_count != load.record.geometry.chain_length) begin
           fail("model: overlap with unequal lengths");
@@ -551,6 +615,8 @@ module tb_scan_sequencer;
         k    = n + 2;
         desc = cfg.desc[load.record.capture_code];
         c    = schedule_capture(desc, k);
+        // The chains take the pattern's length before its last load pulse
+        u_chains.set_length(load.record.geometry.chain_length);
         if (desc.mode == LNL_CAPTURE_LOS) begin
           set_enable_from(k, 1'b0);
           los_launches++;
@@ -573,9 +639,26 @@ module tb_scan_sequencer;
     shift_check_t check;
     while (shift_checks.size() > 0 && shift_checks[0].cycle == n) begin
       check = shift_checks.pop_front();
-      if (scan_in !== check.scan_in) fail("scan_in differs from the taken slice");
+      if (scan_in !== check.scan_in) begin
+        fail(
+            check.recirculate ? "scan_in differs from the recirculated scan_out" :
+             "scan_in differs from the taken slice or zero");
+      end
       if (check.sample) begin
         samples_checked++;
+        views_checked++;
+        if (scan_out !== check.view) begin
+          fail($sformatf(
+               "scan_out of pattern %0d pass %0d shift %0d differs from its capture",
+               check.pattern,
+               check.pass,
+               check.slice
+               ));
+        end
+        if (unload.diagnose !== check.diagnose) fail("unload diagnose flag");
+        if (unload.pass !== LNL_PASS_W'(check.pass)) begin
+          fail($sformatf("unload pass %0d, expected %0d", unload.pass, check.pass));
+        end
         if (unload.mask !== check.mask) fail("unload mask");
         if (unload.compare !== check.compare) fail("unload compare flag");
         if (check.compare && unload.expect_word !== check.expect_word) fail("expect word");
@@ -590,7 +673,25 @@ module tb_scan_sequencer;
         if (unload.final_shift !== check.final_shift) fail("final_shift");
       end
     end
+    while (rotate_checks.size() > 0 && rotate_checks[0].cycle == n) begin
+      logic [LNL_CHAINS-1:0] error;
+      error = u_chains.rotation_error(rotate_checks[0].rotations, cfg.chain_polarity);
+      if (error != '0) begin
+        fail($sformatf(
+             "chains %h do not hold their capture after %0d rotations",
+             error,
+             rotate_checks[0].rotations
+             ));
+      end
+      rotations_checked++;
+      void'(rotate_checks.pop_front());
+    end
   endtask
+
+  // Passes of an unload: G = ceil(chain_count / 16) for a diagnosis pattern
+  function automatic int unsigned unload_passes(lnl_record_t record);
+    return record.diagnose ? (int'(record.geometry.chain_count) + 15) / 16 : 1;
+  endfunction
 
   task automatic wait_for_end();
     int unsigned n;
@@ -647,6 +748,7 @@ module tb_scan_sequencer;
     session_end = m + 1;
     for (int unsigned i = session_end; i < session_end + HORIZON; i++) exp_pulse[i] = '1;
     while (shift_checks.size() > 0 && shift_checks[$].cycle >= n) void'(shift_checks.pop_back());
+    while (rotate_checks.size() > 0 && rotate_checks[$].cycle >= n) void'(rotate_checks.pop_back());
   endtask
 
   // Compare every cycle of a range
@@ -714,6 +816,7 @@ module tb_scan_sequencer;
     item.record.seq                   = 8'(index);
     item.record.capture_code          = 4'($urandom);
     item.record.compare               = compare;
+    item.record.diagnose              = diag_all;
     item.record.last                  = last;
     item.record.geometry.chain_count  = 9'($urandom_range(256, 1));
     item.record.geometry.chain_length = 11'(length);
@@ -722,21 +825,40 @@ module tb_scan_sequencer;
     stream_records.push_back(item);
   endfunction
 
+  function automatic void add_diagnosis_pattern(int unsigned index, int unsigned length,
+                                                int unsigned chains, logic compare, logic last);
+    add_stream_pattern(index, length, compare, last);
+    stream_records[$].record.diagnose             = 1'b1;
+    stream_records[$].record.geometry.chain_count = 9'(chains);
+  endfunction
+
+  // Inverting links over a length, and CHAIN_POLARITY from their parity with
+  // the chosen chains written wrong
+  function automatic void set_links(int unsigned length);
+    u_chains.randomize_links(length, $urandom);
+    u_chains.set_length(length);
+    cfg.chain_polarity = u_chains.parity() ^ polarity_error;
+  endfunction
+
   task automatic configure(string name, int mode);
     int unsigned count;
     int unsigned length;
-    setup            = 4;
-    hold             = 4;
-    lbist_count      = 0;
-    lbist_only       = 1'b0;
-    slice_delay_max  = 0;
-    record_delay_max = 0;
-    expect_delay_min = 0;
-    expect_delay_max = 0;
-    error_after      = -1;
-    error_at_launch  = 1'b0;
-    reset_after      = -1;
-    lbist_geometry   = '{chain_count: 9'd256, chain_length: 11'd8};
+    setup              = 4;
+    hold               = 4;
+    lbist_count        = 0;
+    lbist_only         = 1'b0;
+    slice_delay_max    = 0;
+    record_delay_max   = 0;
+    expect_delay_min   = 0;
+    expect_delay_max   = 0;
+    error_after        = -1;
+    error_at_launch    = 1'b0;
+    reset_after        = -1;
+    stop_pass          = -1;
+    stop_shift         = 0;
+    lbist_geometry     = '{chain_count: 9'd256, chain_length: 11'd8};
+    cfg.chain_polarity = '0;
+    u_chains.clear_links();
     for (int i = 0; i < LNL_DESCRIPTORS; i++) cfg.desc[i] = random_desc(mode);
     for (int w = 0; w < LNL_CHAINS / 32; w++) cfg.static_mask[32*w+:32] = $urandom;
     cfg.lbist_capture_code = 4'($urandom);
@@ -880,6 +1002,77 @@ module tb_scan_sequencer;
         end
         if ($urandom_range(3, 0) == 0) error_after = $urandom_range(600, 2);
       end
+      "diagnose": begin
+        // Diagnosis patterns between ordinary ones of the same length, which
+        // would otherwise overlap, with inverting links in every chain
+        int unsigned compare;
+        int unsigned last_diagnosed;
+        int unsigned wrong;
+        if (!$value$plusargs("compare=%d", compare)) compare = 0;
+        if (!$value$plusargs("diag_last=%d", last_diagnosed)) last_diagnosed = 0;
+        if (!$value$plusargs("wrong=%d", wrong)) wrong = 0;
+        void'($value$plusargs("expect_min=%d", expect_delay_min));
+        void'($value$plusargs("expect_max=%d", expect_delay_max));
+        void'($value$plusargs("lbist=%d", lbist_count));
+        if (expect_delay_max < expect_delay_min) expect_delay_max = expect_delay_min;
+        slice_delay_max = 3;
+        lbist_geometry  = '{chain_count: 9'd256, chain_length: 11'(diag_length)};
+        polarity_error  = wrong != 0 ? lnl_unit_pkg::random_chains() : '0;
+        set_links(diag_length);
+        add_stream_pattern(0, diag_length, 1'b0, 1'b0);
+        add_diagnosis_pattern(1, diag_length, diag_chains, compare != 0, 1'b0);
+        add_stream_pattern(2, diag_length, 1'b0, 1'b0);
+        add_diagnosis_pattern(3, diag_length, diag_chains, compare != 0, 1'b0);
+        add_stream_pattern(4, diag_length, 1'b0, last_diagnosed == 0);
+        if (last_diagnosed != 0) begin
+          add_diagnosis_pattern(5, diag_length, diag_chains, compare != 0, 1'b1);
+        end
+      end
+      "diagnose_stop": begin
+        // A stop in mid-pass of the first diagnosis pattern
+        int unsigned passes;
+        slice_delay_max  = 2;
+        expect_delay_max = $urandom_range(6, 0);
+        polarity_error   = '0;
+        set_links(diag_length);
+        passes     = (diag_chains + 15) / 16;
+        stop_pass  = $urandom_range(passes - 1, 0);
+        stop_shift = $urandom_range(diag_length - 2, 0);
+        add_stream_pattern(0, diag_length, 1'b0, 1'b0);
+        add_diagnosis_pattern(1, diag_length, diag_chains, 1'b0, 1'b0);
+        add_diagnosis_pattern(2, diag_length, diag_chains, 1'b1, 1'b0);
+        add_stream_pattern(3, diag_length, 1'b0, 1'b1);
+      end
+      "random_diagnose": begin
+        int unsigned lengths[3];
+        setup = $urandom_range(1, 0) ? 4 : $urandom_range(64, 4);
+        hold = $urandom_range(1, 0) ? 4 : $urandom_range(64, 4);
+        lbist_count = $urandom_range(2, 0);
+        lbist_geometry = '{
+            chain_count: 9'($urandom_range(256, 1)),
+            chain_length: 11'($urandom_range(9, 1))
+        };
+        slice_delay_max = $urandom_range(12, 0);
+        record_delay_max = $urandom_range(40, 0);
+        expect_delay_min = $urandom_range(4, 0);
+        expect_delay_max = expect_delay_min + $urandom_range(8, 0);
+        lengths = '{lbist_geometry.chain_length, $urandom_range(9, 1), $urandom_range(9, 1)};
+        // The polarity fits one of the lengths, so the others read
+        // complemented chains in odd passes
+        polarity_error = '0;
+        set_links(lengths[$urandom_range(2, 0)]);
+        count = $urandom_range(6, 1);
+        for (int i = 0; i < count; i++) begin
+          if ($urandom_range(1, 0) == 1) begin
+            add_diagnosis_pattern(i, lengths[$urandom_range(2, 0)], $urandom_range(256, 1),
+                                  $urandom_range(1, 0) == 1, i == count - 1);
+          end else begin
+            add_stream_pattern(i, lengths[$urandom_range(2, 0)], $urandom_range(3, 0) == 0,
+                               i == count - 1);
+          end
+        end
+        if ($urandom_range(3, 0) == 0) error_after = $urandom_range(1500, 2);
+      end
       default: begin
         $display("TEST FAILED: unknown scenario %s", name);
         $finish;
@@ -909,6 +1102,7 @@ module tb_scan_sequencer;
     record_queue.delete();
     expect_queue.delete();
     shift_checks.delete();
+    rotate_checks.delete();
     slices_made = 0;
     producing   = 1'b1;
     stop_cycle  = 0;
@@ -952,6 +1146,14 @@ module tb_scan_sequencer;
           #1;
           stop_cycle   = cycle_at($realtime) - 1;
           session.stop = 1'b1;
+        end else if (stop_pass >= 0) begin
+          // A stop from one to four cycles after the decision of the chosen
+          // diagnosis shift, so in mid-pass
+          @(stop_point);
+          repeat ($urandom_range(4, 1)) @(posedge clk);
+          #1;
+          stop_cycle   = cycle_at($realtime) - 1;
+          session.stop = 1'b1;
         end else if (error_after >= 0) begin
           repeat (error_after) @(posedge clk);
           #1;
@@ -971,6 +1173,7 @@ module tb_scan_sequencer;
                stop_cycle, setup, hold, lbist_count);
     end
     if (shift_checks.size() != 0) fail("shifts left unchecked at the session end");
+    if (rotate_checks.size() != 0) fail("rotations left unchecked at the session end");
     if (compare_from == 0) compare_from = first;
     if (!restart_early) begin
       compare_range(compare_from, session_end + 3);
@@ -995,6 +1198,7 @@ module tb_scan_sequencer;
     record_queue.delete();
     expect_queue.delete();
     shift_checks.delete();
+    rotate_checks.delete();
     slices_made = 0;
     producing   = 1'b1;
     stop_cycle  = 0;
@@ -1058,6 +1262,15 @@ module tb_scan_sequencer;
     if (!$value$plusargs("ready_offset=%d", ready_offset)) ready_offset = -1;
     if (!$value$plusargs("ready_lead=%d", ready_lead)) ready_lead = 1;
     if (!$value$plusargs("stop_offset=%d", stop_offset)) stop_offset = 0;
+    if (!$value$plusargs("chains=%d", diag_chains)) diag_chains = 200;
+    if (!$value$plusargs("length=%d", diag_length)) diag_length = 7;
+    if (!$value$plusargs("diagnose_all=%d", diag_all)) diag_all = 1'b0;
+    polarity_error         = '0;
+    diag_patterns          = 0;
+    diag_passes            = 0;
+    rotations_checked      = 0;
+    views_checked          = 0;
+    recirculated           = 0;
     restart_early          = 1'b0;
     restart_delay_max      = 0;
     compare_from           = 0;
@@ -1128,6 +1341,8 @@ module tb_scan_sequencer;
              los_launches);
     $display("overlaps %0d alone %0d los_checked %0d", overlaps, alone_unloads, los_checked);
     $display("pipe %0d launch_stalls %0d commits %0d", pipe, launch_stalls, commits);
+    $display("diagnose %0d passes %0d rotations %0d views %0d recirculated %0d", diag_patterns,
+             diag_passes, rotations_checked, views_checked, recirculated);
     if (shifts_total == 0) fail("no shift seen");
     lnl_unit_pkg::verdict();
     $finish;

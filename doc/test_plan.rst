@@ -557,7 +557,12 @@ Tester build
    * - test_scan_sequencer.py
      - Stalls, overlap, compare unloads, chain-length changes, scan-enable
        setup and hold, LOS spacing, error stop, reset in mid-pattern, and
-       starts inside a long final hold with new setup and hold written first
+       starts inside a long final hold with new setup and hold written first.
+       Diagnosis unloads of 1, 2, 13 and 16 passes with and without compare
+       and expect stalls, checked against a chain model with random inverting
+       links that must hold its capture after every recirculating pass, a
+       wrong CHAIN_POLARITY, a diagnosis pattern as the flush, LOS at Q = 0
+       and 4, and a stop and a core reset in mid-pass
    * - test_capture_clock.py
      - Every descriptor field at its limits, LOC and LOS, reset in a burst,
        pulse width and count from an independent monitor
@@ -599,6 +604,33 @@ Tester build
 Cover points are the ``cover property`` statements of the bound checkers in
 rtl/chk. ``make coverage`` finds every one of them and requires each to be
 hit. An exclusion names the checker file and label with its reason.
+
+The diagnosis unload adds these cover points to the scan sequencer's checker
+(lnl_scan_sequencer_chk.sv), all hit by test_scan_sequencer.py:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - What it shows
+   * - c_diag_first_pass
+     - The last shift of pass 0 of an unload with more than one pass, which
+       recirculates
+   * - c_diag_last_pass
+     - The last shift of pass G - 1 for G of 2 or more, which ends the pattern
+   * - c_diag_single_pass
+     - A diagnosis unload of 16 chains or fewer, so one pass and no
+       recirculation
+   * - c_diag_sixteen_passes
+     - The last shift of pass 15, at a chain count of 241 to 256
+   * - c_diag_partial_group
+     - A shift of the last pass when the chain count is not a multiple of 16
+   * - c_diag_expect_stall
+     - A diagnosis shift with the compare bit stalled for its expect word
+   * - c_diag_flush
+     - A diagnosis pattern as the last pattern, its last pass being the flush
+   * - c_diag_stop_mid_pass
+     - A stop raised while a diagnosis unload is part-way through a pass
 
 Opt-in runs outside ``make test``: the full-size session
 (``LNL_TOP_FULL=1``), the stall measurement (``make stall``) and the in-field

@@ -1,4 +1,4 @@
-// Compares the compacted response of a compare unload with its expect word
+// Compares the response of a compare unload with its expect word and logs mismatches
 module lnl_response_checker
   import lnl_pkg::*;
 (
@@ -34,7 +34,13 @@ module lnl_response_checker
   // Entry data
   always_ff @(posedge clk) begin
     if (mismatch_seen) begin
-      log_entry <= '{pattern: resp.pattern, slice: resp.slice, mismatch: mismatch};
+      log_entry <= '{
+          diagnose: resp.diagnose,
+          pass: resp.pass,
+          pattern: resp.pattern,
+          slice: resp.slice,
+          mismatch: mismatch
+      };
     end
   end
 

@@ -1,8 +1,9 @@
 // X-masking compactor. At the shift pulse edge we register scan_out with the
 // unload mask already applied, together with the unload context. In the next
-// cycle the 256 masked chains are XORed into 16 outputs and registered into
-// chan_out, which is also the response handed to the MISR and the checker.
-// Every chain feeds three outputs, so one or two failing chains always show.
+// cycle the 256 masked chains are XORed into 16 outputs, each chain feeding
+// three, or in a diagnosis shift output r takes chain 16 * pass + r instead.
+// The result is registered into chan_out, which is also the response handed to
+// the MISR and the checker.
 module lnl_xmask_compactor
   import lnl_pkg::*;
 (
@@ -16,6 +17,8 @@ module lnl_xmask_compactor
 
   typedef struct packed {
     logic                       compare;
+    logic                       diagnose;
+    logic [LNL_PASS_W-1:0]      pass;
     logic [LNL_EXPECT_BITS-1:0] expect_word;
     logic [15:0]                pattern;
     logic [LNL_SLICE_IDX_W-1:0] slice;
@@ -39,17 +42,21 @@ module lnl_xmask_compactor
 
   localparam logic [LNL_OUTPUTS-1:0][LNL_CHAINS-1:0] ROWS = compaction_rows();
 
-  logic                              captured_valid;
-  logic            [ LNL_CHAINS-1:0] captured;
-  unload_context_t                   captured_context;
-  logic                              captured_last;
-  unload_context_t                   unload_context;
-  logic            [LNL_OUTPUTS-1:0] compacted;
-  logic                              response_valid;
-  unload_context_t                   response_context;
+  logic                                                  captured_valid;
+  logic            [    LNL_CHAINS-1:0]                  captured;
+  unload_context_t                                       captured_context;
+  logic                                                  captured_last;
+  unload_context_t                                       unload_context;
+  logic            [   LNL_OUTPUTS-1:0]                  compacted;
+  logic            [LNL_PASSES_MAX-1:0][LNL_OUTPUTS-1:0] captured_groups;
+  logic            [   LNL_OUTPUTS-1:0]                  bypassed;
+  logic                                                  response_valid;
+  unload_context_t                                       response_context;
 
   assign unload_context = '{
           compare: unload.compare,
+          diagnose: unload.diagnose,
+          pass: unload.pass,
           expect_word: unload.expect_word,
           pattern: unload.pattern,
           slice: unload.slice,
@@ -81,6 +88,10 @@ module lnl_xmask_compactor
     end
   end
 
+  // Diagnosis bypass, one 16-to-1 multiplexer per output
+  assign captured_groups = captured;
+  assign bypassed        = captured_groups[captured_context.pass];
+
   // Response register
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -89,7 +100,7 @@ module lnl_xmask_compactor
     end else begin
       response_valid <= captured_valid;
       if (captured_valid) begin
-        chan_out <= compacted;
+        chan_out <= captured_context.diagnose ? bypassed : compacted;
       end
     end
   end
@@ -105,6 +116,8 @@ module lnl_xmask_compactor
   assign resp.compare     = response_context.compare;
   assign resp.expected    = response_context.expect_word[LNL_OUTPUTS-1:0];
   assign resp.enable      = response_context.expect_word[LNL_EXPECT_BITS-1:LNL_OUTPUTS];
+  assign resp.diagnose    = response_context.diagnose;
+  assign resp.pass        = response_context.pass;
   assign resp.pattern     = response_context.pattern;
   assign resp.slice       = response_context.slice;
   assign resp.lbist_end   = response_context.lbist_end;

@@ -99,7 +99,8 @@ module tb_response_path;
     expected = model_compact(good & ~mask);
     mismatch = (model_compact((good ^ flips) & ~mask) ^ expected) & enable;
     if (mismatch != '0) begin
-      expected_entries.push_back('{pattern: pattern, slice: slice, mismatch: mismatch});
+      expected_entries.push_back('{diagnose: 1'b0, pass: '0, pattern: pattern, slice: slice,
+                                 mismatch: mismatch});
     end
     unload.sample      = 1'b1;
     unload.mask        = mask;
@@ -131,6 +132,8 @@ module tb_response_path;
     unload.sample          = 1'b0;
     unload.mask            = '0;
     unload.compare         = 1'b0;
+    unload.diagnose        = 1'b0;
+    unload.pass            = '0;
     unload.expect_word     = '0;
     unload.pattern         = '0;
     unload.slice           = '0;

@@ -100,6 +100,8 @@ module tb_fail_log;
     resp.enable   = 16'($urandom);
     resp.pattern  = 16'($urandom);
     resp.slice    = 10'($urandom);
+    resp.diagnose = 1'($urandom);
+    resp.pass     = resp.diagnose ? 4'($urandom) : '0;
     resp.expected = resp.data;
     if (mismatch_odds > 100) begin
       resp.enable[0] = 1'b1;
@@ -109,7 +111,13 @@ module tb_fail_log;
     end
     mismatch = (resp.data ^ resp.expected) & resp.enable;
     if (compare && mismatch != '0) begin
-      entry = '{pattern: resp.pattern, slice: resp.slice, mismatch: mismatch};
+      entry = '{
+          diagnose: resp.diagnose,
+          pass: resp.pass,
+          pattern: resp.pattern,
+          slice: resp.slice,
+          mismatch: mismatch
+      };
       model_push(entry);
       model_fail = 1'b1;
       logged++;
@@ -174,6 +182,8 @@ module tb_fail_log;
     resp.enable            = '0;
     resp.pattern           = '0;
     resp.slice             = '0;
+    resp.diagnose          = 1'b0;
+    resp.pass              = '0;
     resp.lbist_end         = 1'b0;
     resp.final_shift       = 1'b0;
     model_clear();

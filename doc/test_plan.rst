@@ -131,6 +131,8 @@ Invariants
      - ``make formal``, ``make test``
    * - A masked chain never reaches an output or the MISR
      - test_compactor.py::test_random_masks_latency_context,
+       test_compactor.py::test_diagnosis_bypass_every_pass (diagnosis
+       shifts),
        test_model_compactor.py::test_masked_chain_never_reaches_an_output,
        test_top_sessions.py::test_top_hidden_x_keeps_signature (three seeds
        of X values, one signature), the X-chain case of ``make gate``
@@ -562,7 +564,13 @@ Tester build
      - Every descriptor field at its limits, LOC and LOS, reset in a burst,
        pulse width and count from an independent monitor
    * - test_compactor.py, test_fail_log.py
-     - Compaction matrix, masks, latency, response checker and failure log
+     - Compaction matrix, masks, latency, response checker and failure log.
+       Diagnosis shifts of every pass from 0 to 15 with random masks and
+       chains, mixed with ordinary shifts, against a model of the bypass
+       written into the test, with the MISR signature after every shift and
+       every failure-log entry (pass, diagnose bit, shift and mismatch mask)
+       checked. The specification's example of 200 chains with a failing bit
+       of chain 37 in pass 2 is one of the patterns.
    * - test_session_controller.py
      - Start after the sync word, in-field start and phase restart, stream
        errors and their priority, a timeout one cycle before a registered
@@ -599,6 +607,37 @@ Tester build
 Cover points are the ``cover property`` statements of the bound checkers in
 rtl/chk. ``make coverage`` finds every one of them and requires each to be
 hit. An exclusion names the checker file and label with its reason.
+
+The cover points of the diagnosis unload in the compactor, the response
+checker and the failure log are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Cover point
+     - Hit when
+   * - lnl_xmask_compactor_chk.sv
+     - c_diagnosis_shift
+     - A diagnosis shift shows a bit on chan_out
+   * - lnl_xmask_compactor_chk.sv
+     - c_diagnosis_last_group
+     - A shift of pass 15 (chains 240 to 255) reaches chan_out
+   * - lnl_xmask_compactor_chk.sv
+     - c_diagnosis_masked_one
+     - A masked chain of the current pass holds a 1 in a diagnosis shift
+   * - lnl_xmask_compactor_chk.sv
+     - c_diagnosis_after_ordinary
+     - A diagnosis response follows an ordinary one in the next cycle
+   * - lnl_response_checker_chk.sv
+     - c_diagnosis_mismatch
+     - A mismatch in a diagnosis pass writes a failure-log entry
+   * - lnl_response_checker_chk.sv
+     - c_diagnosis_mismatch_later_pass
+     - The same in a pass above 0
+   * - lnl_fail_log_chk.sv
+     - c_diagnosis_entry_head
+     - A diagnosis entry of a pass above 0 is at the head of the log
 
 Opt-in runs outside ``make test``: the full-size session
 (``LNL_TOP_FULL=1``), the stall measurement (``make stall``) and the in-field

@@ -223,6 +223,23 @@ module tb_compactor;
     shift(random_chains(), random_chains(), 1'b1);
     drain();
 
+    // Reset with a diagnosis shift in flight, then an ordinary shift in the first cycle after
+    unload.sample   = 1'b1;
+    unload.diagnose = 1'b1;
+    unload.pass     = 4'($urandom_range(1, 15));
+    scan_out        = random_chains();
+    unload.mask     = '0;
+    @(posedge clk);
+    #0.2;
+    unload.sample   = 1'b0;
+    unload.diagnose = 1'b0;
+    unload.pass     = '0;
+    rst             = 1'b1;
+    idle(3);
+    rst = 1'b0;
+    shift(random_chains(), random_chains(), 1'b1);
+    drain();
+
     if (responses < 30000) fail("too few responses checked");
     $display("responses checked: %0d", responses);
     lnl_unit_pkg::verdict();

@@ -94,6 +94,13 @@ module lnl_regfile
   } fail_log0_reg_t;
 
   typedef struct packed {
+    logic [10:0]           reserved;
+    logic                  diagnose;
+    logic [LNL_PASS_W-1:0] pass;
+    logic [15:0]           pattern;
+  } fail_log1_reg_t;
+
+  typedef struct packed {
     logic [15:0]                   dropped;
     logic [6:0]                    reserved_high;
     logic                          overflow;
@@ -138,6 +145,7 @@ module lnl_regfile
     AREA_CTRL,
     AREA_CONFIG,
     AREA_STATIC_MASK,
+    AREA_CHAIN_POLARITY,
     AREA_DESC,
     AREA_PROFILE_CTRL,
     AREA_PROFILE_DATA,
@@ -213,6 +221,7 @@ module lnl_regfile
   lbist_reg_t                                 lbist_reg;
   logic                 [         DATA_W-1:0] se_timing_reg;
   fail_log0_reg_t                             fail_log0_reg;
+  fail_log1_reg_t                             fail_log1_reg;
   fail_log_status_reg_t                       fail_log_status_reg;
   profile_status_reg_t                        profile_status_reg;
   stream_burst_reg_t                          stream_burst_reg;
@@ -264,6 +273,7 @@ module lnl_regfile
       LNL_REG_GOLDEN_FINAL_HI:
       next_area = AREA_CONFIG;
       [LNL_REG_STATIC_MASK : LNL_REG_STATIC_MASK + 12'h007]: next_area = AREA_STATIC_MASK;
+      [LNL_REG_CHAIN_POLARITY : LNL_REG_CHAIN_POLARITY + 12'h007]: next_area = AREA_CHAIN_POLARITY;
       [LNL_REG_DESC : LNL_REG_DESC + 12'h00F]: next_area = AREA_DESC;
       LNL_REG_PROFILE_CTRL: next_area = AREA_PROFILE_CTRL;
       [LNL_REG_PROF_LEN_COUNT : LNL_REG_PROF_LEN_COUNT + 12'h003],
@@ -357,7 +367,7 @@ module lnl_regfile
     unique case (area)
       AREA_CTRL: write_ok = !new_ctrl.start_session || ctrl_start_allowed;
       AREA_CONFIG: write_ok = !session_locked && ((addr != LNL_REG_SE_TIMING) || se_valid);
-      AREA_STATIC_MASK: write_ok = !session_locked;
+      AREA_STATIC_MASK, AREA_CHAIN_POLARITY: write_ok = !session_locked;
       AREA_DESC: write_ok = !session_locked && desc_valid;
       AREA_PROFILE_CTRL: write_ok = profile_ctrl_ok && !profile_pin_locked;
       AREA_PROFILE_DATA: write_ok = shadow_empty;
@@ -407,6 +417,11 @@ module lnl_regfile
     fail_log0_reg.valid = status.fail_log_valid;
     fail_log0_reg.slice = status.fail_log_head.slice;
     fail_log0_reg.mismatch = status.fail_log_head.mismatch;
+
+    fail_log1_reg = '0;
+    fail_log1_reg.pattern = status.fail_log_head.pattern;
+    fail_log1_reg.pass = status.fail_log_head.pass;
+    fail_log1_reg.diagnose = status.fail_log_head.diagnose;
 
     fail_log_status_reg = '0;
     fail_log_status_reg.dropped = status.fail_log_dropped;
@@ -465,7 +480,7 @@ module lnl_regfile
           LNL_REG_LBIST_MISR_LO: register_value = status.lbist_misr[31:0];
           LNL_REG_LBIST_MISR_HI: register_value = status.lbist_misr[63:32];
           LNL_REG_FAIL_LOG0: register_value = fail_log0_reg;
-          LNL_REG_FAIL_LOG1: register_value = DATA_W'(status.fail_log_head.pattern);
+          LNL_REG_FAIL_LOG1: register_value = fail_log1_reg;
           LNL_REG_FAIL_LOG_STATUS: register_value = fail_log_status_reg;
           LNL_REG_PROFILE_STATUS: register_value = profile_status_reg;
           LNL_REG_STREAM_STATUS: register_value = stream_status_reg;
@@ -492,6 +507,7 @@ module lnl_regfile
         endcase
       end
       AREA_STATIC_MASK: register_value = cfg_q.static_mask[mask_word*DATA_W+:DATA_W];
+      AREA_CHAIN_POLARITY: register_value = cfg_q.chain_polarity[mask_word*DATA_W+:DATA_W];
       AREA_DESC: register_value = DATA_W'(cfg_q.desc[desc_index]);
       AREA_STREAM: begin
         unique case (addr)
@@ -550,6 +566,7 @@ module lnl_regfile
           endcase
         end
         AREA_STATIC_MASK: cfg_q.static_mask[mask_word*DATA_W+:DATA_W] <= wdata;
+        AREA_CHAIN_POLARITY: cfg_q.chain_polarity[mask_word*DATA_W+:DATA_W] <= wdata;
         AREA_DESC: cfg_q.desc[desc_index] <= new_desc;
         default: ;
       endcase

@@ -2,7 +2,8 @@
 module lnl_regfile_chk
   import lnl_pkg::*;
 #(
-    parameter bit INFIELD = 1'b0
+    parameter bit INFIELD = 1'b0,
+    parameter int unsigned POLARITY_WORD_W = $clog2(LNL_CHAINS / LNL_REG_DATA_W)
 ) (
     input logic                                  clk,
     input logic                                  rst,
@@ -20,6 +21,9 @@ module lnl_regfile_chk
     input logic                                  session_locked,
     input logic                                  stream_locked,
     input lnl_cfg_t                              cfg,
+    input logic                                  polarity_request,
+    input logic                                  polarity_write,
+    input logic            [POLARITY_WORD_W-1:0] polarity_word,
     input lnl_stream_cfg_t                       stream_cfg,
     input logic                                  start_pin,
     input logic                                  start_allowed,
@@ -132,6 +136,26 @@ module lnl_regfile_chk
   ) |-> $stable(
       stream_cfg
   ));
+
+  // Chain polarity: reset to zero, written word by word while unlocked, and
+  // otherwise held
+  logic [LNL_CHAINS-1:0] polarity_next;
+  always_comb begin
+    polarity_next = cfg.chain_polarity;
+    if (polarity_write) begin
+      polarity_next[polarity_word*LNL_REG_DATA_W+:LNL_REG_DATA_W] = wdata;
+    end
+  end
+
+  a_polarity_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen) reset_q |-> (cfg.chain_polarity == '0));
+  a_polarity_unlocked :
+  assert property (@(posedge clk) disable iff (inactive) polarity_write |-> !session_locked);
+  a_polarity_next :
+  assert property (@(posedge clk) disable iff (inactive) cfg.chain_polarity == $past(
+      polarity_next
+  ));
+
   a_stream_refused_draining :
   assert property (@(posedge clk) disable iff (inactive) stream_write && draining |=> error);
   a_stream_ranges :
@@ -202,6 +226,10 @@ module lnl_regfile_chk
   c_pulse_refused_draining :
   cover property (@(posedge clk) disable iff (inactive) INFIELD && !start_allowed && draining
       && !session_busy);
+  c_polarity_write :
+  cover property (@(posedge clk) disable iff (inactive) polarity_write);
+  c_polarity_write_locked :
+  cover property (@(posedge clk) disable iff (inactive) polarity_request && session_locked);
   c_stream_write_locked :
   cover property (@(posedge clk) disable iff (inactive) stream_write && session_locked);
   c_stream_write_draining :
@@ -261,6 +289,9 @@ bind lnl_regfile lnl_regfile_chk #(
     .session_locked  (session_locked),
     .stream_locked   (stream_locked),
     .cfg             (cfg),
+    .polarity_request(write_req && (area == AREA_CHAIN_POLARITY)),
+    .polarity_write  (accepted_write && (area == AREA_CHAIN_POLARITY)),
+    .polarity_word   (mask_word),
     .stream_cfg      (stream_cfg),
     .start_pin       (start_pin),
     .start_allowed   (start_allowed),

@@ -221,7 +221,7 @@ module tb_apb;
 
     // Reads, writes and back to back transfers
     read_expect(LNL_REG_ID, 32'h4C4E_4C31, 1'b0);
-    read_expect(LNL_REG_VERSION, 32'h0001_0001, 1'b0);
+    read_expect(LNL_REG_VERSION, 32'h0001_0002, 1'b0);
     write_expect(LNL_REG_WATCHDOG, 32'h1234_5678, 4'hF, 1'b0);
     read_expect(LNL_REG_WATCHDOG, 32'h1234_5678, 1'b0);
     for (int n = 0; n < 50; n++) begin
@@ -231,12 +231,22 @@ module tb_apb;
       read_expect(LNL_REG_GOLDEN_FINAL_LO, value, 1'b0);
     end
 
+    // CHAIN_POLARITY words at their byte offsets, and a partial write refused
+    for (int i = 0; i < 8; i++) begin
+      write_expect(LNL_REG_CHAIN_POLARITY + 12'(i), 32'h0101_0101 << i, 4'hF, 1'b0);
+    end
+    for (int i = 0; i < 8; i++) begin
+      read_expect(LNL_REG_CHAIN_POLARITY + 12'(i), 32'h0101_0101 << i, 1'b0);
+    end
+    write_expect(LNL_REG_CHAIN_POLARITY + 3, 32'hFFFF_FFFF, 4'h7, 1'b1);
+    read_expect(LNL_REG_CHAIN_POLARITY + 3, 32'h0808_0808, 1'b0);
+
     // Errors: unmapped, read-only, refused, partial strobes
     read_expect(12'h003, 32'h0, 1'b1);
     write_expect(12'h003, 32'h1, 4'hF, 1'b1);
     write_expect(LNL_REG_ID, 32'h0, 4'hF, 1'b1);
     write_expect(LNL_REG_VERSION, 32'h0002_0001, 4'hF, 1'b1);
-    read_expect(LNL_REG_VERSION, 32'h0001_0001, 1'b0);
+    read_expect(LNL_REG_VERSION, 32'h0001_0002, 1'b0);
     write_expect(LNL_REG_SE_TIMING, 32'h0000_0403, 4'hF, 1'b1);
     read_expect(LNL_REG_SE_TIMING, 32'h0000_0404, 1'b0);
     write_expect(LNL_REG_SE_TIMING, 32'h0005_0808, 4'hF, 1'b1);

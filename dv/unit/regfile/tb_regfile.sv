@@ -8,6 +8,9 @@ module tb_regfile #(
 
   localparam time CLK_HALF = 1.5ns;
 
+  // VERSION of release 1.2 in the register map
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
+
   logic clk = 1'b0;
   logic rst = 1'b1;
   int   errors = 0;
@@ -431,6 +434,7 @@ module tb_regfile #(
     rw_regs.push_back('{LNL_REG_WATCHDOG, 32'hFFFF_FFFF, 32'h0});
     for (int a = 'h00C; a <= 'h013; a++) rw_regs.push_back('{12'(a), 32'hFFFF_FFFF, 32'h0});
     for (int a = 'h018; a <= 'h01F; a++) rw_regs.push_back('{12'(a), 32'hFFFF_FFFF, 32'h0});
+    for (int a = 'h060; a <= 'h067; a++) rw_regs.push_back('{12'(a), 32'hFFFF_FFFF, 32'h0});
     for (int a = 'h020; a <= 'h02F; a++) rw_regs.push_back('{12'(a), 32'h01FF_FFFF, 32'h001C_801E});
     if (INFIELD) begin
       rw_regs.push_back('{LNL_REG_STREAM_BASE_LO, 32'hFFFF_FFF8, 32'h0});
@@ -485,7 +489,9 @@ module tb_regfile #(
         12'h05A,
         12'h05B,
         12'h05E,
-        12'h05F
+        12'h05F,
+        12'h068,
+        12'h06F
     };
     if (!INFIELD) begin
       for (int a = 'h050; a <= 'h058; a++) unmapped.push_back(12'(a));
@@ -520,6 +526,7 @@ module tb_regfile #(
     check("cfg se_hold reset", cfg.se_hold, 4);
     check("cfg se_pipe reset", cfg.se_pipe, 0);
     check("cfg desc 15 reset", cfg.desc[15], 32'h001C_801E);
+    check("cfg chain polarity reset", 64'(cfg.chain_polarity == '0), 64'(1));
 
     // Every RW register
     for (int round = 0; round < 3; round++) begin
@@ -558,6 +565,10 @@ module tb_regfile #(
     for (int i = 0; i < 16; i++) begin
       check($sformatf("cfg desc %0d", i), 32'(cfg.desc[i]), values['h020+i]);
     end
+    for (int c = 0; c < 256; c++) begin
+      check($sformatf("cfg chain polarity %0d", c), cfg.chain_polarity[c],
+            values['h060+c/32][c%32]);
+    end
 
     // Read-only and unmapped addresses
     foreach (ro_regs[i]) write_refused(ro_regs[i], 32'hFFFF_FFFF);
@@ -566,7 +577,7 @@ module tb_regfile #(
       read_refused(unmapped[i]);
     end
     read_expect(LNL_REG_ID, 32'h4C4E_4C31);
-    read_expect(LNL_REG_VERSION, 32'h0001_0001);
+    read_expect(LNL_REG_VERSION, VERSION_VALUE);
 
     // Refused requests, which would be taken without the refuse bit
     foreach (rw_regs[i]) begin
@@ -667,6 +678,8 @@ module tb_regfile #(
     status.misr = 64'hFEDC_BA98_7654_3210;
     status.lbist_misr = 64'h0F1E_2D3C_4B5A_6978;
     status.fail_log_valid = 1'b1;
+    status.fail_log_head.diagnose = 1'b1;
+    status.fail_log_head.pass = 4'hA;
     status.fail_log_head.pattern = 16'hBEEF;
     status.fail_log_head.slice = 10'h2A5;
     status.fail_log_head.mismatch = 16'hC3A5;
@@ -684,8 +697,27 @@ module tb_regfile #(
     read_expect(LNL_REG_LBIST_MISR_LO, 32'h4B5A_6978);
     read_expect(LNL_REG_LBIST_MISR_HI, 32'h0F1E_2D3C);
     read_expect(LNL_REG_FAIL_LOG0, 32'h82A5_C3A5);
-    read_expect(LNL_REG_FAIL_LOG1, 32'h0000_BEEF);
+    read_expect(LNL_REG_FAIL_LOG1, 32'h001A_BEEF);
     read_expect(LNL_REG_FAIL_LOG_STATUS, 32'h1234_0110);
+
+    // FAIL_LOG1 pass and diagnose fields one at a time
+    status.fail_log_head.diagnose = 1'b0;
+    status.fail_log_head.pass = 4'hF;
+    status.fail_log_head.pattern = 16'h0001;
+    read_expect(LNL_REG_FAIL_LOG1, 32'h000F_0001);
+    read_expect(LNL_REG_FAIL_LOG0, 32'h82A5_C3A5);
+    status.fail_log_head.diagnose = 1'b1;
+    status.fail_log_head.pass = 4'h0;
+    status.fail_log_head.pattern = 16'hFFFF;
+    read_expect(LNL_REG_FAIL_LOG1, 32'h0010_FFFF);
+    status.fail_log_head.pass = 4'h5;
+    status.fail_log_valid = 1'b0;
+    status.fail_log_head.slice = 10'h3FF;
+    status.fail_log_head.mismatch = 16'h0000;
+    read_expect(LNL_REG_FAIL_LOG0, 32'h03FF_0000);
+    read_expect(LNL_REG_FAIL_LOG1, 32'h0015_FFFF);
+    status.fail_log_head = '0;
+    read_expect(LNL_REG_FAIL_LOG1, 32'h0000_0000);
     if (INFIELD) begin
       reader_status.draining   = 1'b1;
       reader_status.delivered  = 32'hA5C3_9617;
@@ -790,6 +822,60 @@ module tb_regfile #(
     check("clear ignored while running", clears, 2);
     set_status_idle();
 
+    // Each chain's polarity bit at its word and bit
+    for (int c = 0; c < 256; c += 9) begin
+      lnl_cfg_t cfg_before;
+      cfg_before = cfg;
+      write_ok(LNL_REG_CHAIN_POLARITY + 12'(c / 32), 32'h1 << (c % 32));
+      for (int k = 0; k < 256; k++) begin
+        if (k / 32 == c / 32) begin
+          check($sformatf("polarity bit %0d after a write of chain %0d", k, c),
+                cfg.chain_polarity[k], k == c);
+        end else begin
+          check($sformatf("polarity bit %0d kept by a write of chain %0d", k, c),
+                cfg.chain_polarity[k], cfg_before.chain_polarity[k]);
+        end
+      end
+      check($sformatf("static mask kept by a polarity write of chain %0d", c),
+            64'(cfg.static_mask == cfg_before.static_mask), 64'(1));
+    end
+
+    // CHAIN_POLARITY over a session: open before the start, locked while armed
+    // and running, open again once done
+    begin
+      logic [31:0] polarity[8];
+      logic [31:0] other;
+      for (int i = 0; i < 8; i++) begin
+        polarity[i] = $urandom;
+        write_ok(LNL_REG_CHAIN_POLARITY + 12'(i), polarity[i]);
+      end
+      write_ok(LNL_REG_CTRL, 32'h1);
+      check("start for the polarity lock", starts, 3);
+      status.armed = 1'b1;
+      for (int phase = 0; phase < 2; phase++) begin
+        for (int i = 0; i < 8; i++) begin
+          write_refused(LNL_REG_CHAIN_POLARITY + 12'(i), ~polarity[i]);
+          write_refused(LNL_REG_CHAIN_POLARITY + 12'(i), 32'h0);
+          read_expect(LNL_REG_CHAIN_POLARITY + 12'(i), polarity[i]);
+          check($sformatf("polarity word %0d locked", i), cfg.chain_polarity[32*i+:32],
+                polarity[i]);
+        end
+        status.armed   = 1'b0;
+        status.running = 1'b1;
+      end
+      status.running = 1'b0;
+      status.done = 1'b1;
+      status.fail = 1'b1;
+      for (int i = 0; i < 8; i++) begin
+        other = $urandom;
+        write_ok(LNL_REG_CHAIN_POLARITY + 12'(i), other);
+        read_expect(LNL_REG_CHAIN_POLARITY + 12'(i), other);
+        check($sformatf("polarity word %0d after done", i), cfg.chain_polarity[32*i+:32], other);
+        values[LNL_REG_CHAIN_POLARITY+i] = other;
+      end
+      set_status_idle();
+    end
+
     // While the reader drains after the session, the stream registers refuse
     // every write and keep their values, and the other settings are open
     if (INFIELD) begin
@@ -807,6 +893,9 @@ module tb_regfile #(
       check("stream settings kept while draining", 64'(stream_cfg == stream_before), 64'(1));
       write_ok(LNL_REG_WATCHDOG, 32'h0000_0777);
       read_expect(LNL_REG_WATCHDOG, 32'h0000_0777);
+      write_ok(LNL_REG_CHAIN_POLARITY + 7, 32'h8000_0001);
+      read_expect(LNL_REG_CHAIN_POLARITY + 7, 32'h8000_0001);
+      values[LNL_REG_CHAIN_POLARITY+7] = 32'h8000_0001;
       write_ok(LNL_REG_IRQ_ENABLE, 32'h0);
       reader_status.draining = 1'b0;
       write_ok(LNL_REG_STREAM_DRAIN, 32'h0000_0123);
@@ -980,7 +1069,7 @@ module tb_regfile #(
         if (!write) begin
           unique case (addr)
             LNL_REG_ID: want_data = 32'h4C4E_4C31;
-            LNL_REG_VERSION: want_data = 32'h0001_0001;
+            LNL_REG_VERSION: want_data = VERSION_VALUE;
             LNL_REG_STATUS: want_data = {30'd0, status.running, status.armed};
             LNL_REG_PROFILE_STATUS: want_data = 32'(prof_cfg.shadow_state);
             LNL_REG_STREAM_STATUS: want_data = 32'(reader_status.draining);
@@ -1161,6 +1250,7 @@ module tb_regfile #(
       read_expect(LNL_REG_IRQ_STATUS, 32'h0);
     end
     check("irq after reset", irq, 1'b0);
+    check("cfg chain polarity after reset", 64'(cfg.chain_polarity == '0), 64'(1));
     if (irq_checks < 1000) begin
       $display("ERROR interrupt model ran %0d cycles", irq_checks);
       errors++;

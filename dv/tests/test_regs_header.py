@@ -1,4 +1,4 @@
-"""The software register header agrees with the register map of the package."""
+"""The software register header agrees with the register map of the package and the specification."""
 
 import pathlib
 import re
@@ -6,6 +6,7 @@ import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HEADER = ROOT / "sw" / "include" / "lnl_regs.h"
+SPEC = ROOT / "doc" / "interface.rst"
 
 # Header macro for each package address; indexed registers take index 0
 NAMES = {
@@ -19,7 +20,8 @@ NAMES = {
     "GOLDEN_FINAL_LO": "LNL_REG_GOLDEN_FINAL_LO", "GOLDEN_FINAL_HI": "LNL_REG_GOLDEN_FINAL_HI",
     "MISR_LO": "LNL_REG_MISR_LO", "MISR_HI": "LNL_REG_MISR_HI",
     "LBIST_MISR_LO": "LNL_REG_LBIST_MISR_LO", "LBIST_MISR_HI": "LNL_REG_LBIST_MISR_HI",
-    "STATIC_MASK": "LNL_REG_STATIC_MASK(0)", "DESC": "LNL_REG_DESC(0)",
+    "STATIC_MASK": "LNL_REG_STATIC_MASK(0)", "CHAIN_POLARITY": "LNL_REG_CHAIN_POLARITY(0)",
+    "DESC": "LNL_REG_DESC(0)",
     "FAIL_LOG0": "LNL_REG_FAIL_LOG0", "FAIL_LOG1": "LNL_REG_FAIL_LOG1",
     "FAIL_LOG_STATUS": "LNL_REG_FAIL_LOG_STATUS", "VERSION": "LNL_REG_VERSION",
     "PROFILE_CTRL": "LNL_REG_PROFILE_CTRL",
@@ -172,10 +174,131 @@ def package_release():
 
 def test_version_matches_package(tmp_path):
     major, minor, idcode = package_release()
-    # release 1.1, whose IDCODE carries the major number only and so is that of 1.0
-    assert (major, minor) == (1, 1)
+    # release 1.2, whose IDCODE carries the major number only and so is that of 1.0
+    assert (major, minor) == (1, 2)
     assert idcode == 0x1A4E1C01
     values = header_values(["LNL_VERSION_VALUE", "LNL_VERSION_MAJOR(LNL_VERSION_VALUE)",
                             "LNL_VERSION_MINOR(LNL_VERSION_VALUE)", "LNL_IDCODE_VALUE",
                             "LNL_IDCODE_VALUE >> 28"], tmp_path)
     assert values == [major << 16 | minor, major, minor, idcode, major]
+
+
+def spec_registers():
+    """Rows of the specification's register tables: address text, name, access and fields."""
+    rows = []
+    lines = SPEC.read_text().splitlines()
+    for start, line in enumerate(lines):
+        if line.strip() != ".. list-table::":
+            continue
+        header = [text.strip() for text in lines[start + 3:start + 7]]
+        if header != ["* - Address", "- Name", "- Access", "- Fields"]:
+            continue
+        cells = []
+        for text in lines[start + 7:]:
+            stripped = text.strip()
+            if stripped.startswith("* - "):
+                cells.append([stripped[4:]])
+            elif stripped.startswith("- "):
+                cells[-1].append(stripped[2:])
+            elif stripped and text.startswith("       "):
+                cells[-1][-1] += " " + stripped
+            else:
+                break
+        rows += [tuple(row) for row in cells]
+    assert rows, "no register table found in the specification"
+    return rows
+
+
+def spec_addresses():
+    """Header expression and address for every word the specification's tables map."""
+    found = {}
+    for address, name, _access, _fields in spec_registers():
+        span = re.fullmatch(r"0x([0-9A-F]{3}) to 0x([0-9A-F]{3})", address)
+        pair = re.fullmatch(r"0x([0-9A-F]{3}), 0x([0-9A-F]{3})", address)
+        single = re.fullmatch(r"0x([0-9A-F]{3})", address)
+        if span:
+            first, last = int(span.group(1), 16), int(span.group(2), 16)
+            for index in range(last - first + 1):
+                found[f"LNL_REG_{name}({index})"] = first + index
+        elif pair:
+            found[f"LNL_REG_{name}_LO"] = int(pair.group(1), 16)
+            found[f"LNL_REG_{name}_HI"] = int(pair.group(2), 16)
+        else:
+            assert single, f"address {address!r} of {name} not understood"
+            found[f"LNL_REG_{name}"] = int(single.group(1), 16)
+    return found
+
+
+def spec_fields(name):
+    """Bit fields of one register as {field: (high, low)}, from its fields text."""
+    text = next(fields for _address, row, _access, fields in spec_registers() if row == name)
+    text = text.split(": ", 1)[-1]
+    fields = {}
+    for item in text.split(", "):
+        match = re.fullmatch(r"(\d+)(?::(\d+))? ([a-z ]+)", item)
+        assert match, f"field {item!r} of {name} not understood"
+        high = int(match.group(1))
+        low = int(match.group(2)) if match.group(2) else high
+        fields[match.group(3)] = (high, low)
+    return fields
+
+
+def test_addresses_match_specification(tmp_path):
+    spec = spec_addresses()
+    # CHAIN_POLARITY holds chains 32i to 32i + 31 at 0x060 + i
+    assert [spec[f"LNL_REG_CHAIN_POLARITY({i})"] for i in range(8)] == list(range(0x060, 0x068))
+    names = sorted(spec)
+    values = header_values(names, tmp_path)
+    assert dict(zip(names, values)) == spec
+    # every package register is in the specification, ranges from their first word
+    package = package_addresses()
+    assert {NAMES[n]: a for n, a in package.items()} == {
+        n: a for n, a in spec.items() if n in NAMES.values()}
+
+
+def test_fail_log_fields_match_specification(tmp_path):
+    log0 = spec_fields("FAIL_LOG0")
+    log1 = spec_fields("FAIL_LOG1")
+    assert log1 == {"pattern number": (15, 0), "pass": (19, 16), "diagnose": (20, 20)}
+    # an entry of pass 11 of a diagnosis pattern, with every unused bit set
+    fields = {"pattern number": 0xA5C3, "pass": 11, "diagnose": 1}
+    word = sum(value << log1[field][1] for field, value in fields.items())
+    used = sum(((1 << (high - low + 1)) - 1) << low for high, low in log1.values())
+    noisy = word | (~used & 0xFFFFFFFF)
+    expressions = []
+    for value in (word, noisy):
+        expressions += [f"LNL_FAIL_LOG1_PATTERN({value}u)", f"LNL_FAIL_LOG1_PASS({value}u)",
+                        f"!!({value}u & LNL_FAIL_LOG1_DIAGNOSE)"]
+    expressions += ["LNL_FAIL_LOG1_DIAGNOSE", "LNL_FAIL_LOG1_PASS(LNL_FAIL_LOG1_DIAGNOSE)",
+                    "LNL_FAIL_LOG0_MISMATCH(0xFFFFFFFFu)", "LNL_FAIL_LOG0_SHIFT(0xFFFFFFFFu)",
+                    "LNL_FAIL_LOG0_VALID"]
+    values = header_values(expressions, tmp_path)
+    assert values[:6] == [0xA5C3, 11, 1, 0xA5C3, 11, 1]
+    assert values[6:8] == [1 << log1["diagnose"][1], 0]
+    assert values[8:] == [(1 << (log0["mismatch mask"][0] + 1)) - 1,
+                          (1 << (log0["unload shift"][0] - log0["unload shift"][1] + 1)) - 1,
+                          1 << log0["valid"][1]]
+
+
+def test_version_matches_specification(tmp_path):
+    text = next(fields for _a, name, _x, fields in spec_registers() if name == "VERSION")
+    value, major, minor = re.search(r"0x([0-9A-F]{8}) for release (\d+)\.(\d+)", text).groups()
+    assert (int(major), int(minor)) == (1, 2)
+    values = header_values(["LNL_VERSION_VALUE", "LNL_IDCODE_VALUE"], tmp_path)
+    assert values == [int(value, 16), 0x1A4E1C01]
+
+
+def test_chain_and_diagnosis_macros(tmp_path):
+    chains = [0, 31, 32, 37, 199, 255]
+    expressions = [f"LNL_REG_CHAIN_POLARITY(LNL_CHAIN_WORD({c}u))" for c in chains]
+    expressions += [f"LNL_CHAIN_BIT({c}u)" for c in chains]
+    # the specification's example: 200 chains of 1,024 cells, and the captured
+    # bit of cell 100 in chain 37 shown in pass 2 at output 5 in shift 923
+    expressions += ["LNL_DIAG_PASSES(200u)", "LNL_DIAG_PASSES(1u)", "LNL_DIAG_PASSES(16u)",
+                    "LNL_DIAG_PASSES(17u)", "LNL_DIAG_PASSES(256u)", "LNL_DIAG_CHAIN(2u, 5u)",
+                    "LNL_DIAG_CELL(1024u, 923u)", "LNL_DIAG_CHAIN(12u, 7u)"]
+    values = header_values(expressions, tmp_path)
+    n = len(chains)
+    assert values[:n] == [0x060 + c // 32 for c in chains]
+    assert values[n:2 * n] == [1 << (c % 32) for c in chains]
+    assert values[2 * n:] == [13, 1, 1, 2, 16, 37, 100, 199]

@@ -37,6 +37,11 @@
 #define LNL_REG_VERSION 0x03Fu
 #define LNL_REG_PROFILE_CTRL 0x040u
 #define LNL_REG_PROFILE_STATUS 0x041u
+#define LNL_REG_CHAIN_POLARITY(i) (0x060u + (i)) /* chains 32i to 32i + 31 */
+
+/* Word and bit of chain c in STATIC_MASK and CHAIN_POLARITY */
+#define LNL_CHAIN_WORD(c) ((c) >> 5)
+#define LNL_CHAIN_BIT(c) (1u << ((c) & 31u))
 
 /* Stream reader and interrupt, in-field build only */
 #define LNL_REG_STREAM_BASE_LO 0x050u
@@ -62,10 +67,10 @@
 #define LNL_ID_VALUE 0x4C4E4C31u
 #define LNL_IDCODE_VALUE 0x1A4E1C01u
 
-/* VERSION, release 1.1; the IDCODE version field (bits 31:28) holds the major number */
+/* VERSION, release 1.2; the IDCODE version field (bits 31:28) holds the major number */
 #define LNL_VERSION_MAJOR(v) (((v) >> 16) & 0xFFFFu)
 #define LNL_VERSION_MINOR(v) ((v) & 0xFFFFu)
-#define LNL_VERSION_VALUE 0x00010001u
+#define LNL_VERSION_VALUE 0x00010002u
 
 /* CTRL */
 #define LNL_CTRL_START (1u << 0)
@@ -119,9 +124,17 @@
 #define LNL_FAIL_LOG0_SHIFT(v) (((v) >> 16) & 0x3FFu)
 #define LNL_FAIL_LOG0_VALID (1u << 31)
 #define LNL_FAIL_LOG1_PATTERN(v) ((v) & 0xFFFFu)
+#define LNL_FAIL_LOG1_PASS(v) (((v) >> 16) & 0xFu)
+#define LNL_FAIL_LOG1_DIAGNOSE (1u << 20)
 #define LNL_FAIL_LOG_ENTRIES(v) ((v) & 0x1Fu)
 #define LNL_FAIL_LOG_OVERFLOW (1u << 8)
 #define LNL_FAIL_LOG_DROPPED(v) (((v) >> 16) & 0xFFFFu)
+
+/* Diagnosis patterns: passes for a chain count, and the chain and cell that a
+   diagnosis entry names from its pass, mismatch bit and unload shift */
+#define LNL_DIAG_PASSES(chain_count) (((chain_count) + 15u) >> 4)
+#define LNL_DIAG_CHAIN(pass, output) (((pass) << 4) + (output))
+#define LNL_DIAG_CELL(chain_length, shift) ((chain_length) - 1u - (shift))
 
 /* PROFILE_CTRL and PROFILE_STATUS */
 #define LNL_PROFILE_COMMIT (1u << 0)

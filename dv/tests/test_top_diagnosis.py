@@ -13,6 +13,7 @@ import pytest
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from dv import sim  # noqa: E402
 from dv.top import lnl_tb_run  # noqa: E402
@@ -65,10 +66,15 @@ def status_of(case_dir):
     return json.loads((case_dir / "status.json").read_text())
 
 
+# Fields of an event line given in hex, counted from the cycle as field 1
+HEX_FIELDS = {"out": (3, 4), "capture": (2,)}
+
+
 def event_lines(case_dir, kind):
     lines = (case_dir / "events.txt").read_text().splitlines()
-    return [[int(field, 16) if n >= 3 and kind == "out" else int(field) for n, field in
-             enumerate(line.split()[1:], start=1)] for line in lines if line.startswith(kind + " ")]
+    hex_fields = HEX_FIELDS.get(kind, ())
+    return [[int(field, 16 if n in hex_fields else 10) for n, field in enumerate(line.split()[1:], start=1)]
+            for line in lines if line.startswith(kind + " ")]
 
 
 def groups(chain_count):
@@ -92,6 +98,18 @@ def diagnosed(spec):
     return [lbist + index for index in picks]
 
 
+def stream_patterns(spec):
+    """The stream patterns as the case tool builds them, for their header fields."""
+    from lnl_model import cases
+    args = [str(v) for v in ("top", "--seed", spec["seed"], "--chains", spec["chains"], "--length",
+                             spec["length"], "--patterns", spec["patterns"], "--out", "unused")]
+    for flag in VALUE_FLAGS:
+        if spec.get(flag) is not None:
+            args += ["--" + flag.replace("_", "-"), str(spec[flag])]
+    args += ["--" + flag for flag in SWITCHES if spec.get(flag)]
+    return cases.make_session(cases.case_parser().parse_args(args))[0]
+
+
 def unload_pulses(status, pattern):
     return [pulse for pulse, number, _ in status["unloads"] if number == pattern]
 
@@ -109,14 +127,14 @@ def check_schedule(name, case_dir):
     status = status_of(case_dir)
     numbers = diagnosed(spec)
     assert status["diagnose_patterns"] == len(numbers), status
+    assert status["x_violations"] == 0, status
     assert status["diagnose_passes"] == sum(groups(geometry(spec, n)[0]) for n in numbers), status
     rotations = event_lines(case_dir, "rotate")
     for number in numbers:
         count, length = geometry(spec, number)
         assert len(unload_pulses(status, number)) == groups(count) * length, (name, number)
         passes = sorted(rotation for _, pattern, rotation in rotations if pattern == number)
-        if not spec.get("polarity"):
-            assert passes == list(range(groups(count) - 1)), (name, number, passes)
+        assert passes == list(range(groups(count) - 1)), (name, number, passes)
     return status
 
 
@@ -193,8 +211,9 @@ def test_top_diagnosis_polarity_cases_differ_as_expected():
 
 # Stops and resets inside the compare diagnosis pattern of the stop base:
 # in a shift run in the middle of pass 1, in the decision cycle of the first
-# shift of pass 1, and in the cycle before the last pulse of pass 0, which
-# still pulses and completes the pass.
+# shift of pass 1, in the cycle before the last pulse of pass 0, which still
+# pulses and completes the pass, and in a shift run in the middle of the last
+# pass, which shifts zeros in.
 def stop_cycles(case_dir):
     status = status_of(case_dir)
     pattern = SPEC["stop_pattern"]
@@ -204,12 +223,13 @@ def stop_cycles(case_dir):
         "pass_middle": pulses[length + length // 2] + 1,
         "pass_start": pulses[length] - 2,
         "pass_end": pulses[length - 1] - 1,
+        "last_pass": pulses[-length // 2] + 1,
     }
     assert min(cycles.values()) > EARLIEST_TIMED_ACCESS, cycles
     return cycles
 
 
-STOPS = ["pass_middle", "pass_start", "pass_end"]
+STOPS = ["pass_middle", "pass_start", "pass_end", "last_pass"]
 
 
 @pytest.mark.parametrize("where", STOPS)
@@ -229,9 +249,10 @@ def test_top_diagnosis_watchdog_stop(design, where):
     variant = case("diag_c64_l16_stop_base", f"watchdog_{where}", watchdog=cycle, probe=2)
     status = status_of(variant)
     assert status["error_code"] == ERROR_TIMEOUT and status["error_cycle"] == cycle, status
-    # pass 0 is complete at every one of these stops, and pass 1 never is
+    # pass 0 is complete at every one of these stops, and pass 1 only in the last pass
     rotations = [r for _, p, r in event_lines(variant, "rotate") if p == SPEC["stop_pattern"]]
-    assert rotations == [0], rotations
+    passes = groups(CASES["diag_c64_l16_stop_base"]["chains"])
+    assert rotations == (list(range(passes - 1)) if where == "last_pass" else [0]), rotations
     lnl_tb_run.run_case(design, variant)
 
 
@@ -261,3 +282,35 @@ def test_top_diagnosis_defects_on_ordinary_patterns():
     entries = [entry(e) for e in status["fail_log"]]
     assert entries and all(e[0] == 2 and e[3:] == (0, 0) for e in entries), entries
     assert status["diagnose_mismatches"] == 0 and status["fail"], status
+
+
+# The case tool gives stream pattern i mask mode i mod 4 when no chain can
+# capture an X, so every mode meets a diagnosis pattern
+def test_top_diagnosis_mask_modes_present():
+    patterns = stream_patterns(CASES["diag_c64_l16_mask_modes"])
+    assert {p.mask_mode for p in patterns if p.diagnose} == {0, 1, 2, 3}
+
+
+# Every pattern of the LOS cases launches on its last load shift, with the
+# capture pulse in the next cycle, the diagnosis patterns included
+@pytest.mark.parametrize("name", ["diag_c64_l16_los_q0", "diag_c64_l16_los_q4"])
+def test_top_diagnosis_los_around_diagnosis(name):
+    spec = CASES[name]
+    case_dir = case(name)
+    shifts = {line[0] for line in event_lines(case_dir, "shift")}
+    captures = sorted({line[0] for line in event_lines(case_dir, "capture")})
+    launches = [c for c in captures if c - 1 in shifts]
+    assert len(launches) == spec["patterns"] + spec.get("lbist", 0), launches
+    assert status_of(case_dir)["pipe"] == spec["pipe"]
+    assert all(p.capture_code in (1, 3) for p in stream_patterns(spec))
+
+
+# X chains of 256 chains left to the compare enables in the compare
+# diagnosis patterns and masked in the others must never reach chan_out or
+# the MISR, whatever values the planted X sources take
+@pytest.mark.parametrize("seed", [4, 5])
+def test_top_diagnosis_hidden_x(design, seed):
+    name = "diag_c256_l16_x_chains"
+    case_dir = case(name)
+    assert status_of(case_dir)["x_chains"], "the case needs X chains"
+    lnl_tb_run.run_case(design, case_dir, seed=seed)

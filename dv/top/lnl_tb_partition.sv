@@ -199,6 +199,7 @@ module lnl_tb_partition #(
     logic complemented;
     row_vector_t expected;
     row_vector_t in_chain;
+    string note;
     rotations_checked++;
     check_count++;
     if (snapshot_pattern != rotation.pattern) begin
@@ -219,7 +220,11 @@ module lnl_tb_partition #(
     for (int chain = 0; chain < snapshot_count; chain++) begin
       complemented = (^(links[chain] & path)) ^ linked_case.chain_polarity[chain];
       expected = snapshot[chain];
-      if (complemented && rotation.pass % 2 == 0) expected = ~expected;
+      note = "";
+      if (complemented && rotation.pass % 2 == 0) begin
+        expected = ~expected;
+        note = " (complemented)";
+      end
       check_count++;
       if ((cells[chain] & in_chain) !== (expected & in_chain)) begin
         wrong_chains++;
@@ -234,7 +239,7 @@ module lnl_tb_partition #(
                    row,
                    cells[chain][row],
                    expected[row],
-                   complemented ? " (complemented pass)" : ""
+                   note
                    ));
               break;
             end

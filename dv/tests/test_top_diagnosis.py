@@ -1,7 +1,4 @@
-"""Diagnosis unload of the tester build against reference-model cases.
-
-The full-size case runs only with LNL_TOP_FULL=1 in the environment.
-"""
+"""Diagnosis unload of the tester build against reference-model cases."""
 
 import json
 import os
@@ -150,13 +147,13 @@ def test_top_diagnosis_case(design, name):
     lnl_tb_run.run_case(design, case_dir, timeout=7200)
 
 
-# A diagnosis compare pattern at full size has 16 x 1,024 = 16,384 expect
-# words. The flipped last word must come back as an entry of pass 15, shift
+# The full-size case between ordinary patterns has a diagnosis compare
+# pattern (stream pattern 1) with 16 x 1,024 = 16,384 expect words, and a
+# diagnosis pattern without compare (stream pattern 2). Its last expect word
+# is flipped, and must come back as the one entry, of pass 15 and shift
 # 1,023, so every word arrived and was taken in order.
 def test_top_diagnosis_full_size_expect_words():
     name = "diag_c256_l1024_between_ordinary"
-    if not FULL:
-        pytest.skip("full size needs LNL_TOP_FULL=1")
     status = status_of(case(name))
     entries = [entry(e) for e in status["fail_log"]]
     assert [(e[0], e[1], e[3], e[4]) for e in entries] == [(1, 1023, 15, 1)], entries
@@ -195,8 +192,8 @@ def test_top_diagnosis_defect_names_chain_and_cell():
 # Chains with an odd number of inverting links read in odd passes (17 and 20
 # in pass 1, 50 and 60 in pass 3), chains with two links (5 and 33), and a
 # CHAIN_POLARITY that leaves chain 20 out. Chain 20 then reads complemented
-# in pass 1 of the compare pattern, one entry per shift on output 4, until
-# the log is full.
+# in pass 1 of the compare pattern, with one entry per shift on output 4,
+# 16 in all, which fills the log.
 def test_top_diagnosis_polarity_cases_differ_as_expected():
     matching = status_of(case("diag_c64_l16_inverted_links"))
     assert matching["fail_log"] == [] and matching["pass"], matching
@@ -257,14 +254,17 @@ def test_top_diagnosis_watchdog_stop(design, where):
 
 
 # The core reset falls in the middle of the cycle after the offset, here a
-# pulse in the middle of pass 1. The scenario checks every output until the
-# next session, refuses a request whose Update-DR meets the first tck cycle
-# after the release, reads the reset values and runs the clean case again.
-def test_top_diagnosis_core_reset_in_pass(design):
-    base = case("diag_c64_l16_stop_base")
+# pulse in the middle of pass 1 of the first diagnosis pattern. The scenario
+# checks every output until the next session, refuses a request whose
+# Update-DR meets the first tck cycle after the release, reads the reset
+# values (CHAIN_POLARITY too, which the case with inverting links wrote) and
+# runs the clean case again.
+@pytest.mark.parametrize("name", ["diag_c64_l16_stop_base", "diag_c64_l16_inverted_links"])
+def test_top_diagnosis_core_reset_in_pass(design, name):
+    base = case(name)
     status = status_of(base)
-    length = CASES["diag_c64_l16_stop_base"]["length"]
-    pulse = unload_pulses(status, SPEC["stop_pattern"])[length + length // 2]
+    length = CASES[name]["length"]
+    pulse = unload_pulses(status, diagnosed(CASES[name])[0])[length + length // 2]
     lnl_tb_run.run_case(design, base, scenario="core_reset", event_offset=pulse - 1)
 
 

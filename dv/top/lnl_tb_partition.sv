@@ -20,6 +20,7 @@ module lnl_tb_partition #(
   import lnl_tb_pkg::active_case;
   import lnl_tb_pkg::start_cycle;
   import lnl_tb_pkg::session_checks;
+  import lnl_tb_pkg::flush_checks;
   import lnl_tb_pkg::rotations_checked;
   import lnl_tb_pkg::rotate_check_t;
   import lnl_tb_pkg::check_count;
@@ -188,7 +189,46 @@ module lnl_tb_partition #(
         )) begin
       check_rotation(active_case.rotate_checks[cycle-start_cycle]);
     end
+    if (flush_checks && session_checks && start_cycle >= 0 && active_case != null &&
+        !active_case.light && active_case.error_cycle < 0 && active_case.free_cycle > 0 &&
+        cycle - start_cycle == active_case.free_cycle - 1) begin
+      check_flushed();
+    end
   end
+
+  // The last pattern unloads alone, so after a session without error every
+  // chain holds the zeros shifted in, inverted by the links they crossed. We
+  // look in the cycle before domain_clk follows clk again, because from then
+  // on every clk edge captures.
+  function automatic void check_flushed();
+    logic fill;
+    int   wrong_chains;
+    wrong_chains = 0;
+    for (int chain = 0; chain < partition_count; chain++) begin
+      fill = 1'b0;
+      check_count++;
+      for (int row = 0; row < partition_length; row++) begin
+        fill ^= links[chain][row];
+        if (cells[chain][row] !== fill) begin
+          wrong_chains++;
+          if (wrong_chains <= PRINTED_CHAINS) begin
+            fail($sformatf(
+                 "after the flush: chain %0d cell %0d is %b, expected %b",
+                 chain,
+                 row,
+                 cells[chain][row],
+                 fill
+                 ));
+          end
+          break;
+        end
+      end
+    end
+    if (wrong_chains > PRINTED_CHAINS) begin
+      fail($sformatf(
+           "after the flush: %0d chains hold other values than the zero fill", wrong_chains));
+    end
+  endfunction
 
   // A chain whose CHAIN_POLARITY bit differs from the parity of its links
   // comes back complemented from every pass

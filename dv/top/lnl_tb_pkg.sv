@@ -426,6 +426,8 @@ package lnl_tb_pkg;
   int capture_pulses_seen = 0;
   int loads_checked = 0;
   int rotations_checked = 0;
+  // Chains after the flush, for a testbench whose events.txt gives every error
+  bit flush_checks = 0;
   int unsigned partition_count = CHAINS;
   int unsigned partition_length = ROWS;
   // Scan-enable stages built into the partition, set before each session

@@ -318,10 +318,17 @@ package lnl_tb_test_pkg;
       sync_tick = -1;
     endtask
 
-    // Reset values of the status and the profile bank after a core reset
+    // Reset values of the status, the profile bank and, when the case wrote
+    // it, CHAIN_POLARITY after a core reset
     task check_reset_values();
       jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h0, mask: 32'hFFFF_FFFF});
       jtag.run_op('{kind: OP_READ, addr: 12'h041, data: 32'h0, mask: 32'h3});
+      if (the_case.chain_polarity != '0) begin
+        for (int word = 0; word < POLARITY_WORDS; word++) begin
+          jtag.run_op('{kind: OP_READ, addr: REG_CHAIN_POLARITY + 12'(word), data: 32'h0,
+                      mask: 32'hFFFF_FFFF});
+        end
+      end
     endtask
 
     task run(string scenario, int event_offset);

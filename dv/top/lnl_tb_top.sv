@@ -13,8 +13,9 @@ module lnl_tb_top;
   logic [CHAINS-1:0] scan_out;
 
   initial begin
-    pins.tck   = 1'b0;
+    pins.tck = 1'b0;
     pins.rst_n = 1'b1;
+    flush_checks = 1'b1;
   end
 
   // tck can be held low longer, so that a timed request meets its clk cycle

@@ -314,3 +314,14 @@ def test_top_diagnosis_hidden_x(design, seed):
     case_dir = case(name)
     assert status_of(case_dir)["x_chains"], "the case needs X chains"
     lnl_tb_run.run_case(design, case_dir, seed=seed)
+
+
+# Register rules while a diagnosis pass runs: STATUS reads running, and
+# writes of SE_TIMING and CHAIN_POLARITY (locked configuration), ID and an
+# unmapped address are refused, so CHAIN_POLARITY keeps the case's value
+def test_top_diagnosis_register_rules_in_pass(design):
+    name = "diag_c64_l16_inverted_links"
+    base = case(name)
+    length = CASES[name]["length"]
+    pulse = unload_pulses(status_of(base), diagnosed(CASES[name])[0])[length // 2]
+    lnl_tb_run.run_case(design, base, scenario="access_in_session", event_offset=pulse)

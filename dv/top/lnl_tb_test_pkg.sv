@@ -217,11 +217,15 @@ package lnl_tb_test_pkg;
 
     // Locked and read-only writes are answered with an error while the session runs
     task access_during_session();
+      logic [31:0] polarity;
+      polarity = the_case.chain_polarity[31:0];
       jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h2, mask: 32'h7});
       jtag.run_op('{kind: OP_REFUSED, addr: 12'h009, data: 32'h0808, mask: 32'h0});
+      jtag.run_op('{kind: OP_REFUSED, addr: REG_CHAIN_POLARITY, data: ~polarity, mask: 32'h0});
       jtag.run_op('{kind: OP_REFUSED, addr: 12'h000, data: 32'h0, mask: 32'h0});
       jtag.run_op('{kind: OP_REFUSED, addr: 12'h003, data: 32'h0, mask: 32'h0});
       jtag.run_op('{kind: OP_READ, addr: 12'h009, data: 32'h0, mask: 32'h0});
+      jtag.run_op('{kind: OP_READ, addr: REG_CHAIN_POLARITY, data: polarity, mask: '1});
     endtask
 
     // A request handed to the core completes there although trst_n resets the TAP at once

@@ -316,12 +316,16 @@ def test_top_diagnosis_hidden_x(design, seed):
     lnl_tb_run.run_case(design, case_dir, seed=seed)
 
 
-# Register rules while a diagnosis pass runs: STATUS reads running, and
-# writes of SE_TIMING and CHAIN_POLARITY (locked configuration), ID and an
-# unmapped address are refused, so CHAIN_POLARITY keeps the case's value
+# Register rules from a diagnosis pass on: STATUS reads running, and writes
+# of SE_TIMING and CHAIN_POLARITY (locked configuration), ID and an unmapped
+# address are refused, so CHAIN_POLARITY keeps the case's value. Each access
+# takes a few hundred cycles, so the case gets eight patterns to last past
+# the third.
 def test_top_diagnosis_register_rules_in_pass(design):
     name = "diag_c64_l16_inverted_links"
-    base = case(name)
+    longer = case(name, "eight_patterns", patterns=8)
+    status = status_of(longer)
     length = CASES[name]["length"]
-    pulse = unload_pulses(status_of(base), diagnosed(CASES[name])[0])[length // 2]
-    lnl_tb_run.run_case(design, base, scenario="access_in_session", event_offset=pulse)
+    pulse = unload_pulses(status, diagnosed(CASES[name])[0])[length // 2]
+    assert status["cycles"] > pulse + 1200, status["cycles"]
+    lnl_tb_run.run_case(design, longer, scenario="access_in_session", event_offset=pulse)

@@ -221,11 +221,16 @@ package lnl_tb_test_pkg;
       polarity = the_case.chain_polarity[31:0];
       jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h2, mask: 32'h7});
       jtag.run_op('{kind: OP_REFUSED, addr: 12'h009, data: 32'h0808, mask: 32'h0});
-      jtag.run_op('{kind: OP_REFUSED, addr: REG_CHAIN_POLARITY, data: ~polarity, mask: 32'h0});
+      if (polarity != '0) begin
+        jtag.run_op('{kind: OP_REFUSED, addr: REG_CHAIN_POLARITY, data: ~polarity, mask: 32'h0
+                    });
+      end
       jtag.run_op('{kind: OP_REFUSED, addr: 12'h000, data: 32'h0, mask: 32'h0});
       jtag.run_op('{kind: OP_REFUSED, addr: 12'h003, data: 32'h0, mask: 32'h0});
       jtag.run_op('{kind: OP_READ, addr: 12'h009, data: 32'h0, mask: 32'h0});
-      jtag.run_op('{kind: OP_READ, addr: REG_CHAIN_POLARITY, data: polarity, mask: '1});
+      if (polarity != '0) begin
+        jtag.run_op('{kind: OP_READ, addr: REG_CHAIN_POLARITY, data: polarity, mask: '1});
+      end
     endtask
 
     // A request handed to the core completes there although trst_n resets the TAP at once

@@ -226,6 +226,7 @@ module lnl_length_read_pair
       (u_controller_a.cell_index == u_controller_b.cell_index) &&
       (u_controller_a.group_left == u_controller_b.group_left) &&
       (u_controller_a.expect_left == u_controller_b.expect_left) &&
+      (u_controller_a.passes_left == u_controller_b.passes_left) &&
       (u_controller_a.error_valid == u_controller_b.error_valid) &&
       (u_controller_a.error_code == u_controller_b.error_code) &&
       (u_controller_a.cmd_count == u_controller_b.cmd_count) &&

@@ -190,19 +190,18 @@ module lnl_decode_account_formal
   // cycle after the last word.
   localparam logic [2:0] STATE_EXPECT = 3'd5;
   localparam int unsigned WORDS_W = LNL_CHAIN_LEN_W + LNL_PASS_W;
+  localparam int unsigned OUTPUT_LSB_W = $clog2(LNL_OUTPUTS);
+  localparam logic [LNL_CHAIN_COUNT_W-1:0] PASS_ROUND = LNL_CHAIN_COUNT_W'(LNL_OUTPUTS - 1);
 
   logic [LNL_CHAIN_LEN_W-1:0] length;
-  logic [   LNL_PASS_W+1-1:0] passes;
+  logic [       LNL_PASS_W:0] passes;
   logic [        WORDS_W-1:0] words_due;
   logic [        WORDS_W-1:0] words_read;
   logic [        WORDS_W-1:0] words_counted;
   logic                       expect_q;
 
   assign length = prof.active.geometry.chain_length;
-  assign passes = (LNL_PASS_W + 1)'((prof.active.geometry.chain_count
-      + LNL_CHAIN_COUNT_W'(LNL_OUTPUTS - 1)) >> $clog2(
-      LNL_OUTPUTS
-  ));
+  assign passes = (LNL_PASS_W + 1)'((prof.active.geometry.chain_count + PASS_ROUND) >> OUTPUT_LSB_W);
   assign words_due = u_front.u_controller.header_current.diagnose ?
       WORDS_W'(passes) * WORDS_W'(length) : WORDS_W'(length);
   assign words_counted = WORDS_W'(u_front.u_controller.extra_passes - u_front.u_controller.passes_left)

@@ -300,12 +300,14 @@ module lnl_decode_controller_chk
 
   // Expect words of the pattern against L, or G x L for a diagnosis pattern
   localparam int unsigned WORDS_W = LNL_CHAIN_LEN_W + LNL_PASS_W;
+  localparam int unsigned OUTPUT_LSB_W = $clog2(LNL_OUTPUTS);
+  localparam logic [LNL_CHAIN_COUNT_W-1:0] PASS_ROUND = LNL_CHAIN_COUNT_W'(LNL_OUTPUTS - 1);
 
   logic [ WORDS_W-1:0] words_read;
   logic [ WORDS_W-1:0] words_due;
   logic [LNL_PASS_W:0] passes;
 
-  assign passes = (LNL_PASS_W + 1)'((chain_count + (LNL_OUTPUTS - 1)) >> $clog2(LNL_OUTPUTS));
+  assign passes = (LNL_PASS_W + 1)'((chain_count + PASS_ROUND) >> OUTPUT_LSB_W);
   assign words_due = diagnose_q ? WORDS_W'(passes) * WORDS_W'(chain_length) :
       WORDS_W'(chain_length);
 

@@ -484,10 +484,12 @@ module lnl_scan_sequencer
     end
   end
 
-  // Recirculation in every pass of a diagnosis unload but its last. scan_out
-  // comes straight from the port through one XOR and one AND-OR level, so it
-  // keeps the partition budget of the compactor's scan_out flop.
-  assign recirculate = do_unload && !do_load && unload_record.diagnose
+  // Recirculation in every pass of a diagnosis unload but its last. A
+  // diagnosis unload is always alone, so the select comes from flops and
+  // not from the record queue's head. scan_out goes straight from the port
+  // through one XOR and one AND-OR level, so it keeps the partition budget
+  // of the compactor's scan_out flop.
+  assign recirculate = unload_valid && !load_started && unload_record.diagnose
       && (unload_pass != pass_final);
 
   // Scan data and unload strobe

@@ -110,8 +110,8 @@ module lnl_scan_sequencer
   logic        [             LEN_W-1:0] load_length;
   logic        [LNL_CAPTURE_CODE_W-1:0] load_code;
   logic        [             LEN_W-1:0] unload_length;
-  logic        [        LNL_PASS_W-1:0] pass_final;
-  logic                                 pass_last;
+  logic        [        LNL_PASS_W-1:0] last_pass;
+  logic                                 pass_end;
   logic                                 unload_last;
   logic                                 recirculate;
   logic                                 load_last;
@@ -203,10 +203,10 @@ module lnl_scan_sequencer
   assign unload_length = unload_record.geometry.chain_length;
 
   // Passes of the unload: G = ceil(chain_count / 16) for a diagnosis pattern
-  assign pass_final = unload_record.diagnose
+  assign last_pass = unload_record.diagnose
       ? LNL_PASS_W'((unload_record.geometry.chain_count - 1'b1) >> GROUP_SHIFT) : '0;
-  assign pass_last = (unload_count == unload_length - 1'b1);
-  assign unload_last = pass_last && (unload_pass == pass_final);
+  assign pass_end = (unload_count == unload_length - 1'b1);
+  assign unload_last = pass_end && (unload_pass == last_pass);
   assign load_last = (load_count == load_length - 1'b1);
   assign capture_los = (cfg.desc[load_code].mode == LNL_CAPTURE_LOS);
 
@@ -468,9 +468,9 @@ module lnl_scan_sequencer
       unload_lbist_end <= load_lbist_end;
     end else if (shift_now && do_unload) begin
       unload_valid <= !unload_last;
-      unload_count <= pass_last ? '0 : unload_count + 1'b1;
+      unload_count <= pass_end ? '0 : unload_count + 1'b1;
       unload_alone <= !unload_last && !do_load;
-      if (pass_last) begin
+      if (pass_end) begin
         unload_pass <= unload_last ? '0 : unload_pass + 1'b1;
       end
     end
@@ -490,7 +490,7 @@ module lnl_scan_sequencer
   // through one XOR and one AND-OR level, so it keeps the partition budget
   // of the compactor's scan_out flop.
   assign recirculate = unload_valid && !load_started && unload_record.diagnose
-      && (unload_pass != pass_final);
+      && (unload_pass != last_pass);
 
   // Scan data and unload strobe
   always_ff @(posedge clk) begin

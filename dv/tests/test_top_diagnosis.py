@@ -206,6 +206,28 @@ def test_top_diagnosis_polarity_cases_differ_as_expected():
     assert "invert 20 16" in partition
 
 
+# Defects in chains with an odd number of inverting links, read in odd
+# passes: with the right polarity each comes back as exactly its chain and
+# cell. With chain 20's bit left out, its 16 false entries fill the log in
+# pass 1 and the real defect of pass 3 is dropped.
+def test_top_diagnosis_defects_behind_inverting_links():
+    spec = CASES["diag_c64_l16_inverted_links_defects"]
+    length = spec["length"]
+    expected = []
+    for item in spec["defect"].split(","):
+        pattern, chain, cell = (int(v) for v in item.split(":"))
+        expected.append((pattern, length - 1 - cell, 1 << chain % OUTPUTS, chain // OUTPUTS, 1))
+    status = status_of(case("diag_c64_l16_inverted_links_defects"))
+    assert [entry(e) for e in status["fail_log"]] == expected, status["fail_log"]
+
+    wrong = status_of(case("diag_c64_l16_wrong_polarity_defect"))
+    entries = [entry(e) for e in wrong["fail_log"]]
+    assert [e[3] for e in entries] == [1] * length + [3], entries
+    assert entries[-1] == expected[-1], entries
+    final = (case("diag_c64_l16_wrong_polarity_defect") / "final.txt").read_text()
+    assert "read 032 00010110 ffffffff" in final, "one entry dropped from a full log"
+
+
 # Stops and resets inside the compare diagnosis pattern of the stop base:
 # in a shift run in the middle of pass 1, in the decision cycle of the first
 # shift of pass 1, in the cycle before the last pulse of pass 0, which still

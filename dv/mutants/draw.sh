@@ -1,10 +1,17 @@
 #!/usr/bin/env bash
 # Draw rows up to each unit's quota: draw.sh SEED_FILE MODULE...
+# With --since REV, draw rows for the lines changed after REV instead, one per
+# 20 changed lines that take a fault: draw.sh SEED_FILE --since REV MODULE...
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 seed=$1
 shift
+since=()
+if [[ ${1:-} == --since ]]; then
+  since=(--since "$2")
+  shift 2
+fi
 table=dv/mutants/mutants.tsv
 helper=dv/mutants/mutants.py
 python=${PY:-python3}
@@ -23,7 +30,7 @@ last_id() {
 for module in "$@"; do
   file=rtl/$module.sv
   test -f "$file" || { echo "no file $file" >&2; exit 1; }
-  need=$("$python" "$helper" need "$file")
+  need=$("$python" "$helper" need "$file" "${since[@]}")
   if ((need == 0)); then
     echo "$module: quota met"
     continue
@@ -31,7 +38,7 @@ for module in "$@"; do
 
   # Half of the new rows from control lines, half from datapath lines, the
   # other class making up for a short one
-  candidates=$("$python" "$helper" candidates "$file")
+  candidates=$("$python" "$helper" candidates "$file" "${since[@]}")
   controls=$(grep -c -P '^control\t' <<<"$candidates" || true)
   datapaths=$(grep -c -P '^datapath\t' <<<"$candidates" || true)
   declare -A count=([control]=$(((need + 1) / 2)) [datapath]=$((need / 2)))

@@ -26,6 +26,8 @@ FILE_LISTS = ("rtl/lnl_tester.f", "rtl/lnl_infield.f")
 TOP_TESTS = {"rtl/lnl_tester.f": "dv/tests/test_top_sessions.py",
              "rtl/lnl_infield.f": "dv/tests/test_top_infield.py"}
 LINES_PER_ROW = 60
+# A feature's changed lines get rows of their own, one per 20 that take a fault
+CHANGED_LINES_PER_ROW = 20
 WAIVER_RATIO = 20
 MAX_WAIVERS = 2
 
@@ -311,10 +313,34 @@ def need(name):
     return max(0, quota(name, len(module_lines(name))) - present)
 
 
-def candidates(files):
+def changed_lines(name, since):
+    """Numbers of the file's lines that were added or changed after revision since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", name], cwd=ROOT, check=True,
+                          capture_output=True, text=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match[1]), int(match[2] or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def need_changed(name, since):
+    """New rows for the lines changed after since, beyond the rows already on them."""
+    lines = module_lines(name)
+    changed = changed_lines(name, since)
+    taking = [n for n in changed if is_logic(lines[n - 1]) and faults(lines[n - 1])]
+    present = sum(row["file"] == name and line_state(row, lines) == "there"
+                  and int(row["line"]) in changed for row in read_table())
+    return max(0, -(-len(taking) // CHANGED_LINES_PER_ROW) - present)
+
+
+def candidates(files, since=None):
     drawn = {(row["file"], row["old"]) for row in read_table()}
     for name in files:
+        changed = changed_lines(name, since) if since else None
         for number, text in enumerate(module_lines(name), 1):
+            if changed is not None and number not in changed:
+                continue
             if is_logic(text) and faults(text) and (name, text.strip()) not in drawn:
                 print(f"{classify(code_part(text))}\t{name}\t{number}\t{text.strip()}")
 
@@ -730,12 +756,16 @@ def prove_rows(ids, jobs):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
-    sub.add_parser("candidates").add_argument("files", nargs="+")
+    listing = sub.add_parser("candidates")
+    listing.add_argument("files", nargs="+")
+    listing.add_argument("--since", help="only lines added or changed after this revision")
     fault = sub.add_parser("faults")
     fault.add_argument("file")
     fault.add_argument("line", type=int)
     sub.add_parser("tests").add_argument("file")
-    sub.add_parser("need").add_argument("file")
+    needed = sub.add_parser("need")
+    needed.add_argument("file")
+    needed.add_argument("--since", help="rows for the lines changed after this revision")
     sub.add_parser("check")
     sub.add_parser("follow").add_argument("--drop-gone", action="store_true")
     runner = sub.add_parser("run")
@@ -758,13 +788,13 @@ def main():
     args = parser.parse_args()
 
     if args.command == "candidates":
-        candidates(args.files)
+        candidates(args.files, args.since)
     elif args.command == "faults":
         print("\n".join(faults(module_lines(args.file)[args.line - 1])))
     elif args.command == "tests":
         print(" ".join(tests_for(args.file)))
     elif args.command == "need":
-        print(need(args.file))
+        print(need_changed(args.file, args.since) if args.since else need(args.file))
     elif args.command == "check":
         sys.exit(1 if check(read_table()) else 0)
     elif args.command == "follow":

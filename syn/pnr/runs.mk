@@ -156,13 +156,15 @@ lnl_profile_tables_TIED := cfg.commit_reason?3?
 # The pops and the slice take are decided in the cycle from the queue heads,
 # the session and the configuration. The capture and unload strobes follow
 # the session's stop and start at once. The fill forecast and the burst
-# ending only reach flops.
+# ending only reach flops. A diagnosis unload registers scan_out into scan_in,
+# so scan_out arrives at 0.5 as at the compactor and takes its hold buffers.
 lnl_scan_sequencer_MODULE := lnl_scan_sequencer
 lnl_scan_sequencer_LIST := tester
-lnl_scan_sequencer_AREA := 0 0 60 60
+lnl_scan_sequencer_AREA := 0 0 80 80
+lnl_scan_sequencer_BUFFERS := 40
 lnl_scan_sequencer_PORTS := {rec.record 0.55} {slice.take 0.8} {rec.pop 0.8} \
   {expect_q.pop 0.8} {shift_tick 0.45} {unload.sample 0.45} {cap.halt 0.45} {cap.gated 0.45} \
-  {slice.fill_cycles 0.7} {cap.burst_ending 0.75}
+  {slice.fill_cycles 0.7} {cap.burst_ending 0.75} {scan_out 0.5}
 lnl_scan_sequencer_FEEDS := {* slice.take} {* rec.pop} {* expect_q.pop} \
   {session.stop shift_tick} {session.stop unload.sample} {session.stop cap.halt} \
   {session.start cap.gated}

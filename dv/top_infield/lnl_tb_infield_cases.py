@@ -3,6 +3,7 @@
 import argparse
 import pathlib
 import sys
+from types import SimpleNamespace
 
 import numpy as np
 
@@ -11,17 +12,20 @@ ROOT = HERE.parents[1]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from lnl_model import cases, infield, profile  # noqa: E402
+from lnl_model import session as session_module  # noqa: E402
 from lnl_model.bits import to_words  # noqa: E402
 
 DEFAULT_STREAM = dict(base=0x12_3456_7F40, burst=16, outstanding=4, period=16, delay=64, drain=1024,
                       extra_words=0)
 DEFAULT_IRQ_ENABLE = 0x7
+FAIL_LOG_ENTRIES = infield.FAIL_LOG_ENTRIES
 
 # Options of the model's case tool, with its defaults
 SESSION_DEFAULTS = dict(chains=256, length=64, patterns=4, lbist=0, swap=False, fail_last=False, compare=False,
                         setup=4, hold=4, pipe=0, capture="cloud", x_chains="", error=None, error_pattern=None,
                         flip_expect=False, flip_words="", cubes=None, fail_every=4, dense_fail=0, raw_fail=0,
-                        end_groups=False, split_swap=False, watchdog=0, abort_cycle=None, probe=0)
+                        end_groups=False, split_swap=False, watchdog=0, abort_cycle=None, probe=0,
+                        **cases.DIAGNOSIS_DEFAULTS)
 
 
 def session_args(spec):
@@ -105,7 +109,7 @@ def operations(config, profiles, golden, setup, spec):
     return ops
 
 
-def final_operations(result, config):
+def final_operations(result, config, pops=False):
     ops = [f"poll {infield.REG_STATUS:03x} {infield.STATUS_DONE:08x} {infield.STATUS_DONE:08x}",
            f"read {infield.REG_STATUS:03x} {result.status:08x} {result.status_mask:08x}"]
     registers = result.registers
@@ -123,8 +127,9 @@ def final_operations(result, config):
                       (infield.REG_LBIST_MISR_LO + 1, session.misr_lbist >> 32)]
     ops += [f"read {address:03x} {data:08x} ffffffff" for address, data in reads]
 
-    # after an error every entry is popped, otherwise the oldest is read
-    if result.error_code:
+    # after an error and in a diagnosis case every entry is popped, otherwise
+    # the oldest is read
+    if result.error_code or pops:
         ops += cases.fail_log_operations(session.expect_mismatches)
         reads = []
     else:
@@ -132,6 +137,10 @@ def final_operations(result, config):
         if "FAIL_LOG0" in registers:
             reads += [(infield.REG_FAIL_LOG0, registers["FAIL_LOG0"]),
                       (infield.REG_FAIL_LOG1, registers["FAIL_LOG1"])]
+    if pops:
+        # locked through the session, so it reads back as configured
+        polarity = config.chain_polarity or 0
+        reads += [(profile.REG_CHAIN_POLARITY + i, polarity >> 32 * i & 0xFFFFFFFF) for i in range(8)]
     reads.append((infield.REG_STREAM_STATUS, (result.delivered & 0xFFFFFF) << 8))
     if result.error_code:
         # BUS_ERROR changes only when a bus error is the session's error, and
@@ -165,7 +174,7 @@ def predict_case(spec):
     faults = resolve_faults(spec, clean, setup)
     if not faults and not config.watchdog and abort is None:
         return config, encoding, setup, faults, clean, clean, abort
-    goldens = (clean.session.misr_lbist, clean.session.misr_final)
+    goldens = (clean.session.golden_lbist, clean.session.golden_final)
     result = infield.run_infield(config, encoding.bits, encoding.profiles, setup, faults=faults, goldens=goldens,
                                  capture=capture, keep=not light, abort_cycle=abort)
     return config, encoding, setup, faults, clean, result, abort
@@ -181,9 +190,11 @@ def write_case(spec, directory):
     light = spec.get("light", False)
 
     write_lines(out / "config.txt", operations(config, encoding.profiles, clean.session, setup, spec))
-    write_lines(out / "final.txt", final_operations(result, config))
+    pops = cases.diagnosis_options(session_args(spec))
+    write_lines(out / "final.txt", final_operations(result, config, pops))
     write_lines(out / "stream.txt", [])
     write_lines(out / "locks.txt", infield.lock_operations(setup))
+    cases.write_partition(out, config)
 
     first = session.patterns[0]
     events = [f"geometry {session.loaded_chain_counts[0]} {first.length}"]
@@ -211,7 +222,7 @@ def write_case(spec, directory):
               f"pass {int(result.passed)}", f"fail {int(result.failed)}", f"cycles {result.cycles}",
               f"pulses {timing.shift_ticks + len({cycle for _, cycle, _ in timing.captures})}",
               f"irq {spec.get('irq_enable', DEFAULT_IRQ_ENABLE):x} {result.irq_status:x}"]
-    if result.error_code:
+    if result.error_code or pops:
         # the final checks pop the whole log, and no rule says whether a pop
         # clears the overflow flag
         overflow = len(session.expect_mismatches) > infield.FAIL_LOG_ENTRIES
@@ -220,6 +231,20 @@ def write_case(spec, directory):
         lines.append(f"abort {abort}")
     write_lines(out / "infield.txt", lines)
     return result
+
+
+def fail_log_entries(session):
+    """Every failure-log entry of a session, before the log drops any."""
+    fields = ("pattern", "shift", "mismatch", "pass_number", "diagnose")
+    return [SimpleNamespace(**dict(zip(fields, session_module.entry_fields(entry))))
+            for entry in session.expect_mismatches]
+
+
+def diagnosis_counts(session):
+    """Diagnosis patterns of a session and their passes."""
+    diagnosed = [pattern for pattern in session.patterns if pattern.diagnose]
+    return SimpleNamespace(patterns=len(diagnosed), passes=sum(pattern.passes for pattern in diagnosed),
+                           rotations=list(session.rotations))
 
 
 def describe(result):

@@ -199,3 +199,20 @@ def test_infield_diagnosis_pipelined_scan_enable(design, cases):
         cycles = [cycle for cycle, number, _ in rotations if number == pattern]
         assert not [cycle for cycle in se if cycles[0] <= cycle <= cycles[-1]], pattern
     run(design, label)
+
+
+# Full size: 16 passes of 1,024 shifts and 16,384 expect words from memory.
+# The defect in chain 241 (three inverting links, read in pass 15) and the
+# flipped last expect word must come back as the last two entries' fields,
+# so every word arrived and was taken in order.
+def test_infield_diagnosis_full_size(design, cases):
+    name = "infield_c256_l1024_lbist_topup_diagnose_full"
+    spec = CASES[name]
+    outcome = cases[name]
+    pattern, chain, cell = planted_defect(spec)
+    length = spec["length"]
+    assert outcome.failed and not outcome.error_code
+    assert [(entry.pattern, entry.pass_number, entry.shift, entry.diagnose) for entry in outcome.log] == \
+        [(pattern, chain // PASS_CHAINS, length - 1 - cell, 1), (pattern, passes(spec) - 1, length - 1, 1)]
+    assert located(outcome.log[0], length) == [(chain, cell)]
+    run(design, name)

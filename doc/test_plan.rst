@@ -323,6 +323,123 @@ own Q.
      - test_top_stall.py::test_stall_overhead
      - ``make stall``
 
+Diagnosis unload at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both testbenches share the partition, which takes the case's inverting links
+and planted defects from partition.txt. A defect inverts the captured bit of
+one cell in every capture pulse of its domain in its pattern, as a fault of
+the partition would, and nothing in the design is switched. The partition
+keeps a copy of its cells after the last capture pulse of each pattern, and
+at every rotate event of the case (the cycle after the last pulse of a
+recirculating pass) it checks that every chain below the chain count holds
+that copy again, complemented where CHAIN_POLARITY does not match the chain's
+links and the pass count is odd. A session fails if any rotate event goes
+unchecked. Expect words and the golden signatures come from the model's good
+machine, so a defect or a wrong polarity bit shows as failure-log entries, a
+signature mismatch, or both, at zero deviation. Diagnosis cases pop the whole
+failure log and read every field of every entry.
+
+The findings named below are the rows of the design review's section Review
+of the per-chain diagnosis unload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement
+     - Shown by
+     - Target
+   * - Zero deviation of a diagnosis unload: G passes of L shifts back to
+       back with no capture and no scan-enable change between them, with and
+       without compare, as the first pattern, as the flush, before a swap and
+       before a chain-length change, with SHIFTS, PATTERNS, STALLS and the
+       cycle count as the model's
+     - test_top_diagnosis.py::test_top_diagnosis_case (G = 3, 4 and 13),
+       test_top_infield_diagnosis.py::test_infield_diagnosis_session
+       (G = 1, 13 and 16), test_scan_sequencer.py::test_diagnosis_unload_geometries,
+       test_scan_sequencer.py::test_diagnosis_unload_lengths,
+       test_scan_sequencer.py::test_diagnosis_pattern_last
+     - ``make test``
+   * - Output r shows chain 16g + r after the mask with the XOR trees
+       bypassed, and the outputs above the last chain of a short last pass
+       read zero
+     - test_compactor.py::test_diagnosis_bypass_every_pass,
+       test_compactor.py::test_spec_bypass_example,
+       test_top_diagnosis.py::test_top_diagnosis_last_pass_upper_outputs_zero
+       (chan_out of pass 12 at 200 chains)
+     - ``make test``
+   * - Recirculation through CHAIN_POLARITY: chains with an odd number of
+       inverting links, read in odd passes, hold their captured values after
+       every pass and give no false entry, and a wrong polarity bit
+       complements its chain in every odd pass (finding 1)
+     - test_top_diagnosis.py::test_top_diagnosis_case[diag_c64_l16_inverted_links]
+       and [diag_c64_l16_wrong_polarity],
+       test_top_diagnosis.py::test_top_diagnosis_polarity_cases_differ_as_expected,
+       test_top_infield_diagnosis.py::test_infield_diagnosis_session[infield_c193_l20_diagnose_inverted],
+       test_top_infield_diagnosis.py::test_infield_diagnosis_wrong_polarity_fills_the_log
+       (80 entries, 16 held and 64 dropped),
+       test_scan_sequencer.py::test_diagnosis_wrong_polarity
+     - ``make test``
+   * - A planted defect comes back as exactly its chain and cell, also in an
+       odd pass of a chain with an odd number of inverting links (finding 1)
+     - test_top_diagnosis.py::test_top_diagnosis_defect_names_chain_and_cell,
+       test_top_infield_diagnosis.py::test_infield_diagnosis_defect_names_chain_and_cell,
+       test_top_infield_diagnosis.py::test_infield_diagnosis_full_size
+     - ``make test``
+   * - The decode controller takes header bit 17 and reads G x L expect
+       words, up to 16,384, and bits 18 to 27 are still refused (finding 2)
+     - test_decode_controller.py::test_decode_controller[diagnose_full_size]
+       and the other diagnose cases, test_decode_controller.py::test_reserved_bit_refused,
+       test_top_infield_diagnosis.py::test_infield_diagnosis_full_size
+       (256 x 1,024 with 16,384 expect words from memory, the last one
+       flipped), test_top_diagnosis.py::test_top_diagnosis_full_size_expect_words
+       (the same in the tester build, with ``LNL_TOP_FULL=1``)
+     - ``make test``
+   * - Failure-log entries of diagnosis shifts carry the pass, the diagnose
+       bit and the shift within the pass, and FAIL_LOG1 shows them in bits
+       19:16 and 20
+     - test_compactor.py::test_diagnosis_bypass_every_pass,
+       test_top_infield_diagnosis.py::test_infield_diagnosis_failure_log_read_and_popped
+       (entries in passes 0, 1, 3, 8 and 12 read and popped over APB),
+       test_top_diagnosis.py::test_top_diagnosis_case (popped over the TAP),
+       test_regs_header.py::test_fail_log_fields_match_specification
+     - ``make test``
+   * - A diagnosis pattern without compare goes into the MISR alone, and a
+       defect then fails the final signature only
+     - test_top_infield_diagnosis.py::test_infield_diagnosis_session[infield_c256_l16_lbist_topup_diagnose_misr_only],
+       test_top_infield_diagnosis.py::test_infield_diagnosis_defect_in_misr_only
+     - ``make test``
+   * - LBIST patterns are never diagnosed, and a top-up pattern after them
+       can be
+     - test_scan_sequencer.py::test_diagnosis_after_lbist,
+       test_top_infield_diagnosis.py::test_infield_diagnosis_session[infield_c200_l24_lbist_topup_diagnose]
+     - ``make test``
+   * - A stop, abort or core reset in mid-pass follows the ordinary rules,
+       and the next session unloads from pass 0
+     - test_top_diagnosis.py::test_top_diagnosis_abort_then_clean_session,
+       test_top_diagnosis.py::test_top_diagnosis_watchdog_stop,
+       test_top_diagnosis.py::test_top_diagnosis_core_reset_in_pass,
+       test_top_infield_diagnosis.py::test_infield_diagnosis_stop_in_mid_pass,
+       test_top_infield_diagnosis.py::test_infield_diagnosis_reset_in_mid_pass,
+       test_scan_sequencer.py::test_diagnosis_stop_mid_pass,
+       test_scan_sequencer.py::test_diagnosis_reset_mid_pass,
+       test_decode_controller.py::test_decode_controller[diagnose_reset_mid_pass]
+       and [diagnose_restart_mid_pass]
+     - ``make test``
+   * - A scan-enable pipeline changes nothing in the passes
+     - test_top_diagnosis.py::test_top_diagnosis_case[diag_c64_l16_los_q4],
+       test_top_infield_diagnosis.py::test_infield_diagnosis_pipelined_scan_enable,
+       test_scan_sequencer.py::test_diagnosis_with_los
+     - ``make test``
+   * - CHAIN_POLARITY at 0x060 to 0x067 resets to zero, is written before the
+       start and locked until done, and VERSION reads 0x00010002
+     - test_regfile.py::test_regfile (both builds),
+       test_regs_header.py::test_addresses_match_specification,
+       test_regs_header.py::test_version_matches_specification,
+       test_top_version.py, and every in-field diagnosis case, which reads
+       CHAIN_POLARITY back after the session
+     - ``make test``
+
 Formal properties
 ~~~~~~~~~~~~~~~~~
 
@@ -542,7 +659,9 @@ Tester build
      - Every row kind and its conditions, driven and checked at the ports,
        command room with the command in flight, a literal over two rows,
        framing and profile errors, group split and continuation, swap
-       backlog
+       backlog. Diagnosis patterns at 1 to 256 chains with G x L expect
+       words, up to 16,384 at 256 x 1,024, every reserved header bit refused,
+       and a reset and a restart after the first pass of an expect section
    * - test_decode_chain.py
      - Window to assembler on model streams with the bits consumed and the
        pops of every cycle checked, chain counts 256, 255, 193, 65 and 1 with
@@ -587,7 +706,9 @@ Tester build
        rules, the APB4 slave (wait state, PSLVERR, PSTRB), TAP states and
        instructions, TAP reset alone and core reset alone in mid-request,
        refused requests on the register bus answered with an error and no
-       change to any register, profile bank or strobe
+       change to any register, profile bank or strobe, the CHAIN_POLARITY
+       words and their lock over a session, and the pass and diagnose fields
+       of FAIL_LOG1
    * - test_top_version.py
      - ID, VERSION and a refused VERSION write at the pins of both builds,
        before and after a session, and VERSION through the tester build's TAP
@@ -608,6 +729,15 @@ Tester build
        framing error against a timeout in the same and the next cycle, a
        restart from the first cycle with done seen inside a 64-cycle hold,
        and a SE_TIMING write in that cycle that must not shorten the hold
+   * - test_top_diagnosis.py
+     - Diagnosis patterns of the tester build with chan_out checked in every
+       pass: 3, 4 and 13 passes, the first and the last pattern of a session
+       diagnosed, a swap and a chain-length change after one, every mask
+       mode, LOS at Q = 0 and 4, inverting links with a matching and a wrong
+       CHAIN_POLARITY, a defect at 200 x 128, defects on ordinary patterns,
+       and an abort, a timeout and a core reset in and around pass 1. The
+       full-size case (256 x 1,024, 16,384 expect words) runs with
+       ``LNL_TOP_FULL=1``
 
 Cover points are the ``cover property`` statements of the bound checkers in
 rtl/chk. ``make coverage`` finds every one of them and requires each to be
@@ -731,6 +861,14 @@ In-field build
        an sm_start in the cycle of the last one is refused, and the start in
        the cycle after it (sm_start, or CTRL.start performed there) runs a
        clean session on the reused tag
+   * - test_top_infield_diagnosis.py
+     - Diagnosis of top-up patterns at the in-field ports: a compare pattern
+       after three LBIST patterns with its failure log popped over APB,
+       defects at 130 and 193 chains, inverting chains with a matching and a
+       zero CHAIN_POLARITY, every stream pattern diagnosed into the MISR alone
+       at 256 chains with and without a defect, one pass at 9 chains, an
+       abort and a timeout in mid-pass, a core reset in mid-pass, Q = 4, and
+       a full-size pattern of 16 passes of 1,024 shifts read from memory
 
 Gate level
 ----------

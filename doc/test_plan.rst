@@ -866,9 +866,11 @@ In-field build
        after three LBIST patterns with its failure log popped over APB,
        defects at 130 and 193 chains, inverting chains with a matching and a
        zero CHAIN_POLARITY, every stream pattern diagnosed into the MISR alone
-       at 256 chains with and without a defect, one pass at 9 chains, an
-       abort and a timeout in mid-pass, a core reset in mid-pass, Q = 4, and
-       a full-size pattern of 16 passes of 1,024 shifts read from memory
+       at 256 chains with and without a defect, one pass at 9 chains,
+       passes that stall for their expect words at the default delivery
+       period, an abort and a timeout in mid-pass, a core reset in mid-pass,
+       Q = 4, and a full-size pattern of 16 passes of 1,024 shifts read from
+       memory
 
 Gate level
 ----------

@@ -29,6 +29,8 @@ def generate(name, spec=None):
                                  log=lnl_tb_infield_cases.fail_log_entries(session),
                                  lengths=[pattern.length for pattern in session.patterns],
                                  diagnosis=lnl_tb_infield_cases.diagnosis_counts(session),
+                                 unloads=[(pulse, *unload) for pulse, _, unload in result.timing.shifts
+                                          if unload is not None],
                                  error_cycle=result.timing.error_cycle)
 
 
@@ -215,4 +217,21 @@ def test_infield_diagnosis_full_size(design, cases):
     assert [(entry.pattern, entry.pass_number, entry.shift, entry.diagnose) for entry in outcome.log] == \
         [(pattern, chain // PASS_CHAINS, length - 1 - cell, 1), (pattern, passes(spec) - 1, length - 1, 1)]
     assert located(outcome.log[0], length) == [(chain, cell)]
+    run(design, name)
+
+
+# At the default period of 16 the stream brings 4 bits a cycle, and a
+# diagnosis shift with compare needs a 32-bit expect word every tick, so the
+# passes stall for their expect words. The defect in chain 129, in the short
+# last pass of 130 chains, must still come back as its chain and cell.
+def test_infield_diagnosis_expect_stalls(design, cases):
+    name = "infield_c130_l24_diagnose_expect_stalls"
+    spec = CASES[name]
+    outcome = cases[name]
+    pattern, chain, cell = planted_defect(spec)
+    diagnosed = {pattern for _, pattern, shift in outcome.unloads if shift >= spec["length"]}
+    stalled = [(pattern, shift) for (first, pattern, shift), (second, same, _) in zip(outcome.unloads, outcome.unloads[1:])
+               if pattern in diagnosed and same == pattern and second - first > 4]
+    assert outcome.registers["STALLS"] > 0 and stalled, outcome.registers
+    assert [located(entry, spec["length"]) for entry in outcome.log] == [[(chain, cell)]], outcome.log
     run(design, name)

@@ -171,7 +171,9 @@ def mid_pass_cycle(name, pass_number):
 
 
 # An abort and a watchdog timeout in mid-pass follow the ordinary stop rules,
-# with the MISR, counters and failure log of the shifts that still pulse
+# with the MISR, counters and failure log of the shifts that still pulse. The
+# chains are left part-way through a rotation, and the same case run again
+# unloads from pass 0.
 @pytest.mark.parametrize("kind", ["abort", "watchdog"])
 def test_infield_diagnosis_stop_in_mid_pass(design, cases, kind):
     base = "infield_c193_l20_diagnose_inverted_defect"
@@ -179,7 +181,10 @@ def test_infield_diagnosis_stop_in_mid_pass(design, cases, kind):
     label = f"{base}_{kind}_mid_pass"
     outcome = derived_case(label, {**CASES[base], kind: error})
     assert outcome.error_code == (6 if kind == "abort" else 5) and outcome.error_cycle == error
-    run(design, label)
+    # the second session writes WATCHDOG back to zero
+    again = f"{base}_after_{kind}"
+    derived_case(again, {**CASES[base], "watchdog": 0})
+    run(design, label, scenario="two_sessions", second=CASE_DIR / again)
 
 
 # A core reset in mid-pass leaves the chains part-way through a rotation, and

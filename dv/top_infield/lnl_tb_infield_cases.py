@@ -92,7 +92,8 @@ def operations(config, profiles, golden, setup, spec):
     ops = []
     writes = [w for w in cases.register_writes(config, profiles, golden)
               if w != (profile.REG_CTRL, profile.CTRL_START)]
-    if config.watchdog:
+    # WATCHDOG keeps its value across sessions, so a case that names it writes it, zero included
+    if config.watchdog or "watchdog" in spec:
         writes.append((profile.REG_WATCHDOG, config.watchdog))
     writes += setup.registers()
     for address, data in writes:

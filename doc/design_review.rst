@@ -600,9 +600,8 @@ Review of the per-chain diagnosis unload
 
 The second later-work feature reads a pattern's responses chain by chain in
 passes of 16 chains, recirculating the chains between passes. One reviewer
-read the requirements, the plan and the specification of the block as built.
-The feature is not built yet, so no test covers these rows. Each row names
-the case that will cover it when the feature lands.
+read the requirements, the plan and the specification of the block as built,
+before the feature was built. Each row names the tests that cover it now.
 
 .. list-table::
    :header-rows: 1
@@ -625,9 +624,17 @@ the case that will cover it when the feature lands.
      - A 256-bit chain-polarity register, reset to zero and locked in a
        session, is XORed into the recirculated bit. The model and the
        partition model take per-chain inversions.
-     - Not built. Planned: a diagnosis case with chains of odd inversion
-       read in odd passes, with and without a planted defect, at zero
-       deviation and with the exact failure-log entries
+     - test_top_infield_diagnosis.py::test_infield_diagnosis_session[infield_c193_l20_diagnose_inverted]
+       and ::test_infield_diagnosis_defect_names_chain_and_cell[infield_c193_l20_diagnose_inverted_defect]
+       (chains 20 and 150 with three and one inverting links, read in passes
+       1 and 9, and a defect in chain 20), ::test_infield_diagnosis_full_size
+       (a defect in chain 241, read in pass 15),
+       ::test_infield_diagnosis_wrong_polarity_fills_the_log,
+       test_top_diagnosis.py::test_top_diagnosis_case[diag_c64_l16_inverted_links]
+       and [diag_c64_l16_wrong_polarity],
+       test_top_diagnosis.py::test_top_diagnosis_polarity_cases_differ_as_expected,
+       test_scan_sequencer.py::test_diagnosis_wrong_polarity. The partition
+       checks every chain after every recirculating pass.
    * - 2
      - The plan said that no budget moves, but the decode controller
        rejects header bit 17 as reserved and counts L expect words, while a
@@ -635,5 +642,11 @@ the case that will cover it when the feature lands.
      - Minor
      - The controller takes bit 17 and counts G x L expect words. The loop
        block is synthesized and laid out again with the other changed units.
-     - Not built. Planned: a diagnosis case with compare at 256 x 1,024, and
-       the loop block's synthesis and layout runs
+     - test_top_infield_diagnosis.py::test_infield_diagnosis_full_size
+       (256 x 1,024 with compare, 16,384 expect words, the last one flipped
+       and logged as pass 15, shift 1,023),
+       test_decode_controller.py::test_decode_controller[diagnose_full_size],
+       test_decode_controller.py::test_reserved_bit_refused,
+       test_top_diagnosis.py::test_top_diagnosis_full_size_expect_words
+       (with ``LNL_TOP_FULL=1``). The loop block's synthesis and layout
+       runs are not part of these tests.

@@ -743,6 +743,33 @@ Cover points are the ``cover property`` statements of the bound checkers in
 rtl/chk. ``make coverage`` finds every one of them and requires each to be
 hit. An exclusion names the checker file and label with its reason.
 
+The diagnosis unload adds these cover points to the scan sequencer's checker
+(lnl_scan_sequencer_chk.sv), all hit by test_scan_sequencer.py:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - What it shows
+   * - c_diag_first_pass
+     - The last shift of pass 0 of an unload with more than one pass, which
+       recirculates
+   * - c_diag_last_pass
+     - The last shift of pass G - 1 for G of 2 or more, which ends the pattern
+   * - c_diag_single_pass
+     - A diagnosis unload of 16 chains or fewer, so one pass and no
+       recirculation
+   * - c_diag_sixteen_passes
+     - The last shift of pass 15, at a chain count of 241 to 256
+   * - c_diag_partial_group
+     - A shift of the last pass when the chain count is not a multiple of 16
+   * - c_diag_expect_stall
+     - A diagnosis shift with the compare bit stalled for its expect word
+   * - c_diag_flush
+     - A diagnosis pattern as the last pattern, its last pass being the flush
+   * - c_diag_stop_mid_pass
+     - A stop raised while a diagnosis unload is part-way through a pass
+
 The cover points of the diagnosis unload in the compactor, the response
 checker and the failure log are these:
 
@@ -773,33 +800,6 @@ checker and the failure log are these:
    * - lnl_fail_log_chk.sv
      - c_diagnosis_entry_head
      - A diagnosis entry of a pass above 0 is at the head of the log
-
-The diagnosis unload adds these cover points to the scan sequencer's checker
-(lnl_scan_sequencer_chk.sv), all hit by test_scan_sequencer.py:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cover point
-     - What it shows
-   * - c_diag_first_pass
-     - The last shift of pass 0 of an unload with more than one pass, which
-       recirculates
-   * - c_diag_last_pass
-     - The last shift of pass G - 1 for G of 2 or more, which ends the pattern
-   * - c_diag_single_pass
-     - A diagnosis unload of 16 chains or fewer, so one pass and no
-       recirculation
-   * - c_diag_sixteen_passes
-     - The last shift of pass 15, at a chain count of 241 to 256
-   * - c_diag_partial_group
-     - A shift of the last pass when the chain count is not a multiple of 16
-   * - c_diag_expect_stall
-     - A diagnosis shift with the compare bit stalled for its expect word
-   * - c_diag_flush
-     - A diagnosis pattern as the last pattern, its last pass being the flush
-   * - c_diag_stop_mid_pass
-     - A stop raised while a diagnosis unload is part-way through a pass
 
 Opt-in runs outside ``make test``: the full-size session
 (``LNL_TOP_FULL=1``), the stall measurement (``make stall``) and the in-field

@@ -354,7 +354,8 @@ of the per-chain diagnosis unload.
        without compare, as the first pattern, as the flush, before a swap and
        before a chain-length change, with SHIFTS, PATTERNS, STALLS and the
        cycle count as the model's
-     - test_top_diagnosis.py::test_top_diagnosis_case (G = 3, 4 and 13),
+     - test_top_diagnosis.py::test_top_diagnosis_case (G = 1, 3, 4, 13 and
+       16),
        test_top_infield_diagnosis.py::test_infield_diagnosis_session
        (G = 1, 13 and 16), test_scan_sequencer.py::test_diagnosis_unload_geometries,
        test_scan_sequencer.py::test_diagnosis_unload_lengths,
@@ -731,11 +732,13 @@ Tester build
        and a SE_TIMING write in that cycle that must not shorten the hold
    * - test_top_diagnosis.py
      - Diagnosis patterns of the tester build with chan_out checked in every
-       pass: 3, 4 and 13 passes, the first and the last pattern of a session
-       diagnosed, a swap and a chain-length change after one, every mask
-       mode, LOS at Q = 0 and 4, inverting links with a matching and a wrong
+       pass: 1, 3, 4, 13 and 16 passes, the first and the last pattern of a
+       session diagnosed, a swap and a chain-length change after one, every
+       mask mode, X chains at 256 chains under two seeds of X values, LOS at
+       Q = 0 and 4, inverting links with a matching and a wrong
        CHAIN_POLARITY, a defect at 200 x 128, defects on ordinary patterns,
-       and an abort, a timeout and a core reset in and around pass 1. The
+       an abort and a timeout in and around pass 1 and in the last pass, and
+       a core reset in pass 1. The
        full-size case (256 x 1,024, 16,384 expect words) runs with
        ``LNL_TOP_FULL=1``
 

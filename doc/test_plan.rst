@@ -871,9 +871,9 @@ In-field build
        zero CHAIN_POLARITY, every stream pattern diagnosed into the MISR alone
        at 256 chains with and without a defect, one pass at 9 chains,
        passes that stall for their expect words at the default delivery
-       period, an abort and a timeout in mid-pass, a core reset in mid-pass,
-       Q = 4, and a full-size pattern of 16 passes of 1,024 shifts read from
-       memory
+       period, an abort and a timeout in pass 2 and in the last pass, each
+       followed by the case again, a core reset in mid-pass, Q = 4, and a
+       full-size pattern of 16 passes of 1,024 shifts read from memory
 
 Gate level
 ----------

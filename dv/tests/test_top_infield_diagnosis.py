@@ -162,23 +162,25 @@ def derived_case(label, spec):
 
 
 def mid_pass_cycle(name, pass_number):
-    """A cycle halfway through a recirculating pass of the first diagnosis pattern."""
+    """A cycle halfway through pass 1 or later of the first diagnosis pattern."""
+    spec = CASES[name]
     rotations = [cycle for cycle, _, number in event_lines(name, "rotate")]
     shifts = [cycle for cycle, in event_lines(name, "shift")]
-    end = rotations[pass_number]
-    inside = [cycle for cycle in shifts if rotations[pass_number - 1] < cycle < end]
+    inside = [cycle for cycle in shifts if cycle > rotations[pass_number - 1]][:spec["length"]]
     return inside[len(inside) // 2] + 1
 
 
 # An abort and a watchdog timeout in mid-pass follow the ordinary stop rules,
 # with the MISR, counters and failure log of the shifts that still pulse. The
 # chains are left part-way through a rotation, and the same case run again
-# unloads from pass 0.
+# unloads from pass 0. Pass 12 is the last of 193 chains and shifts zeros in.
+@pytest.mark.parametrize("pass_number", [2, 12])
 @pytest.mark.parametrize("kind", ["abort", "watchdog"])
-def test_infield_diagnosis_stop_in_mid_pass(design, cases, kind):
+def test_infield_diagnosis_stop_in_mid_pass(design, cases, kind, pass_number):
     base = "infield_c193_l20_diagnose_inverted_defect"
-    error = mid_pass_cycle(base, 2)
-    label = f"{base}_{kind}_mid_pass"
+    assert pass_number < passes(CASES[base])
+    error = mid_pass_cycle(base, pass_number)
+    label = f"{base}_{kind}_mid_pass_{pass_number}"
     outcome = derived_case(label, {**CASES[base], kind: error})
     assert outcome.error_code == (6 if kind == "abort" else 5) and outcome.error_cycle == error
     # the second session writes WATCHDOG back to zero
@@ -187,8 +189,9 @@ def test_infield_diagnosis_stop_in_mid_pass(design, cases, kind):
     run(design, label, scenario="two_sessions", second=CASE_DIR / again)
 
 
-# A core reset in mid-pass leaves the chains part-way through a rotation, and
-# the session after it, started in the first cycle out of reset, is clean
+# A core reset in mid-pass leaves the chains part-way through a rotation. An
+# APB read and a refused sm_start follow in the first cycle out of reset, and
+# the case then runs again at zero deviation.
 def test_infield_diagnosis_reset_in_mid_pass(design, cases):
     name = "infield_c193_l20_diagnose_inverted"
     run(design, name, scenario="reset_capture", event_offset=mid_pass_cycle(name, 1))

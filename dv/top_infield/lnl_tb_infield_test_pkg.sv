@@ -259,9 +259,9 @@ package lnl_tb_infield_test_pkg;
         expect_result("IRQ_STATUS after its clear", result, 1'b0,
                       32'(the_case.irq_status & 5'b11000), 32'h1F);
       end
-      $display("session %0d done: %0d shift and %0d capture pulses, %0d loads and %0d rotations checked",
-               session_number, shift_pulses_seen, capture_pulses_seen, loads_checked,
-               rotations_checked);
+      $display(
+          "session %0d done: %0d shift and %0d capture pulses, %0d loads and %0d rotations checked",
+          session_number, shift_pulses_seen, capture_pulses_seen, loads_checked, rotations_checked);
     endtask
 
     task run_session(lnl_tb_infield_case the_case);

@@ -464,6 +464,68 @@ and hold, the testbench's partition model holds Q stages between scan_enable
 and its chains, and tester programs and golden cycle counts are made for the
 Q of the integrated part.
 
+Per-chain diagnosis unload
+--------------------------
+
+Compaction tells which outputs failed, not which chain. When failing cells
+alias on one output, or the failure log shows several outputs in one shift,
+a failure cannot be traced to a cell. A pattern with the diagnose bit (header
+bit 17) is therefore unloaded chain by chain: G = ceil(chain_count / 16)
+passes of L shifts, with output r showing chain 16g + r in pass g. The
+feature needs no new port, only the chain-polarity register.
+
+Passes and recirculation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decode controller copies the bit into the pattern record, and the
+sequencer unloads such a record alone, like a compare pattern, so it never
+waits for the next record to decide. Beside its shift count the sequencer
+keeps a pass count. The count wraps at the end of every pass, and the
+pattern's last shift, which ends the pattern for PATTERNS, the flush and the
+final compare, is only the last shift of pass G - 1. Scan enable and the
+capture clocks see one long unload, so nothing changes for a scan-enable
+pipeline.
+
+In passes 0 to G - 2 the sequencer registers scan_out XOR CHAIN_POLARITY into
+scan_in at the decision of each shift, three cycles after the previous pulse,
+so every chain is back at its captured state after L shifts. The polarity
+bit cancels an odd number of inversions on the chain's scan path. Without it,
+a chain with one inverting link would come back complemented, read wrong in
+every odd pass and fill the failure log with false entries (finding 1 of the
+diagnosis review in the design review). The select of scan_in comes from the
+unload's own flops, so scan_out passes through one XOR and one AND-OR level
+to its flop, like the compactor's capture of scan_out. The last pass shifts
+zeros in, and the next pattern loads alone after it.
+
+Bypass and logging
+~~~~~~~~~~~~~~~~~~
+
+The compactor's captured register already holds scan_out with the mask
+applied. For a diagnosis shift it skips the XOR trees and takes output r from
+a 16-to-1 multiplexer over chains r, 16 + r, up to 240 + r, selected by the
+pass that travels with the shift. Masked chains and chains at or above the
+chain count read zero, and the MISR and the response checker take the 16
+bits as for any unload shift. The unload and response contexts carry the
+pass and the diagnose bit, and so does the failure-log entry, which grows
+from 42 to 47 bits. The failing chain is 16 x pass + output and the cell is
+L - 1 - shift.
+
+A diagnosis pattern with compare has G x L expect words. The controller
+counts them as L words G times with a 4-bit pass count beside its expect
+count, loaded from registered state outside the expect state, so no
+multiplier and no new logic sits on the codeword paths of the pointer loop.
+
+Configuration and model
+~~~~~~~~~~~~~~~~~~~~~~~
+
+CHAIN_POLARITY is eight configuration words at 0x060 to 0x067, reset to zero
+and locked with the rest of the configuration. The integration guide tells
+how to fill it from the chain stitching. The reference model and the
+testbench's partition model take inverting links on each chain and a
+planted defect, a flipped captured cell that must come back as exactly its
+chain and cell in the failure log. The partition model checks after every
+recirculating pass that each chain holds its captured values again.
+
 In-field build
 --------------
 

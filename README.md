@@ -103,6 +103,15 @@ clock-gate cell mapping, which `make synth` checks.
   gates map to the library's integrated clock-gate cell in synthesis.
 - X-masking compactor of 256 chains into 16 outputs (every chain in three
   outputs), MISR, expected-response checker and a 16-entry failure log.
+- Per-chain diagnosis unload. A stream pattern with header bit 17 unloads
+  alone in one pass of chain_length shifts per group of 16 chains, output r
+  showing chain 16g + r after the mask in pass g, with no capture and no
+  scan-enable change between passes. The passes before the last feed
+  scan_out back into scan_in through a 256-bit chain-polarity register, so
+  chains with inverting scan paths come back intact. A diagnosis pattern
+  with compare reads one expect word per shift (up to 16,384), and its
+  failure-log entries carry the pass and a diagnose flag, which name the
+  failing chain and cell.
 - Session controller with LBIST and stream phases, golden compares, pattern,
   cycle, shift and stall counters, watchdog and abort. In the in-field build
   a start restarts the tick phase, so the session length does not depend on
@@ -112,8 +121,8 @@ clock-gate cell mapping, which `make synth` checks.
   sources and a safety-manager port (in-field build). A write with partial
   strobes reaches the register file with a refuse bit and is answered with
   PSLVERR.
-- Release 1.1, from one constant in lnl_pkg, in a read-only VERSION register
-  (0x03F, 0x00010001) of both builds and in the IDCODE version field, which
+- Release 1.2, from one constant in lnl_pkg, in a read-only VERSION register
+  (0x03F, 0x00010002) of both builds and in the IDCODE version field, which
   holds the major number.
 - A C register header for both builds, checked against the RTL package by a
   test.
@@ -644,13 +653,10 @@ committed before their run.
 
 ## Known issues
 
-- The requirements' later work is built only as far as the pipelined scan
-  enable. The per-chain diagnosis unload, test-point control registers,
-  shift-power limiting by toggle-aware fill, several partitions with a
-  tester-channel allocator and the packetized streaming scan network are not
-  built. The diagnosis unload is planned and its plan reviewed (see the
-  design review), and it changes the loop block, the sequencer, the
-  compactor, the failure log and both register files.
+- The requirements' later work is built as far as the per-chain diagnosis
+  unload. Test-point control registers, shift-power limiting by toggle-aware
+  fill, several partitions with a tester-channel allocator and the
+  packetized streaming scan network are not built.
 - The loop blocks are laid out at CODE_BITS 7, not at the full 16, and the
   in-field loop block runs at that length only against the model's data,
   not on a predicted cycle schedule, and through lnl_decode_loop with the

@@ -41,7 +41,7 @@ manager.
                               ping-pong of 2 slices        |
                                     | slices               v
                             [scan sequencer] ----> scan_in[255:0], scan_enable
-                               |           |
+                               |           |  <---- scan_out[255:0], diagnosis passes
                     [capture clock]   [X-mask compactor] <---- scan_out[255:0]
                      4 clock gates         |  16 bits
                           |                +--> chan_out[15:0] (tester)

@@ -330,6 +330,21 @@ def test_diagnosis_stop_mid_pass(binary, seed, pipe):
     assert result["passes"] > 0
 
 
+# A stop around the last shift of a pass, raised 1 to 5 cycles after its
+# decision in cycle n: error cycle n (the shift is decided but never pulses),
+# n + 1 (it still pulses and is sampled), n + 2, n + 3, and n + 4, the decision
+# cycle of the next pass's first shift. The pass is drawn at random, the
+# pattern's last pass included.
+@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("delay", [1, 2, 3, 4, 5])
+@pytest.mark.parametrize("pipe", [0, 4])
+def test_diagnosis_stop_at_pass_end(binary, seed, delay, pipe):
+    result = run(binary, "diagnose_stop", seed=seed, pipe=pipe, chains=100, length=6,
+                 pass_end_stop=1, stop_delay=delay, repeats=4)
+    assert result["diagnosed"] < 4 * 2
+    assert result["passes"] > 0
+
+
 # Every stream pattern diagnosed, with random stops and a core reset in mid-pass
 @pytest.mark.parametrize("seed", [1, 2, 3])
 def test_diagnosis_error_stop(binary, seed):

@@ -50,13 +50,16 @@ module tb_scan_sequencer;
   int                              stop_offset;
   // Diagnosis patterns: their chain count and length, every stream pattern
   // diagnosed, chains whose polarity is written wrong, and the pass and shift
-  // after which a stop is raised (no stop for a negative pass)
+  // after which a stop is raised (no stop for a negative pass), at the last
+  // shift of a pass if asked, and a fixed delay of that stop (random for 0)
   int unsigned                     diag_chains;
   int unsigned                     diag_length;
   logic                            diag_all;
   logic          [ LNL_CHAINS-1:0] polarity_error;
   int                              stop_pass;
   int unsigned                     stop_shift;
+  logic                            pass_end_stop;
+  int unsigned                     stop_delay;
 
   logic                            clk;
   logic                            rst;
@@ -1038,6 +1041,7 @@ module tb_scan_sequencer;
         passes     = (diag_chains + 15) / 16;
         stop_pass  = $urandom_range(passes - 1, 0);
         stop_shift = $urandom_range(diag_length - 2, 0);
+        if (pass_end_stop) stop_shift = diag_length - 1;
         add_stream_pattern(0, diag_length, 1'b0, 1'b0);
         add_diagnosis_pattern(1, diag_length, diag_chains, 1'b0, 1'b0);
         add_diagnosis_pattern(2, diag_length, diag_chains, 1'b1, 1'b0);
@@ -1147,10 +1151,10 @@ module tb_scan_sequencer;
           stop_cycle   = cycle_at($realtime) - 1;
           session.stop = 1'b1;
         end else if (stop_pass >= 0) begin
-          // A stop from one to four cycles after the decision of the chosen
-          // diagnosis shift, so in mid-pass
+          // A stop from one to four cycles, or the set delay, after the
+          // decision of the chosen diagnosis shift, so in mid-pass
           @(stop_point);
-          repeat ($urandom_range(4, 1)) @(posedge clk);
+          repeat (stop_delay != 0 ? stop_delay : $urandom_range(4, 1)) @(posedge clk);
           #1;
           stop_cycle   = cycle_at($realtime) - 1;
           session.stop = 1'b1;
@@ -1265,6 +1269,8 @@ module tb_scan_sequencer;
     if (!$value$plusargs("chains=%d", diag_chains)) diag_chains = 200;
     if (!$value$plusargs("length=%d", diag_length)) diag_length = 7;
     if (!$value$plusargs("diagnose_all=%d", diag_all)) diag_all = 1'b0;
+    if (!$value$plusargs("pass_end_stop=%d", pass_end_stop)) pass_end_stop = 1'b0;
+    if (!$value$plusargs("stop_delay=%d", stop_delay)) stop_delay = 0;
     polarity_error         = '0;
     diag_patterns          = 0;
     diag_passes            = 0;

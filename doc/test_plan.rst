@@ -352,8 +352,9 @@ of the per-chain diagnosis unload.
    * - Zero deviation of a diagnosis unload: G passes of L shifts back to
        back with no capture and no scan-enable change between them, with and
        without compare, as the first pattern, as the flush, before a swap and
-       before a chain-length change, with SHIFTS, PATTERNS, STALLS and the
-       cycle count as the model's
+       before a chain-length change, on a header that swaps to a new chain
+       count and length, with SHIFTS, PATTERNS, STALLS and the cycle count as
+       the model's
      - test_top_diagnosis.py::test_top_diagnosis_case (G = 1, 3, 4, 13 and
        16),
        test_top_infield_diagnosis.py::test_infield_diagnosis_session
@@ -423,6 +424,7 @@ of the per-chain diagnosis unload.
        test_top_infield_diagnosis.py::test_infield_diagnosis_stop_in_mid_pass,
        test_top_infield_diagnosis.py::test_infield_diagnosis_reset_in_mid_pass,
        test_scan_sequencer.py::test_diagnosis_stop_mid_pass,
+       test_scan_sequencer.py::test_diagnosis_stop_at_pass_end,
        test_scan_sequencer.py::test_diagnosis_reset_mid_pass,
        test_decode_controller.py::test_decode_controller[diagnose_reset_mid_pass]
        and [diagnose_restart_mid_pass]

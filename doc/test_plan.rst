@@ -780,30 +780,30 @@ test_fail_log.py.
      - c_diagnosis_entry_head
      - A diagnosis entry of a pass above 0 is at the head of the log
    * - lnl_scan_sequencer_chk.sv
-     - c_diag_first_pass
+     - c_diagnosis_first_pass
      - The last shift of pass 0 of an unload with more than one pass, which
        recirculates
    * - lnl_scan_sequencer_chk.sv
-     - c_diag_last_pass
+     - c_diagnosis_last_pass
      - The last shift of pass G - 1 for G of 2 or more, which ends the pattern
    * - lnl_scan_sequencer_chk.sv
-     - c_diag_single_pass
+     - c_diagnosis_single_pass
      - A diagnosis unload of 16 chains or fewer, so one pass and no
        recirculation
    * - lnl_scan_sequencer_chk.sv
-     - c_diag_sixteen_passes
+     - c_diagnosis_sixteen_passes
      - The last shift of pass 15, at a chain count of 241 to 256
    * - lnl_scan_sequencer_chk.sv
-     - c_diag_partial_group
+     - c_diagnosis_partial_group
      - A shift of the last pass when the chain count is not a multiple of 16
    * - lnl_scan_sequencer_chk.sv
-     - c_diag_expect_stall
+     - c_diagnosis_expect_stall
      - A diagnosis shift with the compare bit stalled for its expect word
    * - lnl_scan_sequencer_chk.sv
-     - c_diag_flush
+     - c_diagnosis_flush
      - A diagnosis pattern as the last pattern, its last pass being the flush
    * - lnl_scan_sequencer_chk.sv
-     - c_diag_stop_mid_pass
+     - c_diagnosis_stop_mid_pass
      - A stop raised while a diagnosis unload is part-way through a pass
 
 Opt-in runs outside ``make test``: the full-size session

@@ -20,7 +20,7 @@ package lnl_pkg;
 
   // Diagnosis unload: one pass of chain_length shifts per group of 16 chains
   localparam int unsigned LNL_PASSES_MAX = LNL_CHAINS / LNL_OUTPUTS;
-  localparam int unsigned LNL_PASS_W = 4;
+  localparam int unsigned LNL_PASS_W = $clog2(LNL_PASSES_MAX);
 
   // Clocking
   localparam int unsigned LNL_TICK_CYCLES = 4;
@@ -423,7 +423,6 @@ package lnl_pkg;
   localparam logic [11:0] LNL_REG_LBIST_MISR_LO = 12'h016;
   localparam logic [11:0] LNL_REG_LBIST_MISR_HI = 12'h017;
   localparam logic [11:0] LNL_REG_STATIC_MASK = 12'h018;
-  localparam logic [11:0] LNL_REG_CHAIN_POLARITY = 12'h060;
   localparam logic [11:0] LNL_REG_DESC = 12'h020;
   localparam logic [11:0] LNL_REG_FAIL_LOG0 = 12'h030;
   localparam logic [11:0] LNL_REG_FAIL_LOG1 = 12'h031;
@@ -440,6 +439,7 @@ package lnl_pkg;
   localparam logic [11:0] LNL_REG_BUS_ERROR_HI = 12'h058;
   localparam logic [11:0] LNL_REG_IRQ_ENABLE = 12'h05C;
   localparam logic [11:0] LNL_REG_IRQ_STATUS = 12'h05D;
+  localparam logic [11:0] LNL_REG_CHAIN_POLARITY = 12'h060;
   localparam logic [11:0] LNL_REG_PROFILE_CTRL = 12'h040;
   localparam logic [11:0] LNL_REG_PROFILE_STATUS = 12'h041;
   localparam logic [11:0] LNL_REG_PROF_LEN_COUNT = 12'h080;

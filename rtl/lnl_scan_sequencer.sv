@@ -16,7 +16,8 @@ module lnl_scan_sequencer
     input  logic                                     clk,
     input  logic                                     rst,
            lnl_session_if.unit                       session,
-    // Only scan-enable timing, descriptors and LBIST fields are read here
+    // Only scan-enable timing, descriptors, LBIST fields and the chain polarity
+    // are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  lnl_cfg_t                                 cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -484,11 +485,9 @@ module lnl_scan_sequencer
     end
   end
 
-  // Recirculation in every pass of a diagnosis unload but its last. A
-  // diagnosis unload is always alone, so the select comes from flops and
-  // not from the record queue's head. scan_out goes straight from the port
-  // through one XOR and one AND-OR level, so it keeps the partition budget
-  // of the compactor's scan_out flop.
+  // Recirculation in every pass but the last. The select comes from the
+  // unload's flops, so scan_out keeps the partition budget it has at the
+  // compactor.
   assign recirculate = unload_valid && !load_started && unload_record.diagnose
       && (unload_pass != last_pass);
 

@@ -84,9 +84,9 @@ module lnl_scan_sequencer_chk
 
   // Diagnosis unload
   logic [   LNL_PASS_W-1:0] group_last;
-  logic                     diag_active;
-  logic                     diag_midway;
-  logic                     diag_shift;
+  logic                     diagnosis_active;
+  logic                     diagnosis_midway;
+  logic                     diagnosis_shift;
   logic                     pass_end;
   logic                     recirculating;
   logic                     recirculated;
@@ -151,17 +151,17 @@ module lnl_scan_sequencer_chk
   end
 
   assign enable_changed = (se_flops != enable_before);
-  assign enable_since   = (enable_changed || flops_start) ? '0 : enable_age;
-  assign launch_lbist   = load_started ? load_lbist : next_lbist;
-  assign pulse_since    = pulse ? '0 : pulse_age;
+  assign enable_since = (enable_changed || flops_start) ? '0 : enable_age;
+  assign launch_lbist = load_started ? load_lbist : next_lbist;
+  assign pulse_since = pulse ? '0 : pulse_age;
 
   // Last pass of the unload, G - 1 = (chain_count - 1) / 16 for a diagnosis pattern
-  assign group_last     = unload_diagnose ? LNL_PASS_W'((unload_chains - 1'b1) >> GROUP_BITS) : '0;
-  assign diag_active    = unload_valid && unload_diagnose;
-  assign diag_midway    = diag_active && (unload_pass != '0 || unload_count != '0);
-  assign diag_shift     = shift_now && do_unload && diag_active;
-  assign pass_end       = (unload_count == unload_length - 1'b1);
-  assign recirculating  = diag_shift && !do_load && unload_pass != group_last;
+  assign group_last = unload_diagnose ? LNL_PASS_W'((unload_chains - 1'b1) >> GROUP_BITS) : '0;
+  assign diagnosis_active = unload_valid && unload_diagnose;
+  assign diagnosis_midway = diagnosis_active && (unload_pass != '0 || unload_count != '0);
+  assign diagnosis_shift = shift_now && do_unload && diagnosis_active;
+  assign pass_end = (unload_count == unload_length - 1'b1);
+  assign recirculating = diagnosis_shift && !do_load && unload_pass != group_last;
 
   // scan_in after each diagnosis shift, from scan_out of its decision cycle
   always_ff @(posedge clk) begin
@@ -173,7 +173,7 @@ module lnl_scan_sequencer_chk
       stop_before        <= 1'b0;
     end else begin
       recirculated       <= recirculating;
-      zero_filled        <= diag_shift && unload_pass == group_last;
+      zero_filled        <= diagnosis_shift && unload_pass == group_last;
       recirculated_bits  <= scan_out ^ chain_polarity;
       scan_enable_before <= scan_enable;
       stop_before        <= stop;
@@ -276,10 +276,10 @@ module lnl_scan_sequencer_chk
 
   // Diagnosis unload: G passes, the last ending the pattern
   a_pass_range :
-  assert property (@(posedge clk) disable iff (rst) diag_active |-> unload_pass <= group_last);
+  assert property (@(posedge clk) disable iff (rst) diagnosis_active |-> unload_pass <= group_last);
 
   a_pass_zero_outside :
-  assert property (@(posedge clk) disable iff (rst) !diag_active |-> unload_pass == '0);
+  assert property (@(posedge clk) disable iff (rst) !diagnosis_active |-> unload_pass == '0);
 
   a_unload_last_pass :
   assert property (@(posedge clk) disable iff (rst)
@@ -295,40 +295,40 @@ module lnl_scan_sequencer_chk
   assert property (@(posedge clk) disable iff (rst) zero_filled |-> scan_in == '0);
 
   a_no_load_in_diagnosis :
-  assert property (@(posedge clk) disable iff (rst) shift_now && do_load |-> !diag_active);
+  assert property (@(posedge clk) disable iff (rst) shift_now && do_load |-> !diagnosis_active);
 
   a_diagnosis_enable_steady :
   assert property (@(posedge clk) disable iff (rst)
-      state == SHIFT_STATE && diag_midway |-> scan_enable && scan_enable_before && se_flops);
+      state == SHIFT_STATE && diagnosis_midway |-> scan_enable && scan_enable_before && se_flops);
 
-  c_diag_first_pass :
+  c_diagnosis_first_pass :
   cover property (@(posedge clk) disable iff (rst)
-      diag_shift && unload_pass == '0 && pass_end && group_last != '0);
+      diagnosis_shift && unload_pass == '0 && pass_end && group_last != '0);
 
-  c_diag_last_pass :
-  cover property (@(posedge clk) disable iff (rst) diag_shift && unload_last && group_last != '0);
+  c_diagnosis_last_pass :
+  cover property (@(posedge clk) disable iff (rst) diagnosis_shift && unload_last && group_last != '0);
 
-  c_diag_single_pass :
-  cover property (@(posedge clk) disable iff (rst) diag_shift && unload_last && group_last == '0);
+  c_diagnosis_single_pass :
+  cover property (@(posedge clk) disable iff (rst) diagnosis_shift && unload_last && group_last == '0);
 
-  c_diag_sixteen_passes :
-  cover property (@(posedge clk) disable iff (rst) diag_shift && unload_last && group_last == '1);
+  c_diagnosis_sixteen_passes :
+  cover property (@(posedge clk) disable iff (rst) diagnosis_shift && unload_last && group_last == '1);
 
-  c_diag_partial_group :
+  c_diagnosis_partial_group :
   cover property (@(posedge clk) disable iff (rst)
-      diag_shift && unload_pass == group_last && group_last != '0
+      diagnosis_shift && unload_pass == group_last && group_last != '0
       && unload_chains[GROUP_BITS-1:0] != '0);
 
-  c_diag_expect_stall :
+  c_diagnosis_expect_stall :
   cover property (@(posedge clk) disable iff (rst)
-      stall_now && diag_active && unload_compare && !expect_valid);
+      stall_now && diagnosis_active && unload_compare && !expect_valid);
 
-  c_diag_flush :
-  cover property (@(posedge clk) disable iff (rst) diag_shift && unload_last && unload_final);
+  c_diagnosis_flush :
+  cover property (@(posedge clk) disable iff (rst) diagnosis_shift && unload_last && unload_final);
 
-  c_diag_stop_mid_pass :
+  c_diagnosis_stop_mid_pass :
   cover property (@(posedge clk) disable iff (rst)
-      stop && !stop_before && state != '0 && diag_active && unload_count != '0);
+      stop && !stop_before && state != '0 && diagnosis_active && unload_count != '0);
 
   // Stall causes
   c_stall_slice :

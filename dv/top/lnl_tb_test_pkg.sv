@@ -217,11 +217,20 @@ package lnl_tb_test_pkg;
 
     // Locked and read-only writes are answered with an error while the session runs
     task access_during_session();
+      logic [31:0] polarity;
+      polarity = the_case.chain_polarity[31:0];
       jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h2, mask: 32'h7});
       jtag.run_op('{kind: OP_REFUSED, addr: 12'h009, data: 32'h0808, mask: 32'h0});
+      if (polarity != '0) begin
+        jtag.run_op('{kind: OP_REFUSED, addr: REG_CHAIN_POLARITY, data: ~polarity, mask: 32'h0
+                    });
+      end
       jtag.run_op('{kind: OP_REFUSED, addr: 12'h000, data: 32'h0, mask: 32'h0});
       jtag.run_op('{kind: OP_REFUSED, addr: 12'h003, data: 32'h0, mask: 32'h0});
       jtag.run_op('{kind: OP_READ, addr: 12'h009, data: 32'h0, mask: 32'h0});
+      if (polarity != '0) begin
+        jtag.run_op('{kind: OP_READ, addr: REG_CHAIN_POLARITY, data: polarity, mask: '1});
+      end
     endtask
 
     // A request handed to the core completes there although trst_n resets the TAP at once
@@ -318,10 +327,17 @@ package lnl_tb_test_pkg;
       sync_tick = -1;
     endtask
 
-    // Reset values of the status and the profile bank after a core reset
+    // Reset values of the status, the profile bank and, when the case wrote
+    // it, CHAIN_POLARITY after a core reset
     task check_reset_values();
       jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h0, mask: 32'hFFFF_FFFF});
       jtag.run_op('{kind: OP_READ, addr: 12'h041, data: 32'h0, mask: 32'h3});
+      if (the_case.chain_polarity != '0) begin
+        for (int word = 0; word < POLARITY_WORDS; word++) begin
+          jtag.run_op('{kind: OP_READ, addr: REG_CHAIN_POLARITY + 12'(word), data: 32'h0,
+                      mask: 32'hFFFF_FFFF});
+        end
+      end
     endtask
 
     task run(string scenario, int event_offset);

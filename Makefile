@@ -191,12 +191,14 @@ define gate_reset
 	  ! grep -q 'TEST FAILED' build/gate/$(1).log
 endef
 
-# Tester netlist: reset and IDCODE in Icarus, then two sessions in Verilator,
-# the second with X chains and compare unloads
+# Tester netlist: reset and IDCODE in Icarus, then three sessions in
+# Verilator, the second with X chains and compare unloads, the third a
+# diagnosis unload with a planted defect
 gate: $(NETLIST) cloud
 	$(call gate_reset,lnl_tb_gate_reset,$(NETLIST),$(F_TESTER))
 	$(PY) dv/gate/run_top_case.py top_c1_l8_single_chain top_c255_l16_dense_failed_clusters \
-	  --masked top_c255_l16_dense_failed_clusters $(addprefix --model ,$(GATE_MODELS))
+	  diag_c200_l128_defect --masked top_c255_l16_dense_failed_clusters \
+	  $(addprefix --model ,$(GATE_MODELS))
 
 # In-field netlist: reset and register reads in Icarus, then one session
 gate-infield: $(NETLIST_INFIELD) cloud

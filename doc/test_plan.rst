@@ -907,6 +907,12 @@ file named fakeregfile*) or from ``GATE_MODELS``.
        that can hold an X after a capture masked, so the masking and the
        response checker run on gates
      - ``make gate``
+   * - diag_c200_l128_defect (tester, Verilator)
+     - Zero deviation with a compare pattern unloaded in 13 diagnosis passes,
+       the partition's cells checked after each of the first 12, and the
+       defect planted at chain 37, cell 100 of pattern 2 read back over the
+       TAP as the one failure-log entry (pass 2, shift 27, output 5)
+     - ``make gate``
    * - lnl_tb_gate_reset_infield (in-field, Icarus)
      - Every output known at both clk phases in reset and after it, scan
        ports, pready, arvalid, irq and the safety-manager state low, then

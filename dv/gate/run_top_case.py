@@ -36,10 +36,14 @@ def macro_models(file_list):
 
 
 def tester_case(name):
+    """A session case of test_top_sessions.py or a diagnosis case of test_top_diagnosis.py."""
+    import test_top_diagnosis
     import test_top_sessions
-    spec = test_top_sessions.CASES[name]
-    out = test_top_sessions.write_case(spec, OUT / "cases" / name)
-    return spec, out
+    for tests in (test_top_sessions, test_top_diagnosis):
+        if name in tests.CASES:
+            spec = tests.CASES[name]
+            return spec, tests.write_case(spec, OUT / "cases" / name)
+    sys.exit(f"no tester case {name}")
 
 
 def infield_case(name):

@@ -159,7 +159,7 @@ are in the release sections below.
 | `make synth`, `make synth-infield` | Flat ASAP7 synthesis and setup timing at the slow corner |
 | `make synth-hier`, `make synth-hier-infield` | The same with every unit kept, with per-unit cells and slack |
 | `make synth-decoder` | Bit window and decoder alone between registers, for the loop slack |
-| `make gate` | Reset from unknown state in Icarus, then two sessions on the synthesized tester netlist, the second with X chains and compare unloads |
+| `make gate` | Reset from unknown state in Icarus, then three sessions on the synthesized tester netlist, the second with X chains and compare unloads, the third a diagnosis unload with a planted defect |
 | `make gate-infield` | Reset from unknown state in Icarus with APB register reads, then one session on the synthesized in-field netlist |
 | `make pnr`, `make pnr-infield` | Layout of each build unit by unit with the stock OpenROAD flow (runs in syn/pnr/runs.mk, one config and one SDC template), at most two runs at once, then the sign-off table (syn/signoff.py) |
 

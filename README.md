@@ -693,9 +693,39 @@ committed before their run.
   Without them ABC put the profile read data six cells deep again. The file
   is now 669 lines, past the requirements' guide of about 600 lines of
   logic per file.
-- `make synth`, `make synth-infield`, `make gate` and `make gate-infield`
-  were not run on the register file's request copy. Their figures in the
-  release sections are from commits before it.
+- A diagnosis pattern with compare needs a 32-bit expect word for every
+  shift, two ticks of the 16 tester channels, so in the tester build its
+  unload stalls about one tick per shift (13,176 stall ticks for 13,312
+  shifts at 200 x 1,024 in the model). This follows from the expect-word
+  format and is not counted against the stall target, whose cube sets have
+  no diagnosis pattern.
+- The testbench's partition shows the next scan-out bit at once after a
+  shift pulse, so the specification's allowance of three cycles for it is
+  not exercised. A CHAIN_POLARITY bit above the chain count drives ones
+  into the scan_in of an unused chain in recirculating passes, which the
+  specification allows and no test looks at.
+- The reference model simulates a captured X as 0 and recirculates it, like
+  any bit. This is safe because the mask or the compare enables hide every
+  X-capable chain, as for ordinary patterns, and the model flags a stream
+  that breaks the rule.
+- Chains at or above the chain count read zero in a diagnosis pass because
+  the decode queues add them to the record's mask, as for ordinary
+  patterns. The compactor itself does not force them.
+- Diagnosis on the synthesized netlist is run for one case only
+  (diag_c200_l128_defect in `make gate`), at Q = 0 with no inverting link
+  and CHAIN_POLARITY at zero, and no in-field diagnosis case runs on gates.
+  Inverting links are combined with a chain-length change in no test, and
+  the model's `--polarity auto` takes the parity at the first stream
+  pattern's length.
+- `make gate` and `make gate-infield` need `PY` to name a Python with the
+  packages of dv/requirements.txt, because dv/gate/run_top_case.py imports
+  the test modules. With the default `python3` of a plain machine they fail.
+  The logic cloud's netlist is built in build/cloud of the tree whatever
+  LNL_BUILD_DIR says, so runs side by side share it.
+- dv/top_infield/session_time.py prints the model's cycle count on its
+  design line. The design's count is checked by the safety-manager monitor
+  in every cycle, and the run fails if it differs, but the count is not
+  read back from the design.
 - The per-unit budgets are matched across runs by hand in syn/pnr/runs.mk,
   and nothing in the repository checks that both sides of a crossing agree.
   A one-off script that read both builds' nets with Yosys found one slip

@@ -508,7 +508,10 @@ testbench's cycle watchdog or a bound checker's assertion, kills the row. A
 build error or a wall-clock time-out (three times the tests' time on
 the unchanged RTL, at least 10 minutes) is an error, never a kill. Every
 module of the two builds gets one row per 60 lines of its file, rounded up,
-at least one and at most the lines that take a fault. At most one row in
+at least one and at most the lines that take a fault. A feature also draws
+rows from the lines it changed, one per 20 changed lines that take a fault
+(`draw.sh SEED --since REV`, from dv/tests/cases/mutants_changed_lines_draw.seed),
+half from control and half from datapath lines like the quota. At most one row in
 twenty, and never more than two, may be waived as equivalent, each with its
 reasoning. Rows are drawn with shuf by dv/mutants/draw.sh from the seeds in
 dv/tests/cases, the table is committed before any of its new rows runs, and a
@@ -619,6 +622,8 @@ their lines. The rows that left the table are these.
 | m43, m44 | lnl_apb_slave | killed | lines gone when APB transfers were answered from the register file's flops | out |
 | m83 | lnl_huffman_decoder, `dec.length_log2 = '0;` flipped to `'1` | drawn, never run | line gone in the same decoder change as m40's | back on the zero that the log2 length reads without a Length codeword, proved |
 | m116 | lnl_core, `resp.last_shift` dropped from pattern_end | killed, then marked gone | line gone when patterns began to count in the pulse cycle of the last unload shift | back on the compactor's last_pulse, which now holds the last-shift term, killed |
+| m32 | lnl_scan_sequencer, the two arms of `scan_in <= do_load ? slice.data : '0;` swapped | killed | line gone when scan_in began to take the load slice and the recirculated scan_out through one AND-OR level | marked gone, kept |
+| m129 | lnl_scan_sequencer, the two arms of the unload count's wrap swapped | killed | line gone when the unload count began to wrap at the end of each diagnosis pass | marked gone, kept |
 
 Each returning row keeps its operator on the line that now does its old
 line's job. m11 removes the mask word's clear, which every header now makes,
@@ -640,7 +645,21 @@ the compactor checker's last-pulse assertion, and m12 (50 minutes) and m83
 killed, 12 proved equivalent and 2 that do not build (m73, m124). No row is
 waived, because m02 and m16, the two waived rows until then, are now proved
 with an sby file and an eqy config each. The register file's larger file
-added m137, which its catching test kills. `mutants.py check` passes.
+added m137, which its catching test kills.
+
+The diagnosis unload moved rows of the sequencer, compactor, decode
+controller and register file, which were followed onto their lines and run
+again against their catching tests (35 rows, all killed), and rewrote the
+lines of m32 and m129, which are marked gone. The sequencer's quota then drew
+m138 to m140, and the changed lines drew m141 (decode controller), m142
+(sequencer), m143 (compactor) and m144 (register file) with `--since
+6e05e74`. The seven new rows were committed before they ran and were run
+against their whole test lists (`make mutants MUTANT_ARGS="--record --jobs 2
+m138 ..."`), and all seven were killed. The eight proved rows whose files
+changed (m12, m51, m83, m101, m102, m123, m127, m128) were proved again with
+`mutants.py prove`. The table holds 131 rows: 115 killed, 12 proved
+equivalent, 2 that do not build (m73, m124) and 2 gone (m32, m129).
+`mutants.py check` passes.
 
 The ids m130 and m131 were drawn on four branches at once, for six
 different faults. The merges kept the AXI reader's three rows as m130 to

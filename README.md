@@ -641,7 +641,7 @@ were committed before they ran and were run against their whole test lists
 61 minutes, m116 after 14 minutes by
 test_top_sessions.py::test_top_session[top_c64_l16_capture_modes] through
 the compactor checker's last-pulse assertion, and m12 (50 minutes) and m83
-(29 minutes) survived before their proofs. The table holds 124 rows: 110
+(29 minutes) survived before their proofs. The table then held 124 rows: 110
 killed, 12 proved equivalent and 2 that do not build (m73, m124). No row is
 waived, because m02 and m16, the two waived rows until then, are now proved
 with an sby file and an eqy config each. The register file's larger file

@@ -752,6 +752,13 @@ committed before their run.
   gives it), which is fixed. The script is not kept, because home-made timing
   and sign-off tools are outside the requirements' scope. Any change to the
   RTL or to syn/pnr runs every unit again.
+- A row's whole test list names the unit tests that build its file and the
+  two top-level session files (test_top_sessions.py, test_top_infield.py),
+  so test_top_diagnosis.py and test_top_infield_diagnosis.py are in no
+  row's list, and faults that only a diagnosis pattern shows (m141, m142)
+  are caught by unit tests. `mutants.py check` does not check that a killed
+  row's first entry names one existing pytest node. m24 and m28 named a
+  test that had become parametrized, which was found by hand and fixed.
 - `make mutants` (every row against its whole test list) has not been run
   as a whole, and CI runs each row against its catching test only, so a
   row's killed status means that its catching test kills it. The four rows

@@ -749,8 +749,9 @@ rtl/chk. ``make coverage`` finds every one of them and requires each to be
 hit. An exclusion names the checker file and label with its reason.
 
 The diagnosis unload adds the cover points below. The scan sequencer's are
-hit by test_scan_sequencer.py, the others by test_compactor.py and
-test_fail_log.py.
+hit by test_scan_sequencer.py, the decode controller's by
+test_decode_controller.py, the register file's by test_regfile.py and the
+others by test_compactor.py and test_fail_log.py.
 
 .. list-table::
    :header-rows: 1
@@ -779,6 +780,22 @@ test_fail_log.py.
    * - lnl_fail_log_chk.sv
      - c_diagnosis_entry_head
      - A diagnosis entry of a pass above 0 is at the head of the log
+   * - lnl_decode_controller_chk.sv
+     - c_diagnose_record
+     - A record with the diagnose bit is pushed
+   * - lnl_decode_controller_chk.sv
+     - c_diagnosis_pass_turn
+     - The last expect word of a pass is read with more passes to come
+   * - lnl_decode_controller_chk.sv
+     - c_diagnosis_section_end
+     - The last of G x L expect words of a pattern with more than 16 chains
+       is read
+   * - lnl_regfile_chk.sv
+     - c_polarity_write
+     - A CHAIN_POLARITY write takes effect
+   * - lnl_regfile_chk.sv
+     - c_polarity_write_locked
+     - A CHAIN_POLARITY write meets the session lock
    * - lnl_scan_sequencer_chk.sv
      - c_diagnosis_first_pass
      - The last shift of pass 0 of an unload with more than one pass, which

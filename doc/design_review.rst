@@ -647,6 +647,9 @@ before the feature was built. Each row names the tests that cover it now.
        and logged as pass 15, shift 1,023),
        test_decode_controller.py::test_decode_controller[diagnose_full_size],
        test_decode_controller.py::test_reserved_bit_refused,
-       test_top_diagnosis.py::test_top_diagnosis_full_size_expect_words
-       (with ``LNL_TOP_FULL=1``). The loop block's synthesis and layout
-       runs are not part of these tests.
+       test_top_diagnosis.py::test_top_diagnosis_case[diag_c256_l1024_between_ordinary]
+       with ::test_top_diagnosis_full_size_expect_words (the same at the
+       tester's pins). ``make synth`` and ``make
+       synth-infield`` meet the clock with the loop at +794 ps and +906 ps,
+       and both loop blocks sign off in layout at CODE_BITS 7 (see the
+       README's release 1.2 section).

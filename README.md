@@ -172,6 +172,81 @@ are in the release sections below.
 | `make gate-infield` | Reset from unknown state in Icarus with APB register reads, then one session on the synthesized in-field netlist |
 | `make pnr`, `make pnr-infield` | Layout of each build unit by unit with the stock OpenROAD flow (runs in syn/pnr/runs.mk, one config and one SDC template), at most two runs at once, then the sign-off table (syn/signoff.py) |
 
+## Release 1.2
+
+Release 1.2 adds the per-chain diagnosis unload. A stream pattern with
+header bit 17 unloads alone in G = ceil(chain_count / 16) passes of
+chain_length shifts, back to back, and output r shows chain 16g + r after
+the mask in pass g. The passes before the last recirculate every chain
+through scan_in, XORed with the new CHAIN_POLARITY register (0x060 to 0x067),
+so each pass starts from the captured response. The decode controller reads
+G x L expect words for a diagnosis pattern with compare, and failure-log
+entries carry the pass (FAIL_LOG1 bits 19:16) and a diagnose flag (bit 20).
+VERSION reads 0x00010002, and IDCODE is unchanged. The feature changed the
+decode controller, the scan sequencer, the compactor, the response checker
+and the register file, and the failure log's entry grew from 42 to 47 bits.
+Sessions without a diagnosis pattern keep their schedule.
+
+The figures below were measured on commit c06023f unless the table says
+otherwise. Its RTL is this tree's but for comments, the sequencer checker's
+names and the package's order of register addresses.
+
+| Target | Required | Measured | Measured by |
+|---|---|---|---|
+| Schedule with diagnosis patterns | every stream bit, scan-out bit, capture pulse and failure-log entry on the model's cycle and value | 0 cycles of deviation in 44 tester-build diagnosis tests (test_top_diagnosis.py, the full-size case at 256 x 1,024 included) and 17 in-field ones (test_top_infield_diagnosis.py). The partition checks every chain after every recirculating pass, and planted defects come back as exactly their chain and cell | `make test` |
+| Stall overhead, 256 x 1,024, 16 patterns | at most 20% | uniform set 8.4% (1,454 / 17,408 at Q = 0 and 4), cone set 1.5% (267 / 17,408 at Q = 0, 266 at Q = 4), equal to release 1.1 | `make stall` |
+| Session time, 4,096 LBIST patterns plus 8 top-up patterns, 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles, equal to the model and to release 1.0 | `make session-time` |
+| Clock, tester build, flat | 333 MHz at the slow corner | +794 ps worst setup after synthesis, decoder loop +794 ps (window to decode controller +872 ps), 107,338 cells, 10,079 flops, 14,129 um2 | `make synth` |
+| Clock, in-field build, flat | 333 MHz at the slow corner | +880 ps worst setup after synthesis, decoder loop +906 ps (window to decode controller +918 ps), 120,946 cells, 12,315 flops, 15,673 um2 | `make synth-infield` |
+| Gate level, tester netlist | reset from X, one top-level test | reset from X passes, top_c1_l8_single_chain (41,804 checks) and top_c255_l16_dense_failed_clusters (82,318 checks) pass with 0 errors, and diag_c200_l128_defect (13 passes, its defect read back as the one failure-log entry) passes with 224,304 checks and 0 errors (on 7beb510, same netlist) | `make gate` |
+| Gate level, in-field netlist | the same | reset from X with APB reads passes, infield_c130_l24_stream passes with 30,567 checks and 0 errors | `make gate-infield` |
+| Planted faults of the changed units | every row killed or proved | m138 to m144 drawn (quota and changed lines) and killed against their whole test lists, 35 moved rows killed by their catching tests, the eight proofs reading changed files proved again | `make mutants` rows, `mutants.py prove` |
+
+Layout runs of the changed units (`make pnr` and `make pnr-infield` runs,
+read by syn/signoff.py). The loop blocks ran at CODE_BITS 7 as before, on
+the RTL of commit 9538c5a, which differs from this tree's in the loop only
+by the package's order of constants. The other units ran
+on the RTL of commit be3df2c, which differs from this tree's only in
+comments and in the package's order of constants.
+
+| Run | Cells after CTS | Area um2 | Setup WNS WC | Hold WNS BC | DRC | Antenna | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|
+| lnl_decode_loop_tester, CODE_BITS 7 | 23,239 | 2,815.7 | +25.3 ps (loop +188.0 ps) | +9.6 ps | 0 | 0 | 148.3 min | 8.5 GB |
+| lnl_decode_loop_infield, CODE_BITS 7 | 23,598 | 2,828.2 | +23.9 ps (loop +118.6 ps) | +14.6 ps | 0 | 0 | 165 min from start to end, 76.4 min in the logs of the resumed run | 9.6 GB |
+| lnl_scan_sequencer | 10,770 | 1,392.3 | +52.4 ps | +18.3 ps | 0 | 0 | 35.0 min | 5.2 GB |
+| lnl_xmask_compactor | 4,442 | 517.6 | +452.0 ps | +16.1 ps | 0 | 0 | 17.7 min | 2.4 GB |
+| lnl_fail_log | 4,249 | 609.7 | +153.3 ps | +15.0 ps | 0 | 0 | 24.4 min | 5.9 GB |
+| lnl_response_checker | 370 | 50.0 | +547.0 ps | +20.1 ps | 0 | 0 | 2.8 min | 0.9 GB |
+
+The runs shared the machine with each other, with the syntheses and with
+simulations, so their run times are upper bounds. The kernel's out-of-memory
+killer ended the in-field loop block's first detailed-route pass while other
+routes ran beside it, and the run was resumed from its global route. The
+sequencer and the in-field register file were stopped once to leave memory
+to the loop blocks, and run again from the start in two steps (through
+global route, then to the end).
+
+### What was run on this tree
+
+- The unit and top-level tests of each changed unit on its own branch, and
+  then on the merged branches: test_top_diagnosis.py and
+  test_top_infield_diagnosis.py (61 passed), test_top_sessions.py (99
+  passed, the opt-in full-size case skipped), test_top_infield.py and
+  test_top_infield_tags.py (174 passed), the model's tests (357 passed), and
+  the sequencer, compactor, failure log, decode controller and register
+  file tests. `make lint` and `make elab` pass on the merged tree.
+- `.ci/run` in a fresh clone of commit 851895d (CI_RESULT).
+- `make synth`, `make synth-infield`, `make gate`, `make gate-infield`,
+  `make stall` and `make session-time`, with the figures above.
+- The planted-fault rows and proofs in the table above.
+- The layout runs in the table above. The profile tables, whose budget moved
+  in the last sign-off, were also laid out again, on the RTL of 6e05e74
+  (equal to this tree's for that unit but for the package): 16,103 cells,
+  +78.7 ps setup at WC, +16.1 ps hold at BC, 0 DRC and 0 antenna.
+- Not run on this tree: `make mutants` as a whole, `make synth-hier`, the
+  layout of the units that did not change, and a diagnosis case on the
+  in-field netlist.
+
 ## Layout sign-off after release 1.1
 
 Releases 1.0 and 1.1 went out without their `make pnr` sign-off. Three runs
@@ -234,7 +309,7 @@ block's route went from 17,826 violations after its first pass to 0 after its
 sixth, and the in-field block's from 18,933 to 0 after its eighth. Each run's
 time is an upper bound, because every run shared the machine.
 
-### What was run on this tree
+### What was run for that sign-off
 
 - `.ci/run` in a fresh clone of commit a35b63f on 4 cores (`taskset -c 0-3`)
   with CI=true, while the in-field loop block's detailed route and other
@@ -262,7 +337,7 @@ time is an upper bound, because every run shared the machine.
   (1,850 of 1,864), 98.4% of branches (939 of 954) and 222 of 222 cover
   points.
 - The layout runs in the table above, read by syn/signoff.py.
-- Not run on this tree: `make synth`, `make synth-infield`, `make gate`,
+- Not run on that tree: `make synth`, `make synth-infield`, `make gate`,
   `make gate-infield`, `make stall`, `make session-time`, `make mutants` as a
   whole, and the layout of the units that did not change.
 

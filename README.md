@@ -235,7 +235,18 @@ global route, then to the end).
   test_top_infield_tags.py (174 passed), the model's tests (357 passed), and
   the sequencer, compactor, failure log, decode controller and register
   file tests. `make lint` and `make elab` pass on the merged tree.
-- `.ci/run` in a fresh clone of commit 851895d (CI_RESULT).
+- `.ci/run` in a fresh clone of commit 851895d (this tree's RTL, tests and
+  table) on 6 cores (`taskset -c 0-5`, nice 10) with CI=true, while four
+  layout runs shared the machine: 34.6 minutes in all, 2,060 s in `make ci`.
+  lint and elab passed. `make mutants-ci` ran all 131 rows (115 killed, 12
+  proved, 0 waived, 2 no-build, 2 gone, 0 survived, 0 errors) in 16.5
+  minutes. The tests passed (1,279 passed, 5 opt-in tests skipped) with
+  99.3% of lines (1,882 of 1,895), 98.5% of branches (954 of 969) and 242 of
+  242 cover points. Formal passed 52 of 53 tasks, so the run failed:
+  lnl_bit_window's word16 task, whose unit the release did not change, ran
+  out of its 600 s under that load. Run alone afterwards on two cores it
+  passed in 87 s. `.ci/run` was not run on 8 idle cores on this tree, so
+  the requirements' half hour on 8 cores is not measured for it.
 - `make synth`, `make synth-infield`, `make gate`, `make gate-infield`,
   `make stall` and `make session-time`, with the figures above.
 - The planted-fault rows and proofs in the table above.

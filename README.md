@@ -838,6 +838,11 @@ committed before their run.
   gives it), which is fixed. The script is not kept, because home-made timing
   and sign-off tools are outside the requirements' scope. Any change to the
   RTL or to syn/pnr runs every unit again.
+- Formal tasks have a 600 s limit each. On an idle machine every task ends
+  well inside it (lnl_bit_window's word16 in 87 s on two cores), but with
+  layout runs on the same machine word16 ran out of it and word64, the
+  capture clock's count task and the AXI reader's task took 522 to 538 s, so
+  a loaded machine can fail `make formal` and CI without a fault.
 - A row's whole test list names the unit tests that build its file and the
   two top-level session files (test_top_sessions.py, test_top_infield.py),
   so test_top_diagnosis.py and test_top_infield_diagnosis.py are in no

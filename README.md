@@ -215,6 +215,8 @@ comments and in the package's order of constants.
 | lnl_decode_loop_infield, CODE_BITS 7 | 23,598 | 2,828.2 | +23.9 ps (loop +118.6 ps) | +14.6 ps | 0 | 0 | 165 min from start to end, 76.4 min in the logs of the resumed run | 9.6 GB |
 | lnl_scan_sequencer | 10,770 | 1,392.3 | +52.4 ps | +18.3 ps | 0 | 0 | 35.0 min | 5.2 GB |
 | lnl_xmask_compactor | 4,442 | 517.6 | +452.0 ps | +16.1 ps | 0 | 0 | 17.7 min | 2.4 GB |
+| lnl_regfile_infield | 10,592 | 1,395.2 | +57.1 ps | +20.6 ps | 0 | 0 | 79.9 min | 4.0 GB |
+| lnl_regfile_tester | 8,996 | 1,204.2 | +65.0 ps | +17.6 ps | 0 | 0 | 78.3 min | 3.9 GB |
 | lnl_fail_log | 4,249 | 609.7 | +153.3 ps | +15.0 ps | 0 | 0 | 24.4 min | 5.9 GB |
 | lnl_response_checker | 370 | 50.0 | +547.0 ps | +20.1 ps | 0 | 0 | 2.8 min | 0.9 GB |
 

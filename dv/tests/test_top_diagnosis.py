@@ -3,7 +3,6 @@
 import json
 import os
 import pathlib
-import subprocess
 import sys
 
 import pytest
@@ -13,7 +12,7 @@ sys.path.insert(0, str(ROOT))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from dv import sim  # noqa: E402
-from dv.top import lnl_tb_run  # noqa: E402
+from dv.top import lnl_tb_cases, lnl_tb_run  # noqa: E402
 
 SPEC = json.loads((ROOT / "dv" / "tests" / "cases" / "top_diagnosis.json").read_text())
 CASES = SPEC["cases"]
@@ -34,18 +33,7 @@ EARLIEST_TIMED_ACCESS = 240
 
 def write_case(spec, out):
     """Write one case with the reference model's case tool; return its directory."""
-    args = [sys.executable, "-m", "lnl_model.cases", "top", "--seed", str(spec["seed"]),
-            "--chains", str(spec["chains"]), "--length", str(spec["length"]),
-            "--patterns", str(spec["patterns"]), "--capture", "cloud", "--out", str(out)]
-    for flag in VALUE_FLAGS:
-        if spec.get(flag) is not None:
-            args += ["--" + flag.replace("_", "-"), str(spec[flag])]
-    for flag in SWITCHES:
-        if spec.get(flag):
-            args.append("--" + flag.replace("_", "-"))
-    res = subprocess.run(args, cwd=ROOT / "dv" / "model", capture_output=True, text=True)
-    assert res.returncode == 0, res.stdout + res.stderr
-    return out
+    return lnl_tb_cases.write_model_case(spec, out, VALUE_FLAGS, SWITCHES)
 
 
 def case(name, suffix="", **changes):

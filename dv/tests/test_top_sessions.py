@@ -43,22 +43,12 @@ def x_chains(chain_count):
 
 def write_case(spec, out):
     """Write one case with the reference model's case tool; return its directory."""
-    args = [sys.executable, "-m", "lnl_model.cases", "top", "--seed", str(spec["seed"]),
-            "--chains", str(spec["chains"]), "--length", str(spec["length"]),
-            "--patterns", str(spec["patterns"]), "--capture", "cloud", "--out", str(out)]
-    for flag in VALUE_FLAGS:
-        if spec.get(flag) is not None:
-            args += ["--" + flag.replace("_", "-"), str(spec[flag])]
-    for flag in SWITCHES:
-        if spec.get(flag):
-            args.append("--" + flag.replace("_", "-"))
+    extra = []
     if spec.get("x_chains") == "auto":
         chains = x_chains(spec["chains"])
         if chains:
-            args += ["--x-chains", ",".join(map(str, chains))]
-    res = subprocess.run(args, cwd=ROOT / "dv" / "model", capture_output=True, text=True)
-    assert res.returncode == 0, res.stdout + res.stderr
-    return out
+            extra = ["--x-chains", ",".join(map(str, chains))]
+    return lnl_tb_cases.write_model_case(spec, out, VALUE_FLAGS, SWITCHES, extra)
 
 
 def generate(name):

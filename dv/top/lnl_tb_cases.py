@@ -7,6 +7,7 @@ on line j, chain c in bit c).
 """
 
 import pathlib
+import subprocess
 import sys
 
 import numpy as np
@@ -42,6 +43,27 @@ def compact(bits, mask=None):
     for chain in range(CHAINS):
         if bits[chain] and not (mask is not None and mask[chain]):
             out ^= compact_column(chain)
+    return out
+
+
+def write_model_case(spec, out, value_flags, switches, extra=()):
+    """Write one case with the reference model's case tool; return its directory.
+
+    spec holds the case's seed, geometry and pattern count, and the options
+    named in value_flags (with a value) and switches (without one).
+    """
+    args = [sys.executable, "-m", "lnl_model.cases", "top", "--seed", str(spec["seed"]),
+            "--chains", str(spec["chains"]), "--length", str(spec["length"]),
+            "--patterns", str(spec["patterns"]), "--capture", "cloud", "--out", str(out)]
+    for flag in value_flags:
+        if spec.get(flag) is not None:
+            args += ["--" + flag.replace("_", "-"), str(spec[flag])]
+    for flag in switches:
+        if spec.get(flag):
+            args.append("--" + flag.replace("_", "-"))
+    args += list(extra)
+    res = subprocess.run(args, cwd=HERE.parent / "model", capture_output=True, text=True)
+    assert res.returncode == 0, res.stdout + res.stderr
     return out
 
 

@@ -44,7 +44,8 @@ module lnl_core
     input  logic [ LNL_CHAINS-1:0] scan_out,
     output logic                   scan_enable,
     output logic [LNL_DOMAINS-1:0] domain_clk,
-    output logic [LNL_OUTPUTS-1:0] chan_out
+    output logic [LNL_OUTPUTS-1:0] chan_out,
+    output logic [LNL_TP_GROUPS-1:0] tp_enable
 );
 
   lnl_session_if broadcast ();
@@ -57,6 +58,7 @@ module lnl_core
   lnl_capture_if cap ();
   lnl_unload_if unload ();
   lnl_resp_if resp ();
+  lnl_tp_if tp ();
 
   lnl_cfg_t                         cfg;
   lnl_status_t                      status;
@@ -237,11 +239,23 @@ module lnl_core
       .expect_q   (expect_q),
       .cap        (cap),
       .unload     (unload),
+      .tp         (tp),
       .scan_out   (scan_out),
       .scan_in    (scan_in),
       .scan_enable(scan_enable),
       .shift_tick (shift_tick),
       .stall_tick (stall_tick)
+  );
+
+  lnl_test_points u_test_points (
+      .clk      (clk),
+      .rst      (rst),
+      .session  (broadcast),
+      .tp       (tp),
+      .tp_table (cfg.tp_table),
+      .tp_phases(cfg.tp_phases),
+      .tp_enable(tp_enable),
+      .status   (status.tp)
   );
 
   lnl_capture_clock u_capture_clock (
@@ -361,6 +375,7 @@ module lnl_core
   assign session.armed = broadcast.armed;
   assign session.start = broadcast.start;
   assign session.running = broadcast.running;
+  assign session.halt = broadcast.halt;
   assign session.stop = broadcast.stop;
   assign session.ended = broadcast.ended;
   assign session.lbist_active = broadcast.lbist_active;

@@ -125,6 +125,7 @@ module lnl_decode_controller
                                               logic [LNL_CHAINS-1:0] mask);
     lnl_record_t record;
     record = '0;
+    record.tp_entry = header.tp_entry;
     record.pattern = pattern;
     record.seq = header.seq;
     record.capture_code = header.capture_code;

@@ -66,6 +66,7 @@ module lnl_decode_loop
   assign session.armed = 1'b0;
   assign session.start = start;
   assign session.running = 1'b0;
+  assign session.halt = 1'b0;
   assign session.stop = stop;
   assign session.ended = 1'b0;
   assign session.lbist_active = 1'b0;

@@ -76,6 +76,12 @@ package lnl_pkg;
   localparam int unsigned LNL_DESCRIPTORS = 16;
   localparam int unsigned LNL_CAPTURE_CODE_W = 4;
 
+  // Test-point groups and the phase table
+  localparam int unsigned LNL_TP_GROUPS = 16;
+  localparam int unsigned LNL_TP_ENTRIES = 8;
+  localparam int unsigned LNL_TP_ENTRY_W = 3;
+  localparam int unsigned LNL_TP_PHASES_W = 4;
+
   // Scan-enable timing limits
   localparam int unsigned LNL_SE_MIN = 4;
   localparam int unsigned LNL_SE_MAX = 64;
@@ -152,7 +158,7 @@ package lnl_pkg;
     logic [15:0] minor;
   } lnl_version_t;
 
-  localparam lnl_version_t LNL_VERSION = '{major: 16'd1, minor: 16'd2};
+  localparam lnl_version_t LNL_VERSION = '{major: 16'd1, minor: 16'd3};
   localparam logic [31:0] LNL_IDCODE = {
     LNL_VERSION.major[3:0], LNL_IDCODE_PART, LNL_IDCODE_MANUFACTURER, 1'b1
   };
@@ -220,9 +226,10 @@ package lnl_pkg;
   } lnl_dec_mode_e;
 
   typedef struct packed {
-    logic [3:0]     check;
-    logic [9:0]     reserved;
-    logic           diagnose;
+    logic [3:0]                check;
+    logic [6:0]                reserved;
+    logic [LNL_TP_ENTRY_W-1:0] tp_entry;
+    logic                      diagnose;
     logic           last;
     logic           compare;
     logic           swap;
@@ -306,7 +313,10 @@ package lnl_pkg;
 
   localparam int unsigned LNL_STAGE_W = $bits(lnl_stage_t);
 
+  // The test-point entry sits above the geometry, so the geometry and mask
+  // keep their bit positions in the record
   typedef struct packed {
+    logic [LNL_TP_ENTRY_W-1:0]    tp_entry;
     logic [15:0]                  pattern;
     logic [7:0]                   seq;
     logic [LNL_CAPTURE_CODE_W-1:0] capture_code;
@@ -338,6 +348,19 @@ package lnl_pkg;
     logic [LNL_OUTPUTS-1:0]        mismatch;
   } lnl_fail_entry_t;
 
+  // Test-point table entry, as in TP_TABLE
+  typedef struct packed {
+    logic [15:0]              start;
+    logic [LNL_TP_GROUPS-1:0] enables;
+  } lnl_tp_entry_t;
+
+  // Test-point state driven at the port, as in TP_STATUS
+  typedef struct packed {
+    logic                      stream;
+    logic [LNL_TP_ENTRY_W-1:0] entry;
+    logic [LNL_TP_GROUPS-1:0]  enables;
+  } lnl_tp_status_t;
+
   // Configuration held by the register file
   typedef struct packed {
     logic [LNL_SE_W-1:0]                 se_setup;
@@ -355,6 +378,8 @@ package lnl_pkg;
     logic [LNL_CHAINS-1:0]               static_mask;
     logic [LNL_CHAINS-1:0]               chain_polarity;
     lnl_desc_t [LNL_DESCRIPTORS-1:0]     desc;
+    lnl_tp_entry_t [LNL_TP_ENTRIES-1:0]  tp_table;
+    logic [LNL_TP_PHASES_W-1:0]          tp_phases;
   } lnl_cfg_t;
 
   // Stream reader settings of the in-field build
@@ -396,6 +421,7 @@ package lnl_pkg;
     logic [LNL_FAIL_LOG_CNT_W-1:0] fail_log_count;
     logic                          fail_log_overflow;
     logic [15:0]                   fail_log_dropped;
+    lnl_tp_status_t                tp;
   } lnl_status_t;
 
   // Register map, word addresses
@@ -440,6 +466,9 @@ package lnl_pkg;
   localparam logic [11:0] LNL_REG_IRQ_ENABLE = 12'h05C;
   localparam logic [11:0] LNL_REG_IRQ_STATUS = 12'h05D;
   localparam logic [11:0] LNL_REG_CHAIN_POLARITY = 12'h060;
+  localparam logic [11:0] LNL_REG_TP_TABLE = 12'h068;
+  localparam logic [11:0] LNL_REG_TP_CTRL = 12'h070;
+  localparam logic [11:0] LNL_REG_TP_STATUS = 12'h071;
   localparam logic [11:0] LNL_REG_PROFILE_CTRL = 12'h040;
   localparam logic [11:0] LNL_REG_PROFILE_STATUS = 12'h041;
   localparam logic [11:0] LNL_REG_PROF_LEN_COUNT = 12'h080;

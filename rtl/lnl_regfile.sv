@@ -48,6 +48,8 @@ module lnl_regfile
   localparam logic [7:0] PERIOD_RESET = 8'd16;
   localparam logic [15:0] START_DELAY_RESET = 16'd64;
   localparam logic [15:0] DRAIN_RESET = 16'd1024;
+  localparam logic [LNL_TP_PHASES_W-1:0] TP_PHASES_MAX = LNL_TP_PHASES_W'(LNL_TP_ENTRIES);
+  localparam int unsigned TP_INDEX_W = LNL_TP_ENTRY_W;
 
   // Register layouts
   typedef struct packed {
@@ -151,7 +153,8 @@ module lnl_regfile
     AREA_PROFILE_DATA,
     AREA_STREAM,
     AREA_IRQ_ENABLE,
-    AREA_IRQ_STATUS
+    AREA_IRQ_STATUS,
+    AREA_TP
   } area_e;
 
   logic                 [         ADDR_W-1:0] addr;
@@ -216,6 +219,8 @@ module lnl_regfile
 
   logic                 [    MASK_WORD_W-1:0] mask_word;
   logic                 [   DESC_INDEX_W-1:0] desc_index;
+  logic                 [     TP_INDEX_W-1:0] tp_index;
+  logic                 [LNL_TP_PHASES_W-1:0] new_tp_phases;
 
   status_reg_t                                status_reg;
   lbist_reg_t                                 lbist_reg;
@@ -246,6 +251,7 @@ module lnl_regfile
   assign shadow_empty = (prof_cfg.shadow_state == LNL_SHADOW_EMPTY);
   assign mask_word = addr[MASK_WORD_W-1:0];
   assign desc_index = addr[DESC_INDEX_W-1:0];
+  assign tp_index = addr[TP_INDEX_W-1:0];
 
   // A start accepted in this cycle or in the ack cycle before S already locks
   // the configuration, so a write that meets it is refused. We accept the pin
@@ -264,7 +270,7 @@ module lnl_regfile
       LNL_REG_ID, LNL_REG_STATUS, LNL_REG_CYCLES_LO, LNL_REG_CYCLES_HI, LNL_REG_PATTERNS,
       LNL_REG_STALLS, LNL_REG_SHIFTS, LNL_REG_MISR_LO, LNL_REG_MISR_HI,
       LNL_REG_LBIST_MISR_LO, LNL_REG_LBIST_MISR_HI, LNL_REG_FAIL_LOG0, LNL_REG_FAIL_LOG1,
-      LNL_REG_FAIL_LOG_STATUS, LNL_REG_PROFILE_STATUS, LNL_REG_VERSION:
+      LNL_REG_FAIL_LOG_STATUS, LNL_REG_PROFILE_STATUS, LNL_REG_VERSION, LNL_REG_TP_STATUS:
       next_area = AREA_RO;
       LNL_REG_CTRL: next_area = AREA_CTRL;
       LNL_REG_LBIST, LNL_REG_SE_TIMING, LNL_REG_WATCHDOG, LNL_REG_LBIST_SEED_LO,
@@ -275,6 +281,7 @@ module lnl_regfile
       [LNL_REG_STATIC_MASK : LNL_REG_STATIC_MASK + 12'h007]: next_area = AREA_STATIC_MASK;
       [LNL_REG_CHAIN_POLARITY : LNL_REG_CHAIN_POLARITY + 12'h007]: next_area = AREA_CHAIN_POLARITY;
       [LNL_REG_DESC : LNL_REG_DESC + 12'h00F]: next_area = AREA_DESC;
+      [LNL_REG_TP_TABLE : LNL_REG_TP_TABLE + 12'h007], LNL_REG_TP_CTRL: next_area = AREA_TP;
       LNL_REG_PROFILE_CTRL: next_area = AREA_PROFILE_CTRL;
       [LNL_REG_PROF_LEN_COUNT : LNL_REG_PROF_LEN_COUNT + 12'h003],
       [LNL_REG_PROF_CELL : LNL_REG_PROF_CELL + 12'h007], LNL_REG_PROF_FAIL,
@@ -313,6 +320,18 @@ module lnl_regfile
   assign new_desc = wdata[LNL_DESC_W-1:0];
   assign new_burst = wdata;
   assign new_stream_timing = wdata;
+
+  // P outside 1 to 8 is taken as the nearest of the two
+  always_comb begin
+    if (wdata[LNL_TP_PHASES_W-1:0] == '0) begin
+      new_tp_phases = LNL_TP_PHASES_W'(1);
+    end else if (wdata[DATA_W-1:LNL_TP_PHASES_W] != '0 || wdata[LNL_TP_PHASES_W-1:0] > TP_PHASES_MAX)
+        begin
+      new_tp_phases = TP_PHASES_MAX;
+    end else begin
+      new_tp_phases = wdata[LNL_TP_PHASES_W-1:0];
+    end
+  end
 
   assign se_valid = (new_setup >= LNL_SE_W'(LNL_SE_MIN)) && (new_setup <= LNL_SE_W'(LNL_SE_MAX))
       && (new_hold >= LNL_SE_W'(LNL_SE_MIN)) && (new_hold <= LNL_SE_W'(LNL_SE_MAX))
@@ -367,7 +386,7 @@ module lnl_regfile
     unique case (area)
       AREA_CTRL: write_ok = !new_ctrl.start_session || ctrl_start_allowed;
       AREA_CONFIG: write_ok = !session_locked && ((addr != LNL_REG_SE_TIMING) || se_valid);
-      AREA_STATIC_MASK, AREA_CHAIN_POLARITY: write_ok = !session_locked;
+      AREA_STATIC_MASK, AREA_CHAIN_POLARITY, AREA_TP: write_ok = !session_locked;
       AREA_DESC: write_ok = !session_locked && desc_valid;
       AREA_PROFILE_CTRL: write_ok = profile_ctrl_ok && !profile_pin_locked;
       AREA_PROFILE_DATA: write_ok = shadow_empty;
@@ -469,6 +488,7 @@ module lnl_regfile
         unique case (addr)
           LNL_REG_ID: register_value = LNL_BLOCK_ID;
           LNL_REG_VERSION: register_value = LNL_VERSION;
+          LNL_REG_TP_STATUS: register_value = DATA_W'(status.tp);
           LNL_REG_STATUS: register_value = status_reg;
           LNL_REG_CYCLES_LO: register_value = status.cycles[31:0];
           LNL_REG_CYCLES_HI: register_value = status.cycles[63:32];
@@ -509,6 +529,13 @@ module lnl_regfile
       AREA_STATIC_MASK: register_value = cfg_q.static_mask[mask_word*DATA_W+:DATA_W];
       AREA_CHAIN_POLARITY: register_value = cfg_q.chain_polarity[mask_word*DATA_W+:DATA_W];
       AREA_DESC: register_value = DATA_W'(cfg_q.desc[desc_index]);
+      AREA_TP: begin
+        if (addr == LNL_REG_TP_CTRL) begin
+          register_value = DATA_W'(cfg_q.tp_phases);
+        end else begin
+          register_value = cfg_q.tp_table[tp_index];
+        end
+      end
       AREA_STREAM: begin
         unique case (addr)
           LNL_REG_STREAM_BASE_LO: register_value = stream_q.base[DATA_W-1:0];
@@ -538,6 +565,7 @@ module lnl_regfile
       for (int i = 0; i < LNL_DESCRIPTORS; i++) begin
         cfg_q.desc[i] <= DESC_RESET[LNL_DESC_W-1:0];
       end
+      cfg_q.tp_phases <= LNL_TP_PHASES_W'(1);
     end else if (accepted_write) begin
       unique case (area)
         AREA_CONFIG: begin
@@ -568,6 +596,13 @@ module lnl_regfile
         AREA_STATIC_MASK: cfg_q.static_mask[mask_word*DATA_W+:DATA_W] <= wdata;
         AREA_CHAIN_POLARITY: cfg_q.chain_polarity[mask_word*DATA_W+:DATA_W] <= wdata;
         AREA_DESC: cfg_q.desc[desc_index] <= new_desc;
+        AREA_TP: begin
+          if (addr == LNL_REG_TP_CTRL) begin
+            cfg_q.tp_phases <= new_tp_phases;
+          end else begin
+            cfg_q.tp_table[tp_index] <= wdata;
+          end
+        end
         default: ;
       endcase
     end

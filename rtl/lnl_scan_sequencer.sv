@@ -26,6 +26,7 @@ module lnl_scan_sequencer
            lnl_expect_if.consumer                    expect_q,
            lnl_capture_if.sequencer                  cap,
            lnl_unload_if.sequencer                   unload,
+           lnl_tp_if.sequencer                       tp,
     input  logic                    [LNL_CHAINS-1:0] scan_out,
     output logic                    [LNL_CHAINS-1:0] scan_in,
     output logic                                     scan_enable,
@@ -263,6 +264,13 @@ module lnl_scan_sequencer
   assign slice.take = shift_now && do_load;
   assign rec.pop = shift_now && do_load && !load_started && !next_lbist;
   assign expect_q.pop = shift_now && do_unload && unload_record.compare;
+
+  // First load shifts and the flush, for the test points
+  assign tp.load = shift_now && do_load && !load_started;
+  assign tp.lbist = next_lbist;
+  assign tp.pattern = next_record.pattern;
+  assign tp.entry = next_record.tp_entry;
+  assign tp.flush = shift_now && do_unload && !do_load && unload_last && unload_record.last;
 
   // Cycles from the last pulse to the next edge. A pending shift counts as 0,
   // so with H - Q = 0 an edge can be registered in the cycle before its pulse.

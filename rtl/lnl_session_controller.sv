@@ -383,6 +383,7 @@ module lnl_session_controller
   assign session.armed = armed;
   assign session.start = (state == SESSION_START);
   assign session.running = running;
+  assign session.halt = error_now;
   assign session.stop = stop;
   assign session.ended = ended;
   assign session.lbist_active = lbist_active;

@@ -7,6 +7,8 @@ interface lnl_session_if;
   // start is high in cycle S only, and units clear their queues at its end
   logic                            start;
   logic                            running;
+  // halt is high in the error cycle e of an error, abort or timeout
+  logic                            halt;
   // stop rises the cycle after an error and stays high until CTRL.start arms
   // the next session
   logic                            stop;
@@ -25,6 +27,7 @@ interface lnl_session_if;
       output armed,
       output start,
       output running,
+      output halt,
       output stop,
       output ended,
       output lbist_active,
@@ -37,6 +40,7 @@ interface lnl_session_if;
       input armed,
       input start,
       input running,
+      input halt,
       input stop,
       input ended,
       input lbist_active,

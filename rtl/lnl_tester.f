@@ -13,6 +13,7 @@ rtl/lnl_unload_if.sv
 rtl/lnl_resp_if.sv
 rtl/lnl_reg_if.sv
 rtl/lnl_session_if.sv
+rtl/lnl_tp_if.sv
 rtl/lnl_storage.sv
 rtl/lnl_fifo.sv
 rtl/fakeregfile_64x64.sv
@@ -35,6 +36,7 @@ rtl/lnl_decode_loop_tester.sv
 rtl/lnl_command_former.sv
 rtl/lnl_scan_sequencer.sv
 rtl/lnl_capture_clock.sv
+rtl/lnl_test_points.sv
 rtl/lnl_xmask_compactor.sv
 rtl/lnl_response_checker.sv
 rtl/lnl_fail_log.sv

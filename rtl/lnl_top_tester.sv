@@ -17,7 +17,8 @@ module lnl_top_tester
     output logic [ LNL_CHAINS-1:0] scan_in,
     input  logic [ LNL_CHAINS-1:0] scan_out,
     output logic                   scan_enable,
-    output logic [LNL_DOMAINS-1:0] domain_clk
+    output logic [LNL_DOMAINS-1:0] domain_clk,
+    output logic [LNL_TP_GROUPS-1:0] tp_enable
 );
 
   logic                   rst;
@@ -102,7 +103,8 @@ module lnl_top_tester
       .scan_out          (scan_out),
       .scan_enable       (scan_enable),
       .domain_clk        (domain_clk),
-      .chan_out          (chan_out)
+      .chan_out          (chan_out),
+      .tp_enable         (tp_enable)
   );
 
 endmodule

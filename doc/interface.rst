@@ -73,6 +73,10 @@ Ports
      - out
      - 4
      - Clocks of the four capture domains
+   * - tp_enable
+     - out
+     - 16
+     - Test-point group enables, one per group (see Test-point control)
 
 Each chain holds exactly chain_length cells, and chains at or above
 chain_count are not used. Chain c belongs to capture domain c / 64 (chains 0 to 63 in domain 0, and so
@@ -122,7 +126,7 @@ Reset
 rst_n asserts the core reset asynchronously and releases it through the
 synchronizer. While the core is in reset the channels are not sampled, and
 domain_clk passes every high phase of clk that begins after rst_n falls.
-scan_enable, scan_in and chan_out come from flops with a synchronous reset, so
+scan_enable, scan_in, chan_out and tp_enable come from flops with a synchronous reset, so
 they keep their value to the end of the cycle in which rst_n falls and are
 zero in every cycle that begins at an edge at which the core is in reset.
 
@@ -202,7 +206,11 @@ Header fields:
    * - 17
      - diagnose
      - Unload this pattern chain by chain (see Diagnosis unload)
-   * - 27:18
+   * - 20:18
+     - tp_entry
+     - Test-point entry of this pattern, 0 for every group off (see
+       Test-point control)
+   * - 27:21
      - reserved
      - Must be zero
    * - 31:28
@@ -908,6 +916,62 @@ word.
 The X rule does not change. A pattern without the compare bit goes into the
 MISR, so its mask must cover every chain that can capture an X, in every
 pass.
+
+Test-point control
+~~~~~~~~~~~~~~~~~~
+
+tp_enable drives 16 test-point groups of the partition, and every pattern
+runs with one vector on it. The vectors come from TP_TABLE, eight entries of
+a 16-bit start pattern and a 16-bit group-enable vector, and TP_CTRL holds
+the LBIST phase count P, 1 to 8. Both are written like the static mask and
+are locked while a session runs.
+
+* LBIST pattern n takes entry k, the highest entry below P whose start is at
+  most n. Entry 0 counts as starting at pattern 0, so every LBIST pattern has
+  an entry. Starts out of order leave an entry unused, and a start at or past
+  N is never reached. No table is refused.
+* A stream pattern, top-up or not, takes the entry h in its header bits
+  20:18. With h = 0 every group is off, and h = 1 to 7 takes entry h whatever
+  P is. Entry 0 therefore serves LBIST phase 0 only, and a stream with zero
+  in those bits runs with every group off.
+
+Let n be the decision cycle of the first load shift of pattern p (the phase-0
+cycle of its tick, in which a stream pattern's record is popped). tp_enable
+shows p's vector from cycle n + 1 and keeps it until the next pattern's n + 1.
+It thus holds through p's load, launch and capture bursts and through the
+unload of p - 1 that overlaps the load. A diagnosis pattern keeps its vector
+through all its passes. The first load pulse of p is in n + 2, so at chain
+length 1 with LOS, where that pulse is also the launch, the path from the port
+to the test points has one period.
+
+tp_enable is 0 while no session runs:
+
+* It reads 0 from cycle k + 1, where k is the cycle of the last flush pulse.
+* At a stop with error cycle e (see Errors), it reads 0 from e + 1. A first
+  load shift decided in e is ignored, because its pulse never happens. The
+  sequencer decides nothing after e.
+* A core reset makes it 0 in every cycle that begins at an edge at which the
+  core is in reset. The domain clocks pass clk through from that edge, so the
+  test points can see the old vector for up to two pass-through edges (the
+  edge at which the reset is taken and the next one, through the
+  integrator's path). The integration guide asks for the enables to be
+  qualified by the partition's reset or test mode as well.
+* The TAP reset alone does not change it.
+
+TP_STATUS reads the vector being driven, the entry it came from and whether
+that entry came from a stream header. It reads 0 whenever tp_enable is 0
+after an end, stop or reset.
+
+For example, take N = 4,096 LBIST patterns with P = 3, entry 0 = 0x0000,
+entry 1 = 0x0030 from pattern 1,024 and entry 2 = 0x0C00 from pattern 3,000,
+followed by top-up patterns whose headers name entry 1 and then entry 0.
+LBIST patterns 0 to 1,023 run with every group off, 1,024 to 2,999 with
+groups 4 and 5 on, and 3,000 to 4,095 with groups 10 and 11 on. The first
+top-up pattern runs with 0x0030 again, from the cycle after its first load
+decision, and a top-up pattern with header entry 0 runs with every group off.
+With entry 2 starting at 500 instead, entry 2 (the higher one) wins from
+pattern 1,024 on, because entry 1 and entry 2 have both started by then, so
+entry 1 is never used. With P = 2, entry 2 is never used whatever its start.
 
 Errors
 ~~~~~~

@@ -953,8 +953,8 @@ tp_enable is 0 while no session runs:
 * A core reset makes it 0 in every cycle that begins at an edge at which the
   core is in reset. The domain clocks pass clk through from that edge, so the
   test points can see the old vector for up to two pass-through edges (the
-  edge at which the reset is taken and the next one, through the
-  integrator's path). The integration guide asks for the enables to be
+  edge at which tp_enable clears, and the next one when the integrator's
+  path to the test points takes up to a period). The integration guide asks for the enables to be
   qualified by the partition's reset or test mode as well.
 * The TAP reset alone does not change it.
 
@@ -1232,7 +1232,7 @@ reset value is not given resets to zero.
    * - 0x03F
      - VERSION
      - RO
-     - 31:16 major, 15:0 minor release number, 0x00010002 for release 1.2
+     - 31:16 major, 15:0 minor release number, 0x00010003 for release 1.3
    * - 0x040
      - PROFILE_CTRL
      - WO
@@ -1249,6 +1249,21 @@ reset value is not given resets to zero.
      - RW
      - Chains 32i to 32i + 31 at address 0x060 + i, 1 for a scan path that
        inverts an odd number of times (see Diagnosis unload)
+   * - 0x068 to 0x06F
+     - TP_TABLE
+     - RW
+     - Entry i at address 0x068 + i: 15:0 group enables, 31:16 start pattern
+       (see Test-point control)
+   * - 0x070
+     - TP_CTRL
+     - RW
+     - 3:0 LBIST phase count P, reset 1. A write of 0 sets 1, and a write of
+       a value above 8 sets 8
+   * - 0x071
+     - TP_STATUS
+     - RO
+     - 15:0 group enables being driven, 18:16 their entry, 19 entry taken
+       from a stream header
    * - 0x080 to 0x083
      - PROF_LEN_COUNT
      - RW

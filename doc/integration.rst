@@ -101,6 +101,10 @@ Tester build ports
      - out
      - 4
      - Clock roots of the four capture domains
+   * - tp_enable
+     - out
+     - 16
+     - Test-point group enables, one per group
 
 In-field build ports
 ~~~~~~~~~~~~~~~~~~~~
@@ -152,7 +156,7 @@ In-field build ports
      - out
      - 1, 1, 1, 1, 4, 64
      - Safety manager
-   * - scan_in, scan_out, scan_enable, domain_clk
+   * - scan_in, scan_out, scan_enable, domain_clk, tp_enable
      - 
      - 
      - As in the tester build
@@ -177,6 +181,8 @@ come up in practice:
   scan_out inputs low anyway, to keep X out of simulation.
 * A domain_clk output that drives no chain can be left open. Every shift
   still pulses it.
+* A partition without test points leaves tp_enable open, and every group's
+  table entry can stay at zero.
 * In the in-field build, tie sm_start low if only software starts sessions.
   pprot is not checked and may be tied to any value.
 * In the tester build, connect trst_n to the chip's TRST or to its power-on
@@ -453,6 +459,38 @@ shift tick, three cycles after the previous shift pulse. The SDCs time this
 path like the compactor's scan_out path, from the domain clocks with the
 partition's half of the period, so it needs no constraint of its own.
 
+Test-point groups
+~~~~~~~~~~~~~~~~~
+
+tp_enable has one bit per test-point group, and the integrator decides what a
+group drives. A control point forces a net toward its rare value while its
+group is on, usually by ORing or ANDing the net with a pseudorandom value
+from a dedicated scan cell, so that the scan cell's value reaches the net
+only in test. An observation point captures a hidden net into a scan cell of
+its own, and its group bit can gate that cell's capture enable. Points on one
+cone that can block each other belong in different groups, which the session
+then switches between LBIST phases with TP_TABLE and TP_CTRL.
+
+Each bit comes straight from a flop on clk, is 0 outside a session and holds
+one value for each pattern, from the cycle after the pattern's first load
+decision. Take these points into account:
+
+* A control point must be off in functional mode. tp_enable is 0 while no
+  session runs, but a core reset clears it one clk edge late, and the
+  domain clocks pass clk through from that edge, so the test points can see
+  the old vector at up to two edges. Qualify each group enable with the
+  partition's own reset or test-mode signal as well, for example
+  ``tp_enable[g] & test_mode & ~partition_reset``.
+* The value changes one cycle before the pattern's first load pulse. With
+  chain length 1 and an LOS descriptor that pulse is also the launch, so the
+  path from tp_enable through the control-point logic to every scan flop it
+  reaches has one clk period, as for scan_in. Do not pipeline tp_enable, and
+  do not take a multicycle path on it.
+* A control point changes the captured responses. The golden signatures and
+  the expect words must therefore come from a fault simulation with the same
+  groups on as the block drives, pattern by pattern (see the Test-point
+  control section of the specification).
+
 Timing constraints
 ------------------
 
@@ -489,7 +527,7 @@ these:
      - each domain_clk port clock
      - input 1,500 / 100
      - Half the period belongs to the partition
-   * - scan_in, scan_enable
+   * - scan_in, scan_enable, tp_enable
      - each domain_clk port clock
      - output 1,500 / 0
      - Half the period belongs to the partition

@@ -102,6 +102,9 @@ Units
    * - Capture clock
      - lnl_capture_clock, lnl_clock_gate
      - Four gated domain clocks, LOC and LOS bursts
+   * - Test-point control
+     - lnl_test_points
+     - Pick each pattern's test-point entry and drive the 16 group enables
    * - Compactor
      - lnl_xmask_compactor
      - Mask chains and XOR 256 chains into 16 outputs
@@ -525,6 +528,65 @@ testbench's partition model take inverting links on each chain and a
 planted defect, a flipped captured cell that must come back as exactly its
 chain and cell in the failure log. The partition model checks after every
 recirculating pass that each chain holds its captured values again.
+
+Test-point control
+------------------
+
+Random patterns seldom set some nets, so the partition can hold control and
+observation points, split into up to 16 groups that must not all be on at
+once. The block drives one enable per group on tp_enable and switches the
+groups between LBIST phases, and each stream pattern names its own set in the
+header. The feature adds the port, a table of eight entries (a start pattern
+and a group vector each) with the phase count P in the register file, three
+header bits in the pattern record, and lnl_test_points between the sequencer
+and the port.
+
+Phase pick
+~~~~~~~~~~
+
+LBIST pattern n takes the highest entry below P whose start is at most n. We
+never search the table when the pattern starts. lnl_test_points keeps the
+number of the next LBIST pattern (0 at the start, the current number plus one
+at each first load), and eight registered comparators mark the entries whose
+start that number has reached and that lie below P. A priority pick of the
+highest marked entry and its vector is registered as well, so the vector is
+ready two cycles after the previous first load, and the next first load comes
+at least a tick later. Entry 0 is always marked, so the rule is total.
+
+A stream pattern takes entry h from header bits 20:18 through the record, and
+h = 0 turns every group off. The header bits were reserved, so the check
+nibble already covers them. A release 1.2 stream has zero there and runs with
+every group off, whatever entry 0 holds for the LBIST phase (finding 30 of
+the test-point review in the design review).
+
+Change cycles
+~~~~~~~~~~~~~
+
+The sequencer raises a strobe in the decision cycle n of each pattern's first
+load shift, the term that pops a stream record, extended to LBIST patterns,
+and a second strobe at the decision of the last flush shift. The unit
+registers the pattern's vector at the end of n, so the port changes from
+n + 1, and clears it two cycles after the flush decision, from the cycle
+after the last flush pulse. No stall is added, because the sequencer already
+makes the decision in that cycle.
+
+The session controller broadcasts halt in the error cycle e, one cycle
+before stop. While halt or stop is high the next value is 0 and a first load
+strobe is ignored, because its pulse never happens, so the port reads 0 from
+e + 1 (finding 27). A core reset clears the flop like scan_enable, and the
+integration guide asks that the enables be qualified by the partition's own
+reset or test mode (finding 29).
+
+Configuration and model
+~~~~~~~~~~~~~~~~~~~~~~~
+
+TP_TABLE (0x068 to 0x06F), TP_CTRL (0x070) and TP_STATUS (0x071) sit in the
+register file beside the static mask and are locked the same way. The
+reference model gives each pattern's entry and every change of tp_enable,
+and the testbench compares the port in every cycle. The testbench's logic
+cloud has control points gated by the group enables, so the partition model,
+kyupy and the golden signatures all depend on the vector that each capture
+sees.
 
 In-field build
 --------------

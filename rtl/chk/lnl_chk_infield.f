@@ -19,6 +19,7 @@ rtl/chk/lnl_decode_queues_chk.sv
 rtl/chk/lnl_rf_fifo_chk.sv
 rtl/chk/lnl_capture_clock_chk.sv
 rtl/chk/lnl_scan_sequencer_chk.sv
+rtl/chk/lnl_test_points_chk.sv
 rtl/chk/lnl_fifo_formal_chk.sv
 rtl/chk/lnl_bit_window_formal_chk.sv
 rtl/chk/lnl_huffman_decoder_formal_chk.sv

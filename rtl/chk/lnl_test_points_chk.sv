@@ -52,7 +52,7 @@ module lnl_test_points_chk
   logic                                lbist_seen;
   logic           [LNL_TP_ENTRY_W-1:0] lbist_last;
 
-  assign accepted = load && !halt && !stop;
+  assign accepted = load && !halt && !stop && !rst;
 
   // Flush pulse, two cycles after its decision unless a start cancels it
   always_ff @(posedge clk) begin

@@ -63,6 +63,17 @@ foreach clock $domain_clocks {
   set_output_delay -clock $clock -min 0 -add_delay $partition_out
 }
 
+# Test-point group enables
+# They leave flops and drive control points in any domain, and at chain
+# length 1 with launch-on-shift the launch pulse follows a change by one
+# period. So they get the budget of scan_enable: half the period belongs to
+# the partition, and they may change once the domain clock has left the port.
+set test_points [get_ports {tp_enable[*]}]
+foreach clock $domain_clocks {
+  set_output_delay -clock $clock -max $partition_max -add_delay $test_points
+  set_output_delay -clock $clock -min 0 -add_delay $test_points
+}
+
 # In launch-on-shift the scan-enable fall leaves its flop at the launch edge
 # and must reach every chain before the capture edge one period later. It
 # therefore stays a single-cycle path with no multicycle relaxation, although

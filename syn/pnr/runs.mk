@@ -59,6 +59,12 @@
 #   burst ending: halt and gated 0.45 (scan sequencer), burst ending 0.7
 #     (capture clock), captured by the scan sequencer in its early
 #     scan-enable rise
+#   first load: record 0.5 (queues), header entry, pattern number and LBIST
+#     flag 0.65 (scan sequencer, through its record mux), load and flush
+#     strobes 0.8 (scan sequencer, from the tick decision like the pops),
+#     halt 0.45 (session controller, from the watchdog compare and the abort
+#     strobe), table and phase count 0.1 (register file flops), captured by
+#     the test-point unit
 # The stream settings and the session's start, stop and end leave the
 # register file and the in-field session controller from flops at 0.1 and
 # reach the reader at 0.15, earlier than the default, because the reader
@@ -69,11 +75,11 @@
 LNL_RUNS_TESTER := lnl_decode_loop_tester lnl_decode_queues lnl_profile_tables \
   lnl_scan_sequencer lnl_regfile_tester lnl_command_former lnl_slice_assembler \
   lnl_xmask_compactor lnl_fail_log lnl_tester_ingress lnl_session_controller_tester \
-  lnl_jtag_tap lnl_capture_clock lnl_misr lnl_response_checker lnl_reset_sync
+  lnl_jtag_tap lnl_capture_clock lnl_misr lnl_response_checker lnl_test_points lnl_reset_sync
 LNL_RUNS_INFIELD := lnl_decode_loop_infield lnl_decode_queues lnl_profile_tables \
   lnl_scan_sequencer lnl_regfile_infield lnl_command_former lnl_axi_reader \
   lnl_slice_assembler lnl_xmask_compactor lnl_fail_log lnl_session_controller_infield \
-  lnl_capture_clock lnl_misr lnl_response_checker lnl_apb_slave lnl_reset_sync
+  lnl_capture_clock lnl_misr lnl_response_checker lnl_test_points lnl_apb_slave lnl_reset_sync
 LNL_RUNS := $(sort $(LNL_RUNS_TESTER) $(LNL_RUNS_INFIELD))
 
 # Decode loop blocks
@@ -154,20 +160,27 @@ lnl_profile_tables_TIED := cfg.commit_reason?3?
 
 # Scan sequencer
 # The pops and the slice take are decided in the cycle from the queue heads,
-# the session and the configuration. The capture and unload strobes follow
-# the session's stop and start at once. The fill forecast and the burst
-# ending only reach flops. A diagnosis unload registers scan_out into scan_in,
-# so scan_out arrives at 0.5 as at the compactor and takes its hold buffers.
+# the session and the configuration, and so are the test points' load and
+# flush strobes. The header entry and pattern number leave through the mux
+# between the LBIST record and the record head, whose select compares the
+# LBIST count with the session's pattern count. The capture and unload
+# strobes follow the session's stop and start at once. The fill forecast and
+# the burst ending only reach flops. A diagnosis unload registers scan_out
+# into scan_in, so scan_out arrives at 0.5 as at the compactor and takes its
+# hold buffers.
 lnl_scan_sequencer_MODULE := lnl_scan_sequencer
 lnl_scan_sequencer_LIST := tester
 lnl_scan_sequencer_AREA := 0 0 80 80
 lnl_scan_sequencer_BUFFERS := 40
 lnl_scan_sequencer_PORTS := {rec.record 0.55} {slice.take 0.8} {rec.pop 0.8} \
   {expect_q.pop 0.8} {shift_tick 0.45} {unload.sample 0.45} {cap.halt 0.45} {cap.gated 0.45} \
-  {slice.fill_cycles 0.7} {cap.burst_ending 0.75} {scan_out 0.5}
+  {slice.fill_cycles 0.7} {cap.burst_ending 0.75} {scan_out 0.5} {tp.load 0.8} {tp.flush 0.8} \
+  {tp.entry 0.65} {tp.pattern 0.65} {tp.lbist 0.65}
 lnl_scan_sequencer_FEEDS := {* slice.take} {* rec.pop} {* expect_q.pop} \
   {session.stop shift_tick} {session.stop unload.sample} {session.stop cap.halt} \
-  {session.start cap.gated}
+  {session.start cap.gated} {* tp.load} {* tp.flush} {rec.record tp.entry} \
+  {rec.record tp.pattern} {session.lbist_patterns tp.entry} \
+  {session.lbist_patterns tp.pattern} {session.lbist_patterns tp.lbist}
 
 # Command former, combinational between the loop block's formation stage and
 # the queues
@@ -222,6 +235,16 @@ lnl_misr_AREA := 0 0 20 20
 lnl_response_checker_MODULE := lnl_response_checker
 lnl_response_checker_LIST := tester
 lnl_response_checker_AREA := 0 0 20 20
+
+# Test points
+# Every output leaves a flop. The table and phase count only reach the
+# comparators and the table read, and the strobes and the halt only pick the
+# next state.
+lnl_test_points_MODULE := lnl_test_points
+lnl_test_points_LIST := tester
+lnl_test_points_AREA := 0 0 20 20
+lnl_test_points_PORTS := {tp.load 0.85} {tp.flush 0.85} {tp.entry 0.7} {tp.pattern 0.7} \
+  {tp.lbist 0.7} {session.halt 0.5} {tp_table 0.15} {tp_phases 0.15}
 
 # The top's reset synchronizer
 lnl_reset_sync_MODULE := lnl_reset_sync
@@ -319,10 +342,13 @@ lnl_regfile_infield_TIED := stream_cfg
 # It takes the ingress's sync hit and the sequencer's shift tick at 0.5, and
 # the register file's start allowed at 0.55 for the start pin. Busy follows
 # the reader's draining flag in the cycle. The draining flag is one of the
-# reader's status bits, so it arrives with them.
+# reader's status bits, so it arrives with them. Halt is the error cycle's
+# own term, from the decode and stream errors, the abort strobe and the
+# 32-bit watchdog compare.
 LNL_SESSION_PORTS := {sync_hit 0.5} {shift_tick 0.5} {start_allowed 0.55} \
-  {reader_draining 0.4} {busy 0.55}
-LNL_SESSION_FEEDS := {reader_draining busy}
+  {reader_draining 0.4} {busy 0.55} {session.halt 0.45}
+LNL_SESSION_FEEDS := {reader_draining busy} {error_valid session.halt} \
+  {stream_error_valid session.halt} {abort_req session.halt} {cfg session.halt}
 
 lnl_session_controller_tester_MODULE := lnl_session_controller
 lnl_session_controller_tester_LIST := tester

@@ -63,8 +63,8 @@
 #     flag 0.65 (scan sequencer, through its record mux), load and flush
 #     strobes 0.8 (scan sequencer, from the tick decision like the pops),
 #     halt 0.45 (session controller, from the watchdog compare and the abort
-#     strobe), table and phase count 0.1 (register file flops), captured by
-#     the test-point unit
+#     strobe), captured by the test-point unit. The table and phase count
+#     come from register-file flops and keep the default budget.
 # The stream settings and the session's start, stop and end leave the
 # register file and the in-field session controller from flops at 0.1 and
 # reach the reader at 0.15, earlier than the default, because the reader
@@ -244,7 +244,7 @@ lnl_test_points_MODULE := lnl_test_points
 lnl_test_points_LIST := tester
 lnl_test_points_AREA := 0 0 20 20
 lnl_test_points_PORTS := {tp.load 0.85} {tp.flush 0.85} {tp.entry 0.7} {tp.pattern 0.7} \
-  {tp.lbist 0.7} {session.halt 0.5} {tp_table 0.15} {tp_phases 0.15}
+  {tp.lbist 0.7} {session.halt 0.5}
 
 # The top's reset synchronizer
 lnl_reset_sync_MODULE := lnl_reset_sync

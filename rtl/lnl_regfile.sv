@@ -7,6 +7,7 @@
 // address and data from flops and answer accepted and rdata in the req cycle.
 module lnl_regfile
   import lnl_pkg::*;
+  import lnl_regfile_pkg::*;
 #(
     // Maps the stream and interrupt registers of the in-field build
     parameter bit INFIELD = 1'b0
@@ -36,20 +37,7 @@ module lnl_regfile
 
   localparam int unsigned DATA_W = LNL_REG_DATA_W;
   localparam int unsigned ADDR_W = LNL_REG_ADDR_W;
-  localparam int unsigned MASK_WORD_W = 3;
-  localparam int unsigned DESC_INDEX_W = 4;
-  localparam int unsigned ADDR_HIGH_W = LNL_AXI_ADDR_W - DATA_W;
-  localparam int unsigned WORD_OFFSET_W = 3;
   localparam int unsigned DELIVERED_W = 24;
-  localparam logic [DATA_W-1:0] SE_TIMING_RESET = 32'h0000_0404;
-  localparam logic [DATA_W-1:0] DESC_RESET = 32'h001C_801E;
-  localparam logic [5:0] BURST_RESET = 6'd16;
-  localparam logic [3:0] OUTSTANDING_RESET = 4'd4;
-  localparam logic [7:0] PERIOD_RESET = 8'd16;
-  localparam logic [15:0] START_DELAY_RESET = 16'd64;
-  localparam logic [15:0] DRAIN_RESET = 16'd1024;
-  localparam logic [LNL_TP_PHASES_W-1:0] TP_PHASES_MAX = LNL_TP_PHASES_W'(LNL_TP_ENTRIES);
-  localparam int unsigned TP_INDEX_W = LNL_TP_ENTRY_W;
 
   // Register layouts
   typedef struct packed {
@@ -78,15 +66,6 @@ module lnl_regfile
     logic        running;
     logic        armed;
   } status_reg_t;
-
-  typedef struct packed {
-    logic                          only;
-    logic [2:0]                    reserved_high;
-    logic [LNL_CAPTURE_CODE_W-1:0] capture_code;
-    logic                          reserved_low;
-    lnl_cell_t                     lbist_cell;
-    logic [15:0]                   patterns;
-  } lbist_reg_t;
 
   typedef struct packed {
     logic                       valid;
@@ -122,48 +101,16 @@ module lnl_regfile
   } profile_status_reg_t;
 
   typedef struct packed {
-    logic [19:0] reserved_high;
-    logic [3:0]  outstanding;
-    logic [1:0]  reserved_low;
-    logic [5:0]  burst_len;
-  } stream_burst_reg_t;
-
-  typedef struct packed {
-    logic [15:0] start_delay;
-    logic [7:0]  reserved;
-    logic [7:0]  period;
-  } stream_timing_reg_t;
-
-  typedef struct packed {
     logic [DELIVERED_W-1:0] delivered;
     logic [6:0]             reserved;
     logic                   draining;
   } stream_status_reg_t;
-
-  // Address groups
-  typedef enum logic [3:0] {
-    AREA_NONE,
-    AREA_RO,
-    AREA_CTRL,
-    AREA_CONFIG,
-    AREA_STATIC_MASK,
-    AREA_CHAIN_POLARITY,
-    AREA_DESC,
-    AREA_PROFILE_CTRL,
-    AREA_PROFILE_DATA,
-    AREA_STREAM,
-    AREA_IRQ_ENABLE,
-    AREA_IRQ_STATUS,
-    AREA_TP
-  } area_e;
 
   logic                 [         ADDR_W-1:0] addr;
   logic                 [         DATA_W-1:0] wdata;
   logic                                       request_write;
   logic                                       request_taken;
   logic                                       write_req;
-  (* keep *)
-  logic                                       read_req;
   area_e                                      next_area;
   area_e                                      area;
   logic                                       session_busy;
@@ -172,44 +119,45 @@ module lnl_regfile
   logic                                       stream_locked;
   logic                                       shadow_empty;
   logic                                       lbist_setting_ok;
-  (* keep *)
-  logic                                       start_ready;
-
-  (* keep *)
-  logic                 [         DATA_W-1:0] register_value;
-  (* keep *)
-  logic                                       profile_read;
+  logic                                       value_ok;
+  logic                 [         DATA_W-1:0] config_value;
   logic                                       write_ok;
-  (* keep *)
-  logic                                       request_error;
-  (* keep *)
-  logic                                       profile_data_write;
   logic                                       profile_refused;
   logic                                       read_error;
   logic                                       ctrl_write;
   logic                                       accepted_write;
 
-  lnl_cfg_t                                   cfg_q;
-  lnl_stream_cfg_t                            stream_q;
-
   ctrl_reg_t                                  new_ctrl;
   profile_ctrl_reg_t                          new_profile_ctrl;
-  logic                 [       LNL_SE_W-1:0] new_setup;
-  logic                 [       LNL_SE_W-1:0] new_hold;
-  logic                 [  LNL_SE_PIPE_W-1:0] new_pipe;
-  lbist_reg_t                                 new_lbist;
-  lnl_desc_t                                  new_desc;
-  stream_burst_reg_t                          new_burst;
-  stream_timing_reg_t                         new_stream_timing;
-  logic                 [    LNL_DOMAINS-1:0] order_hit;
-  logic                                       desc_valid;
-  logic                                       se_valid;
-  logic                                       burst_valid;
-  logic                                       stream_timing_valid;
-  logic                                       stream_valid;
   logic                                       ctrl_start_allowed;
   logic                                       profile_ctrl_ok;
   logic                                       profile_pin_locked;
+
+  // Kept nets
+  // Synthesis does not see the port budgets, so we keep the nets where a late
+  // input meets the terms known early. Each late input (req, refuse, the start
+  // pin, the reader's draining flag, the tables' accepted flag and read data)
+  // then passes through two gates at most.
+  // Req and refuse, which gate the read mux at the read data flops
+  (* keep *)
+  logic                                       read_req;
+  // Start rules known early, which the draining flag meets last
+  (* keep *)
+  logic                                       start_ready;
+  // Read mux, which the tables' read data joins last
+  (* keep *)
+  logic                 [         DATA_W-1:0] register_value;
+  // Gate of the tables' read data, from req, refuse and the profile area
+  (* keep *)
+  logic                                       profile_read;
+  // Bus error and profile data write without the tables' accepted flag, which
+  // joins last
+  (* keep *)
+  logic                                       request_error;
+  (* keep *)
+  logic                                       profile_data_write;
+  // Profile strobes' early terms, which req, refuse and the start pin meet
+  // last
   (* keep *)
   logic                                       profile_write_ready;
   (* keep *)
@@ -217,20 +165,11 @@ module lnl_regfile
   (* keep *)
   logic                                       profile_activate_ready;
 
-  logic                 [    MASK_WORD_W-1:0] mask_word;
-  logic                 [   DESC_INDEX_W-1:0] desc_index;
-  logic                 [     TP_INDEX_W-1:0] tp_index;
-  logic                 [LNL_TP_PHASES_W-1:0] new_tp_phases;
-
   status_reg_t                                status_reg;
-  lbist_reg_t                                 lbist_reg;
-  logic                 [         DATA_W-1:0] se_timing_reg;
   fail_log0_reg_t                             fail_log0_reg;
   fail_log1_reg_t                             fail_log1_reg;
   fail_log_status_reg_t                       fail_log_status_reg;
   profile_status_reg_t                        profile_status_reg;
-  stream_burst_reg_t                          stream_burst_reg;
-  stream_timing_reg_t                         stream_timing_reg;
   stream_status_reg_t                         stream_status_reg;
 
   // Interrupt state
@@ -249,9 +188,6 @@ module lnl_regfile
   assign read_req = request_taken && !request_write;
   assign session_busy = status.armed || status.running;
   assign shadow_empty = (prof_cfg.shadow_state == LNL_SHADOW_EMPTY);
-  assign mask_word = addr[MASK_WORD_W-1:0];
-  assign desc_index = addr[DESC_INDEX_W-1:0];
-  assign tp_index = addr[TP_INDEX_W-1:0];
 
   // A start accepted in this cycle or in the ack cycle before S already locks
   // the configuration, so a write that meets it is refused. We accept the pin
@@ -310,59 +246,29 @@ module lnl_regfile
     area <= next_area;
   end
 
+  // Configuration and stream reader registers
+  lnl_regfile_config u_config (
+      .clk       (clk),
+      .rst       (rst),
+      .area      (area),
+      .addr      (addr),
+      .wdata     (wdata),
+      .write     (accepted_write),
+      .value_ok  (value_ok),
+      .value     (config_value),
+      .cfg       (cfg),
+      .stream_cfg(stream_cfg)
+  );
+
   // Write checks
   assign new_ctrl = wdata;
   assign new_profile_ctrl = wdata;
-  assign new_setup = wdata[LNL_SE_TIMING_SETUP_LSB+:LNL_SE_W];
-  assign new_hold = wdata[LNL_SE_TIMING_HOLD_LSB+:LNL_SE_W];
-  assign new_pipe = wdata[LNL_SE_TIMING_PIPE_LSB+:LNL_SE_PIPE_W];
-  assign new_lbist = wdata;
-  assign new_desc = wdata[LNL_DESC_W-1:0];
-  assign new_burst = wdata;
-  assign new_stream_timing = wdata;
-
-  // P outside 1 to 8 is taken as the nearest of the two
-  always_comb begin
-    if (wdata[LNL_TP_PHASES_W-1:0] == '0) begin
-      new_tp_phases = LNL_TP_PHASES_W'(1);
-    end else if (wdata[DATA_W-1:LNL_TP_PHASES_W] != '0 || wdata[LNL_TP_PHASES_W-1:0] > TP_PHASES_MAX)
-        begin
-      new_tp_phases = TP_PHASES_MAX;
-    end else begin
-      new_tp_phases = wdata[LNL_TP_PHASES_W-1:0];
-    end
-  end
-
-  assign se_valid = (new_setup >= LNL_SE_W'(LNL_SE_MIN)) && (new_setup <= LNL_SE_W'(LNL_SE_MAX))
-      && (new_hold >= LNL_SE_W'(LNL_SE_MIN)) && (new_hold <= LNL_SE_W'(LNL_SE_MAX))
-      && (new_pipe <= LNL_SE_PIPE_W'(LNL_SE_PIPE_MAX));
-
-  always_comb begin
-    order_hit = '0;
-    for (int i = 0; i < LNL_DOMAINS; i++) begin
-      order_hit[new_desc.order[2*i+:2]] = 1'b1;
-    end
-  end
-  assign desc_valid = (new_desc.domain_en != '0) && (order_hit == '1);
-
-  assign burst_valid = (new_burst.burst_len != '0) && (new_burst.burst_len <= 6'(LNL_BURST_MAX))
-      && (new_burst.outstanding != '0) && (new_burst.outstanding <= 4'(LNL_OUTSTANDING_MAX));
-  assign stream_timing_valid = (new_stream_timing.period != '0)
-      && (new_stream_timing.start_delay != '0);
-
-  always_comb begin
-    unique case (addr)
-      LNL_REG_STREAM_BURST: stream_valid = burst_valid;
-      LNL_REG_STREAM_TIMING: stream_valid = stream_timing_valid;
-      default: stream_valid = 1'b1;
-    endcase
-  end
 
   // Start rules: no session, no drain, a committed active profile, and at least
   // one LBIST pattern in an LBIST only session. The reader's draining flag
   // arrives late, so it meets the other rules, kept as one net, in the last
   // gate.
-  assign lbist_setting_ok = !cfg_q.lbist_only || (cfg_q.lbist_patterns != '0);
+  assign lbist_setting_ok = !cfg.lbist_only || (cfg.lbist_patterns != '0);
   assign start_ready = !session_busy && !start_req && prof_cfg.active_valid && lbist_setting_ok;
   assign start_allowed = start_ready && !reader_status.draining;
   assign ctrl_start_allowed = start_allowed && !start_pin;
@@ -385,12 +291,11 @@ module lnl_regfile
     write_ok = 1'b0;
     unique case (area)
       AREA_CTRL: write_ok = !new_ctrl.start_session || ctrl_start_allowed;
-      AREA_CONFIG: write_ok = !session_locked && ((addr != LNL_REG_SE_TIMING) || se_valid);
-      AREA_STATIC_MASK, AREA_CHAIN_POLARITY, AREA_TP: write_ok = !session_locked;
-      AREA_DESC: write_ok = !session_locked && desc_valid;
+      AREA_CONFIG, AREA_STATIC_MASK, AREA_CHAIN_POLARITY, AREA_DESC, AREA_TP:
+      write_ok = !session_locked && value_ok;
       AREA_PROFILE_CTRL: write_ok = profile_ctrl_ok && !profile_pin_locked;
       AREA_PROFILE_DATA: write_ok = shadow_empty;
-      AREA_STREAM: write_ok = !stream_locked && stream_valid;
+      AREA_STREAM: write_ok = !stream_locked && value_ok;
       AREA_IRQ_ENABLE, AREA_IRQ_STATUS: write_ok = 1'b1;
       default: write_ok = 1'b0;
     endcase
@@ -406,9 +311,6 @@ module lnl_regfile
   assign ctrl_write = accepted_write && (area == AREA_CTRL);
 
   // Profile forwarding
-  // Synthesis does not see the port budgets, so the nets marked keep split
-  // each strobe where req, refuse and the start pin meet the terms that are
-  // known early, and these late inputs pass through two gates at most.
   assign prof_cfg.addr = addr;
   assign prof_cfg.wdata = wdata;
   assign profile_write_ready = request_write && (area == AREA_PROFILE_DATA) && shadow_empty;
@@ -420,7 +322,7 @@ module lnl_regfile
   assign prof_cfg.commit = request_taken && profile_commit_ready;
   assign prof_cfg.activate = request_taken && profile_activate_ready && !start_accepted;
 
-  // Register views
+  // Status views
   always_comb begin
     status_reg = '0;
     status_reg.armed = status.armed;
@@ -453,34 +355,12 @@ module lnl_regfile
     profile_status_reg.refused = prof_cfg.commit_error;
     profile_status_reg.reason = prof_cfg.commit_reason;
 
-    lbist_reg = '0;
-    lbist_reg.patterns = cfg_q.lbist_patterns;
-    lbist_reg.lbist_cell = cfg_q.lbist_cell;
-    lbist_reg.capture_code = cfg_q.lbist_capture_code;
-    lbist_reg.only = cfg_q.lbist_only;
-
-    se_timing_reg = '0;
-    se_timing_reg[LNL_SE_TIMING_SETUP_LSB+:LNL_SE_W] = cfg_q.se_setup;
-    se_timing_reg[LNL_SE_TIMING_HOLD_LSB+:LNL_SE_W] = cfg_q.se_hold;
-    se_timing_reg[LNL_SE_TIMING_PIPE_LSB+:LNL_SE_PIPE_W] = cfg_q.se_pipe;
-
-    stream_burst_reg = '0;
-    stream_burst_reg.burst_len = stream_q.burst_len;
-    stream_burst_reg.outstanding = stream_q.outstanding;
-
-    stream_timing_reg = '0;
-    stream_timing_reg.period = stream_q.period;
-    stream_timing_reg.start_delay = stream_q.start_delay;
-
     stream_status_reg = '0;
     stream_status_reg.draining = reader_status.draining;
     stream_status_reg.delivered = reader_status.delivered[DELIVERED_W-1:0];
   end
 
   // Read mux
-  // The profile tables answer late in the cycle, so their read data joins the
-  // other registers' value in the last level, and the kept nets stop synthesis
-  // from folding it into the deeper mux.
   always_comb begin
     register_value = '0;
     unique case (area)
@@ -510,43 +390,8 @@ module lnl_regfile
           default: register_value = '0;
         endcase
       end
-      AREA_CONFIG: begin
-        unique case (addr)
-          LNL_REG_LBIST: register_value = lbist_reg;
-          LNL_REG_SE_TIMING: register_value = se_timing_reg;
-          LNL_REG_WATCHDOG: register_value = cfg_q.watchdog;
-          LNL_REG_LBIST_SEED_LO: register_value = cfg_q.lbist_seed[31:0];
-          LNL_REG_LBIST_SEED_HI: register_value = cfg_q.lbist_seed[63:32];
-          LNL_REG_STREAM_SEED_LO: register_value = cfg_q.stream_seed[31:0];
-          LNL_REG_STREAM_SEED_HI: register_value = cfg_q.stream_seed[63:32];
-          LNL_REG_GOLDEN_LBIST_LO: register_value = cfg_q.golden_lbist[31:0];
-          LNL_REG_GOLDEN_LBIST_HI: register_value = cfg_q.golden_lbist[63:32];
-          LNL_REG_GOLDEN_FINAL_LO: register_value = cfg_q.golden_final[31:0];
-          LNL_REG_GOLDEN_FINAL_HI: register_value = cfg_q.golden_final[63:32];
-          default: register_value = '0;
-        endcase
-      end
-      AREA_STATIC_MASK: register_value = cfg_q.static_mask[mask_word*DATA_W+:DATA_W];
-      AREA_CHAIN_POLARITY: register_value = cfg_q.chain_polarity[mask_word*DATA_W+:DATA_W];
-      AREA_DESC: register_value = DATA_W'(cfg_q.desc[desc_index]);
-      AREA_TP: begin
-        if (addr == LNL_REG_TP_CTRL) begin
-          register_value = DATA_W'(cfg_q.tp_phases);
-        end else begin
-          register_value = cfg_q.tp_table[tp_index];
-        end
-      end
-      AREA_STREAM: begin
-        unique case (addr)
-          LNL_REG_STREAM_BASE_LO: register_value = stream_q.base[DATA_W-1:0];
-          LNL_REG_STREAM_BASE_HI: register_value = DATA_W'(stream_q.base[LNL_AXI_ADDR_W-1:DATA_W]);
-          LNL_REG_STREAM_WORDS: register_value = stream_q.words;
-          LNL_REG_STREAM_BURST: register_value = stream_burst_reg;
-          LNL_REG_STREAM_TIMING: register_value = stream_timing_reg;
-          LNL_REG_STREAM_DRAIN: register_value = DATA_W'(stream_q.drain_limit);
-          default: register_value = '0;
-        endcase
-      end
+      AREA_CONFIG, AREA_STATIC_MASK, AREA_CHAIN_POLARITY, AREA_DESC, AREA_TP, AREA_STREAM:
+      register_value = config_value;
       AREA_IRQ_ENABLE: register_value = DATA_W'(irq_enable);
       AREA_IRQ_STATUS: register_value = DATA_W'(irq_status);
       default: register_value = '0;
@@ -554,93 +399,6 @@ module lnl_regfile
   end
 
   assign profile_read = read_req && (area == AREA_PROFILE_DATA);
-
-  // Configuration registers
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      cfg_q <= '0;
-      cfg_q.se_setup <= SE_TIMING_RESET[LNL_SE_TIMING_SETUP_LSB+:LNL_SE_W];
-      cfg_q.se_hold <= SE_TIMING_RESET[LNL_SE_TIMING_HOLD_LSB+:LNL_SE_W];
-      cfg_q.se_pipe <= SE_TIMING_RESET[LNL_SE_TIMING_PIPE_LSB+:LNL_SE_PIPE_W];
-      for (int i = 0; i < LNL_DESCRIPTORS; i++) begin
-        cfg_q.desc[i] <= DESC_RESET[LNL_DESC_W-1:0];
-      end
-      cfg_q.tp_phases <= LNL_TP_PHASES_W'(1);
-    end else if (accepted_write) begin
-      unique case (area)
-        AREA_CONFIG: begin
-          unique case (addr)
-            LNL_REG_LBIST: begin
-              cfg_q.lbist_patterns <= new_lbist.patterns;
-              cfg_q.lbist_cell <= new_lbist.lbist_cell;
-              cfg_q.lbist_capture_code <= new_lbist.capture_code;
-              cfg_q.lbist_only <= new_lbist.only;
-            end
-            LNL_REG_SE_TIMING: begin
-              cfg_q.se_setup <= new_setup;
-              cfg_q.se_hold  <= new_hold;
-              cfg_q.se_pipe  <= new_pipe;
-            end
-            LNL_REG_WATCHDOG: cfg_q.watchdog <= wdata;
-            LNL_REG_LBIST_SEED_LO: cfg_q.lbist_seed[31:0] <= wdata;
-            LNL_REG_LBIST_SEED_HI: cfg_q.lbist_seed[63:32] <= wdata;
-            LNL_REG_STREAM_SEED_LO: cfg_q.stream_seed[31:0] <= wdata;
-            LNL_REG_STREAM_SEED_HI: cfg_q.stream_seed[63:32] <= wdata;
-            LNL_REG_GOLDEN_LBIST_LO: cfg_q.golden_lbist[31:0] <= wdata;
-            LNL_REG_GOLDEN_LBIST_HI: cfg_q.golden_lbist[63:32] <= wdata;
-            LNL_REG_GOLDEN_FINAL_LO: cfg_q.golden_final[31:0] <= wdata;
-            LNL_REG_GOLDEN_FINAL_HI: cfg_q.golden_final[63:32] <= wdata;
-            default: ;
-          endcase
-        end
-        AREA_STATIC_MASK: cfg_q.static_mask[mask_word*DATA_W+:DATA_W] <= wdata;
-        AREA_CHAIN_POLARITY: cfg_q.chain_polarity[mask_word*DATA_W+:DATA_W] <= wdata;
-        AREA_DESC: cfg_q.desc[desc_index] <= new_desc;
-        AREA_TP: begin
-          if (addr == LNL_REG_TP_CTRL) begin
-            cfg_q.tp_phases <= new_tp_phases;
-          end else begin
-            cfg_q.tp_table[tp_index] <= wdata;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  assign cfg = cfg_q;
-
-  // Stream reader settings
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      stream_q <= '0;
-      stream_q.burst_len <= BURST_RESET;
-      stream_q.outstanding <= OUTSTANDING_RESET;
-      stream_q.period <= PERIOD_RESET;
-      stream_q.start_delay <= START_DELAY_RESET;
-      stream_q.drain_limit <= DRAIN_RESET;
-    end else if (accepted_write && (area == AREA_STREAM)) begin
-      unique case (addr)
-        LNL_REG_STREAM_BASE_LO: begin
-          stream_q.base[DATA_W-1:0] <= {wdata[DATA_W-1:WORD_OFFSET_W], WORD_OFFSET_W'(0)};
-        end
-        LNL_REG_STREAM_BASE_HI: stream_q.base[LNL_AXI_ADDR_W-1:DATA_W] <= wdata[ADDR_HIGH_W-1:0];
-        LNL_REG_STREAM_WORDS:   stream_q.words <= wdata;
-        LNL_REG_STREAM_BURST: begin
-          stream_q.burst_len   <= new_burst.burst_len;
-          stream_q.outstanding <= new_burst.outstanding;
-        end
-        LNL_REG_STREAM_TIMING: begin
-          stream_q.period      <= new_stream_timing.period;
-          stream_q.start_delay <= new_stream_timing.start_delay;
-        end
-        LNL_REG_STREAM_DRAIN:   stream_q.drain_limit <= wdata[15:0];
-        default:                ;
-      endcase
-    end
-  end
-
-  assign stream_cfg = stream_q;
 
   // Interrupt events
   always_ff @(posedge clk) begin

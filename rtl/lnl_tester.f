@@ -41,6 +41,8 @@ rtl/lnl_xmask_compactor.sv
 rtl/lnl_response_checker.sv
 rtl/lnl_fail_log.sv
 rtl/lnl_session_controller.sv
+rtl/lnl_regfile_pkg.sv
+rtl/lnl_regfile_config.sv
 rtl/lnl_regfile.sv
 rtl/lnl_tap_bridge.sv
 rtl/lnl_jtag_tap.sv

@@ -39,6 +39,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_slice_assembler.sv" -match "*'prpg_s
 
 // Register layouts carry reserved bits, which writes ignore
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_regfile.sv" -match "*'new_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_regfile_config.sv" -match "*'new_*'*"
 
 // Taken and dropped ticks are probed by the testbench, not used in the build
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnl_top_tester.sv" -match "*'tick_*'*"

@@ -33,10 +33,11 @@ foreach module $modules {
   }
 }
 
-# Wrappers are flattened into the unit that holds them, every other module stays
+# Wrappers, and the register file's configuration registers, are flattened into
+# the unit that holds them, and every other module stays
 setattr -mod -set keep_hierarchy 1 =*
 foreach wrapper {lnl_storage lnl_fifo lnl_rf_storage lnl_rf_fifo lnl_sync_bit lnl_reset_sync
-  lnl_clock_gate} {
+  lnl_clock_gate lnl_regfile_config} {
   if { [lsearch -exact $names $wrapper] >= 0 } {
     setattr -mod -unset keep_hierarchy =$wrapper
   }

@@ -23,7 +23,6 @@ module lnl_regfile_chk
     input lnl_cfg_t                              cfg,
     input logic                                  polarity_request,
     input logic                                  polarity_write,
-    input logic            [POLARITY_WORD_W-1:0] polarity_word,
     input lnl_stream_cfg_t                       stream_cfg,
     input logic                                  start_pin,
     input logic                                  start_allowed,
@@ -139,7 +138,9 @@ module lnl_regfile_chk
 
   // Chain polarity: reset to zero, written word by word while unlocked, and
   // otherwise held
-  logic [LNL_CHAINS-1:0] polarity_next;
+  logic [POLARITY_WORD_W-1:0] polarity_word;
+  logic [     LNL_CHAINS-1:0] polarity_next;
+  assign polarity_word = addr[POLARITY_WORD_W-1:0];
   always_comb begin
     polarity_next = cfg.chain_polarity;
     if (polarity_write) begin
@@ -291,7 +292,6 @@ bind lnl_regfile lnl_regfile_chk #(
     .cfg             (cfg),
     .polarity_request(write_req && (area == AREA_CHAIN_POLARITY)),
     .polarity_write  (accepted_write && (area == AREA_CHAIN_POLARITY)),
-    .polarity_word   (mask_word),
     .stream_cfg      (stream_cfg),
     .start_pin       (start_pin),
     .start_allowed   (start_allowed),

@@ -3,6 +3,8 @@ rtl/lnl_reg_if.sv
 rtl/lnl_profile_cfg_if.sv
 rtl/lnl_reset_sync.sv
 rtl/lnl_apb_slave.sv
+rtl/lnl_regfile_pkg.sv
+rtl/lnl_regfile_config.sv
 rtl/lnl_regfile.sv
 rtl/chk/lnl_apb_slave_chk.sv
 rtl/chk/lnl_regfile_chk.sv

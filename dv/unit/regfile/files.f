@@ -1,6 +1,8 @@
 rtl/lnl_pkg.sv
 rtl/lnl_reg_if.sv
 rtl/lnl_profile_cfg_if.sv
+rtl/lnl_regfile_pkg.sv
+rtl/lnl_regfile_config.sv
 rtl/lnl_regfile.sv
 rtl/chk/lnl_regfile_chk.sv
 dv/unit/regfile/tb_regfile.sv

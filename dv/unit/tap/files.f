@@ -5,6 +5,8 @@ rtl/lnl_sync_bit.sv
 rtl/lnl_reset_sync.sv
 rtl/lnl_tap_bridge.sv
 rtl/lnl_jtag_tap.sv
+rtl/lnl_regfile_pkg.sv
+rtl/lnl_regfile_config.sv
 rtl/lnl_regfile.sv
 rtl/chk/lnl_jtag_tap_chk.sv
 rtl/chk/lnl_tap_bridge_chk.sv

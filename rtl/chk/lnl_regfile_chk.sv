@@ -23,6 +23,7 @@ module lnl_regfile_chk
     input lnl_cfg_t                              cfg,
     input logic                                  polarity_request,
     input logic                                  polarity_write,
+    input logic                                  tp_request,
     input lnl_stream_cfg_t                       stream_cfg,
     input logic                                  start_pin,
     input logic                                  start_allowed,
@@ -157,6 +158,15 @@ module lnl_regfile_chk
       polarity_next
   ));
 
+  // Test-point table and phase count: reset to an empty table and P = 1, and
+  // P always 1 to 8, because a write outside that range is clamped
+  a_tp_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      reset_q |-> (cfg.tp_table == '0) && (cfg.tp_phases == LNL_TP_PHASES_W'(1)));
+  a_tp_phases_range :
+  assert property (@(posedge clk) disable iff (inactive)
+      (cfg.tp_phases != '0) && (cfg.tp_phases <= LNL_TP_PHASES_W'(LNL_TP_ENTRIES)));
+
   a_stream_refused_draining :
   assert property (@(posedge clk) disable iff (inactive) stream_write && draining |=> error);
   a_stream_ranges :
@@ -231,6 +241,12 @@ module lnl_regfile_chk
   cover property (@(posedge clk) disable iff (inactive) polarity_write);
   c_polarity_write_locked :
   cover property (@(posedge clk) disable iff (inactive) polarity_request && session_locked);
+  c_tp_write_locked :
+  cover property (@(posedge clk) disable iff (inactive) tp_request && session_locked);
+  c_tp_phases_clamped :
+  cover property (@(posedge clk) disable iff (inactive)
+      tp_request && !session_locked && (addr == LNL_REG_TP_CTRL)
+      && ((wdata == '0) || (wdata > LNL_REG_DATA_W'(LNL_TP_ENTRIES))));
   c_stream_write_locked :
   cover property (@(posedge clk) disable iff (inactive) stream_write && session_locked);
   c_stream_write_draining :
@@ -292,6 +308,7 @@ bind lnl_regfile lnl_regfile_chk #(
     .cfg             (cfg),
     .polarity_request(write_req && (area == AREA_CHAIN_POLARITY)),
     .polarity_write  (accepted_write && (area == AREA_CHAIN_POLARITY)),
+    .tp_request      (write_req && (area == AREA_TP)),
     .stream_cfg      (stream_cfg),
     .start_pin       (start_pin),
     .start_allowed   (start_allowed),

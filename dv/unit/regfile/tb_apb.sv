@@ -221,7 +221,7 @@ module tb_apb;
 
     // Reads, writes and back to back transfers
     read_expect(LNL_REG_ID, 32'h4C4E_4C31, 1'b0);
-    read_expect(LNL_REG_VERSION, 32'h0001_0002, 1'b0);
+    read_expect(LNL_REG_VERSION, 32'h0001_0003, 1'b0);
     write_expect(LNL_REG_WATCHDOG, 32'h1234_5678, 4'hF, 1'b0);
     read_expect(LNL_REG_WATCHDOG, 32'h1234_5678, 1'b0);
     for (int n = 0; n < 50; n++) begin
@@ -241,12 +241,27 @@ module tb_apb;
     write_expect(LNL_REG_CHAIN_POLARITY + 3, 32'hFFFF_FFFF, 4'h7, 1'b1);
     read_expect(LNL_REG_CHAIN_POLARITY + 3, 32'h0808_0808, 1'b0);
 
+    // Test-point registers at their byte offsets
+    for (int i = 0; i < 8; i++) begin
+      write_expect(LNL_REG_TP_TABLE + 12'(i), 32'h0001_0003 << i, 4'hF, 1'b0);
+    end
+    for (int i = 0; i < 8; i++) begin
+      read_expect(LNL_REG_TP_TABLE + 12'(i), 32'h0001_0003 << i, 1'b0);
+    end
+    read_expect(LNL_REG_TP_CTRL, 32'h1, 1'b0);
+    write_expect(LNL_REG_TP_CTRL, 32'h0000_0019, 4'hF, 1'b0);
+    read_expect(LNL_REG_TP_CTRL, 32'h8, 1'b0);
+    write_expect(LNL_REG_TP_CTRL, 32'h0000_0002, 4'h1, 1'b1);
+    read_expect(LNL_REG_TP_CTRL, 32'h8, 1'b0);
+    read_expect(LNL_REG_TP_STATUS, 32'h0, 1'b0);
+    write_expect(LNL_REG_TP_STATUS, 32'h1, 4'hF, 1'b1);
+
     // Errors: unmapped, read-only, refused, partial strobes
     read_expect(12'h003, 32'h0, 1'b1);
     write_expect(12'h003, 32'h1, 4'hF, 1'b1);
     write_expect(LNL_REG_ID, 32'h0, 4'hF, 1'b1);
     write_expect(LNL_REG_VERSION, 32'h0002_0001, 4'hF, 1'b1);
-    read_expect(LNL_REG_VERSION, 32'h0001_0002, 1'b0);
+    read_expect(LNL_REG_VERSION, 32'h0001_0003, 1'b0);
     write_expect(LNL_REG_SE_TIMING, 32'h0000_0403, 4'hF, 1'b1);
     read_expect(LNL_REG_SE_TIMING, 32'h0000_0404, 1'b0);
     write_expect(LNL_REG_SE_TIMING, 32'h0005_0808, 4'hF, 1'b1);

@@ -8,8 +8,13 @@ module tb_regfile #(
 
   localparam time CLK_HALF = 1.5ns;
 
-  // VERSION of release 1.2 in the register map
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
+  // VERSION of release 1.3 in the register map
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
+
+  // Test-point registers in the register map
+  localparam logic [11:0] TP_TABLE = 12'h068;
+  localparam logic [11:0] TP_CTRL = 12'h070;
+  localparam logic [11:0] TP_STATUS = 12'h071;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -319,8 +324,28 @@ module tb_regfile #(
       return {16'($urandom_range(65535, 1)), 8'd0, 8'($urandom_range(255, 1))};
     end else if (addr >= LNL_REG_DESC && addr < LNL_REG_DESC + 16) begin
       return random_desc();
+    end else if (addr == TP_CTRL) begin
+      return 32'($urandom_range(8, 1));
     end
     return $urandom & mask;
+  endfunction
+
+  // The value a register holds after an accepted write of data. TP_CTRL takes
+  // 1 for 0 and 8 for any word above 8.
+  function automatic logic [31:0] written_value(input logic [11:0] addr, input logic [31:0] data,
+                                                input logic [31:0] mask);
+    if (addr == TP_CTRL) begin
+      if (data == 0) return 32'd1;
+      if (data > 8) return 32'd8;
+      return data;
+    end
+    return data & mask;
+  endfunction
+
+  // TP_STATUS from its fields: 15:0 enables, 18:16 entry, 19 stream
+  function automatic logic [31:0] tp_status_word(input logic stream, input logic [2:0] entry,
+                                                 input logic [15:0] enables);
+    return {12'd0, stream, entry, enables};
   endfunction
 
   task automatic set_status_idle();
@@ -436,6 +461,8 @@ module tb_regfile #(
     for (int a = 'h018; a <= 'h01F; a++) rw_regs.push_back('{12'(a), 32'hFFFF_FFFF, 32'h0});
     for (int a = 'h060; a <= 'h067; a++) rw_regs.push_back('{12'(a), 32'hFFFF_FFFF, 32'h0});
     for (int a = 'h020; a <= 'h02F; a++) rw_regs.push_back('{12'(a), 32'h01FF_FFFF, 32'h001C_801E});
+    for (int a = 'h068; a <= 'h06F; a++) rw_regs.push_back('{12'(a), 32'hFFFF_FFFF, 32'h0});
+    rw_regs.push_back('{TP_CTRL, 32'h0000_000F, 32'h0000_0001});
     if (INFIELD) begin
       rw_regs.push_back('{LNL_REG_STREAM_BASE_LO, 32'hFFFF_FFF8, 32'h0});
       rw_regs.push_back('{LNL_REG_STREAM_BASE_HI, 32'h0000_00FF, 32'h0});
@@ -460,7 +487,8 @@ module tb_regfile #(
         12'h031,
         12'h032,
         12'h03F,
-        12'h041
+        12'h041,
+        12'h071
     };
     if (INFIELD) begin
       ro_regs.push_back(LNL_REG_STREAM_STATUS);
@@ -490,8 +518,9 @@ module tb_regfile #(
         12'h05B,
         12'h05E,
         12'h05F,
-        12'h068,
-        12'h06F
+        12'h072,
+        12'h077,
+        12'h07E
     };
     if (!INFIELD) begin
       for (int a = 'h050; a <= 'h058; a++) unmapped.push_back(12'(a));
@@ -527,12 +556,19 @@ module tb_regfile #(
     check("cfg se_pipe reset", cfg.se_pipe, 0);
     check("cfg desc 15 reset", cfg.desc[15], 32'h001C_801E);
     check("cfg chain polarity reset", 64'(cfg.chain_polarity == '0), 64'(1));
+    check("cfg test-point table reset", 64'(cfg.tp_table == '0), 64'(1));
+    check("cfg phase count reset", cfg.tp_phases, 1);
+    read_expect(TP_STATUS, 32'h0);
 
     // Every RW register
     for (int round = 0; round < 3; round++) begin
       foreach (rw_regs[i]) begin
         values[rw_regs[i].addr] = random_value(rw_regs[i].addr, rw_regs[i].mask);
-        write_ok(rw_regs[i].addr, values[rw_regs[i].addr] | ~rw_regs[i].mask);
+        if (rw_regs[i].addr == TP_CTRL) begin
+          write_ok(TP_CTRL, values[TP_CTRL]);
+        end else begin
+          write_ok(rw_regs[i].addr, values[rw_regs[i].addr] | ~rw_regs[i].mask);
+        end
       end
       foreach (rw_regs[i]) read_expect(rw_regs[i].addr, values[rw_regs[i].addr]);
     end
@@ -876,6 +912,105 @@ module tb_regfile #(
       set_status_idle();
     end
 
+    // Test-point table: each entry's start pattern and group enables
+    for (int i = 0; i < 8; i++) begin
+      logic [31:0] entry;
+      entry = {16'($urandom), 16'h8001 >> i};
+      write_ok(TP_TABLE + 12'(i), entry);
+      values[TP_TABLE+i] = entry;
+    end
+    for (int i = 0; i < 8; i++) begin
+      read_expect(TP_TABLE + 12'(i), values[TP_TABLE+i]);
+      check($sformatf("entry %0d start", i), cfg.tp_table[i].start, values[TP_TABLE+i][31:16]);
+      check($sformatf("entry %0d enables", i), cfg.tp_table[i].enables, values[TP_TABLE+i][15:0]);
+    end
+
+    // Phase count: 0 sets 1, and every word above 8 sets 8, upper bits too
+    begin
+      logic [31:0] phases[$];
+      logic [31:0] want;
+      for (int p = 0; p < 16; p++) phases.push_back(32'(p));
+      phases.push_back(32'h0000_0010);
+      phases.push_back(32'h0000_0011);
+      phases.push_back(32'h0000_0018);
+      phases.push_back(32'h0000_0100);
+      phases.push_back(32'h0001_0005);
+      phases.push_back(32'h8000_0003);
+      phases.push_back(32'hFFFF_FFF0);
+      phases.push_back(32'hFFFF_FFFF);
+      phases.push_back(32'h0000_0000);
+      foreach (phases[k]) begin
+        want = (phases[k] == 0) ? 32'd1 : (phases[k] > 8) ? 32'd8 : phases[k];
+        write_ok(TP_CTRL, phases[k]);
+        read_expect(TP_CTRL, want);
+        check($sformatf("phase count after a write of 0x%0h", phases[k]), cfg.tp_phases, want);
+      end
+    end
+
+    // Test-point writes refused while armed and running, taken again after
+    begin
+      lnl_cfg_t cfg_before;
+      write_ok(TP_CTRL, 32'd5);
+      values[TP_CTRL] = 32'd5;
+      for (int phase = 0; phase < 2; phase++) begin
+        status.armed = (phase == 0);
+        status.running = (phase == 1);
+        cfg_before = cfg;
+        for (int i = 0; i < 8; i++) write_refused(TP_TABLE + 12'(i), ~values[TP_TABLE+i]);
+        write_refused(TP_CTRL, 32'd0);
+        write_refused(TP_CTRL, 32'd3);
+        write_refused(TP_CTRL, 32'hFFFF_FFFF);
+        for (int i = 0; i < 8; i++) read_expect(TP_TABLE + 12'(i), values[TP_TABLE+i]);
+        read_expect(TP_CTRL, 32'd5);
+        check("test-point table locked", 64'(cfg.tp_table == cfg_before.tp_table), 64'(1));
+        check("phase count locked", cfg.tp_phases, 5);
+      end
+      status.running = 1'b0;
+      status.done = 1'b1;
+      write_ok(TP_CTRL, 32'd3);
+      read_expect(TP_CTRL, 32'd3);
+      check("phase count after done", cfg.tp_phases, 3);
+      values[TP_CTRL] = 32'd3;
+      for (int i = 0; i < 8; i++) begin
+        values[TP_TABLE+i] = $urandom;
+        write_ok(TP_TABLE + 12'(i), values[TP_TABLE+i]);
+        read_expect(TP_TABLE + 12'(i), values[TP_TABLE+i]);
+      end
+      set_status_idle();
+    end
+
+    // TP_STATUS shows the unit's state: 15:0 enables, 18:16 entry, 19 stream
+    status.tp.stream  = 1'b1;
+    status.tp.entry   = 3'd5;
+    status.tp.enables = 16'hA5C3;
+    read_expect(TP_STATUS, 32'h000D_A5C3);
+    status.tp.stream  = 1'b0;
+    status.tp.entry   = 3'd7;
+    status.tp.enables = 16'hFFFF;
+    read_expect(TP_STATUS, 32'h0007_FFFF);
+    status.tp.stream  = 1'b1;
+    status.tp.entry   = 3'd0;
+    status.tp.enables = 16'h0000;
+    read_expect(TP_STATUS, 32'h0008_0000);
+    for (int b = 0; b < 20; b++) begin
+      status.tp.enables = (b < 16) ? 16'h1 << b : 16'h0;
+      status.tp.entry   = (b >= 16 && b < 19) ? 3'h1 << (b - 16) : 3'h0;
+      status.tp.stream  = (b == 19);
+      read_expect(TP_STATUS, 32'h1 << b);
+    end
+    status.armed = 1'b1;
+    status.done = 1'b1;
+    status.tp.stream = 1'b1;
+    status.tp.entry = 3'd2;
+    status.tp.enables = 16'h0030;
+    read_expect(TP_STATUS, 32'h000A_0030);
+    read_expect(LNL_REG_STATUS, 32'h0000_0005);
+    write_refused(TP_STATUS, 32'h0000_0000);
+    read_expect(TP_STATUS, 32'h000A_0030);
+    status.tp = '0;
+    read_expect(TP_STATUS, 32'h0);
+    set_status_idle();
+
     // While the reader drains after the session, the stream registers refuse
     // every write and keep their values, and the other settings are open
     if (INFIELD) begin
@@ -998,6 +1133,9 @@ module tb_regfile #(
         prof_cfg.active_valid = 1'($urandom);
         prof_cfg.shadow_state = lnl_shadow_state_e'($urandom_range(2, 0));
         reader_status.draining = INFIELD && ($urandom_range(3, 0) == 0);
+        status.tp.enables = 16'($urandom);
+        status.tp.entry = 3'($urandom);
+        status.tp.stream = 1'($urandom);
       end
       busy = status.armed || status.running;
       shadow_empty = (prof_cfg.shadow_state == LNL_SHADOW_EMPTY);
@@ -1060,7 +1198,7 @@ module tb_regfile #(
         valid = write_valid(addr, data);
         if (write) begin
           want_error = busy || pulse || !valid || (stream_reg(addr) && reader_status.draining);
-          if (!want_error) values[addr] = data & rw_regs[i].mask;
+          if (!want_error) values[addr] = written_value(addr, data, rw_regs[i].mask);
         end else begin
           want_data = values[addr];
         end
@@ -1073,6 +1211,8 @@ module tb_regfile #(
             LNL_REG_STATUS: want_data = {30'd0, status.running, status.armed};
             LNL_REG_PROFILE_STATUS: want_data = 32'(prof_cfg.shadow_state);
             LNL_REG_STREAM_STATUS: want_data = 32'(reader_status.draining);
+            TP_STATUS:
+            want_data = tp_status_word(status.tp.stream, status.tp.entry, status.tp.enables);
             default: want_data = '0;
           endcase
         end
@@ -1251,6 +1391,9 @@ module tb_regfile #(
     end
     check("irq after reset", irq, 1'b0);
     check("cfg chain polarity after reset", 64'(cfg.chain_polarity == '0), 64'(1));
+    check("cfg test-point table after reset", 64'(cfg.tp_table == '0), 64'(1));
+    check("cfg phase count after reset", cfg.tp_phases, 1);
+    read_expect(TP_STATUS, 32'h0);
     if (irq_checks < 1000) begin
       $display("ERROR interrupt model ran %0d cycles", irq_checks);
       errors++;

@@ -369,11 +369,24 @@ module tb_tap;
     reg_expect(LNL_REG_WATCHDOG, 32'h1357_2468);
     reg_expect(LNL_REG_SE_TIMING, 32'h0000_0404);
     reg_write(LNL_REG_ID, 32'h0, 1'b1);
-    reg_expect(LNL_REG_VERSION, 32'h0001_0002);
+    reg_expect(LNL_REG_VERSION, 32'h0001_0003);
     reg_write(LNL_REG_VERSION, 32'h0002_0001, 1'b1);
-    reg_expect(LNL_REG_VERSION, 32'h0001_0002);
+    reg_expect(LNL_REG_VERSION, 32'h0001_0003);
     reg_access(1'b0, 12'h003, '0, error, rdata);
     check("unmapped read error", error, 1'b1);
+    for (int i = 0; i < 8; i++) begin
+      logic [31:0] value;
+      value = $urandom;
+      reg_write(LNL_REG_TP_TABLE + 12'(i), value, 1'b0);
+      reg_expect(LNL_REG_TP_TABLE + 12'(i), value);
+    end
+    reg_expect(LNL_REG_TP_CTRL, 32'h1);
+    reg_write(LNL_REG_TP_CTRL, 32'h0, 1'b0);
+    reg_expect(LNL_REG_TP_CTRL, 32'h1);
+    reg_write(LNL_REG_TP_CTRL, 32'h7, 1'b0);
+    reg_expect(LNL_REG_TP_CTRL, 32'h7);
+    reg_expect(LNL_REG_TP_STATUS, 32'h0);
+    reg_write(LNL_REG_TP_STATUS, 32'h1, 1'b1);
     for (int i = 0; i < 8; i++) begin
       logic [31:0] value;
       value = $urandom;

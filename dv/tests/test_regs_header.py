@@ -34,7 +34,8 @@ NAMES = {
     "STREAM_TIMING": "LNL_REG_STREAM_TIMING", "STREAM_DRAIN": "LNL_REG_STREAM_DRAIN",
     "STREAM_STATUS": "LNL_REG_STREAM_STATUS", "BUS_ERROR_LO": "LNL_REG_BUS_ERROR_LO",
     "BUS_ERROR_HI": "LNL_REG_BUS_ERROR_HI", "IRQ_ENABLE": "LNL_REG_IRQ_ENABLE",
-    "IRQ_STATUS": "LNL_REG_IRQ_STATUS",
+    "IRQ_STATUS": "LNL_REG_IRQ_STATUS", "TP_TABLE": "LNL_REG_TP_TABLE(0)",
+    "TP_CTRL": "LNL_REG_TP_CTRL", "TP_STATUS": "LNL_REG_TP_STATUS",
 }
 
 # Interrupt bit macros for each source index of the package
@@ -174,8 +175,8 @@ def package_release():
 
 def test_version_matches_package(tmp_path):
     major, minor, idcode = package_release()
-    # release 1.2, whose IDCODE carries the major number only and so is that of 1.0
-    assert (major, minor) == (1, 2)
+    # release 1.3, whose IDCODE carries the major number only and so is that of 1.0
+    assert (major, minor) == (1, 3)
     assert idcode == 0x1A4E1C01
     values = header_values(["LNL_VERSION_VALUE", "LNL_VERSION_MAJOR(LNL_VERSION_VALUE)",
                             "LNL_VERSION_MINOR(LNL_VERSION_VALUE)", "LNL_IDCODE_VALUE",
@@ -283,7 +284,7 @@ def test_fail_log_fields_match_specification(tmp_path):
 def test_version_matches_specification(tmp_path):
     text = next(fields for _a, name, _x, fields in spec_registers() if name == "VERSION")
     value, major, minor = re.search(r"0x([0-9A-F]{8}) for release (\d+)\.(\d+)", text).groups()
-    assert (int(major), int(minor)) == (1, 2)
+    assert (int(major), int(minor)) == (1, 3)
     values = header_values(["LNL_VERSION_VALUE", "LNL_IDCODE_VALUE"], tmp_path)
     assert values == [int(value, 16), 0x1A4E1C01]
 
@@ -302,3 +303,57 @@ def test_chain_and_diagnosis_macros(tmp_path):
     assert values[:n] == [0x060 + c // 32 for c in chains]
     assert values[n:2 * n] == [1 << (c % 32) for c in chains]
     assert values[2 * n:] == [13, 1, 1, 2, 16, 37, 100, 199]
+
+
+def package_tp():
+    """Test-point sizes of the package, and the fields of its TP_TABLE entry and TP_STATUS
+    types as {field: (high, low)}, the first field of a packed struct at the top."""
+    text = (ROOT / "rtl" / "lnl_pkg.sv").read_text()
+    sizes = {name: int(value) for name, value in
+             re.findall(r"localparam int unsigned LNL_(TP_\w+) = (\d+);", text)}
+
+    def layout(type_name):
+        body = re.search(r"typedef struct packed \{([^}]*)\} " + type_name + ";", text).group(1)
+        widths = []
+        for width, name in re.findall(r"logic\s*(\[[^\]]+\])?\s*(\w+);", body):
+            match = re.fullmatch(r"\[(?:LNL_(\w+)-1|(\d+)):0\]", width) if width else None
+            assert width == "" or match, f"width {width} of {name} not understood"
+            bits = 1 if not width else sizes[match.group(1)] if match.group(1) else int(match.group(2)) + 1
+            widths.append((name, bits))
+        fields, low = {}, sum(bits for _name, bits in widths)
+        for name, bits in widths:
+            low -= bits
+            fields[name] = (low + bits - 1, low)
+        return fields
+
+    return sizes, layout("lnl_tp_entry_t"), layout("lnl_tp_status_t")
+
+
+def test_tp_fields_match_package(tmp_path):
+    sizes, entry, status = package_tp()
+    assert entry == {"start": (31, 16), "enables": (15, 0)}
+    assert status == {"stream": (19, 19), "entry": (18, 16), "enables": (15, 0)}
+    values = header_values([
+        "LNL_TP_GROUPS", "LNL_TP_ENTRIES", "LNL_TP_PHASES_MIN", "LNL_TP_PHASES_MAX",
+        "LNL_TP_CTRL_RESET", "LNL_TP_CTRL_PHASES(0xFFFFFFF5u)",
+        "LNL_TP_ENTRY(0xA5C3u, 0x0030u)", "LNL_TP_ENTRY(0x1FFFFu, 0x1FFFFu)",
+        "LNL_TP_ENTRY_START(0xA5C30030u)", "LNL_TP_ENTRY_ENABLES(0xA5C30030u)",
+        "LNL_TP_GROUP(15)", "LNL_TP_STATUS_STREAM", "LNL_TP_STATUS_ENTRY(0x000DA5C3u)",
+        "LNL_TP_STATUS_ENABLES(0x000DA5C3u)",
+        "LNL_REG_TP_TABLE(LNL_TP_ENTRIES - 1u)",
+    ], tmp_path)
+    assert values[:5] == [sizes["TP_GROUPS"], sizes["TP_ENTRIES"], 1, sizes["TP_ENTRIES"], 1]
+    # the phase count field holds P = 8
+    assert values[5] == 5 and sizes["TP_ENTRIES"] < 1 << sizes["TP_PHASES_W"]
+    assert values[6:10] == [0xA5C3 << entry["start"][1] | 0x0030 << entry["enables"][1],
+                            0xFFFFFFFF, 0xA5C3, 0x0030]
+    assert values[10] == 1 << (sizes["TP_GROUPS"] - 1)
+    # stream header entry 5 with groups 0, 1, 6, 7, 8, 10, 13, 15 on
+    assert values[11:14] == [1 << status["stream"][1], 5, 0xA5C3]
+    assert values[14] == package_addresses()["TP_TABLE"] + sizes["TP_ENTRIES"] - 1
+
+
+def test_tp_status_matches_specification():
+    fields = spec_fields("TP_STATUS")
+    _sizes, _entry, status = package_tp()
+    assert list(fields.values()) == [status["enables"], status["entry"], status["stream"]]

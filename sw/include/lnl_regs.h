@@ -38,6 +38,9 @@
 #define LNL_REG_PROFILE_CTRL 0x040u
 #define LNL_REG_PROFILE_STATUS 0x041u
 #define LNL_REG_CHAIN_POLARITY(i) (0x060u + (i)) /* chains 32i to 32i + 31 */
+#define LNL_REG_TP_TABLE(k) (0x068u + (k))        /* test-point entries 0 to 7 */
+#define LNL_REG_TP_CTRL 0x070u
+#define LNL_REG_TP_STATUS 0x071u
 
 /* Word and bit of chain c in STATIC_MASK and CHAIN_POLARITY */
 #define LNL_CHAIN_WORD(c) ((c) >> 5)
@@ -67,10 +70,10 @@
 #define LNL_ID_VALUE 0x4C4E4C31u
 #define LNL_IDCODE_VALUE 0x1A4E1C01u
 
-/* VERSION, release 1.2; the IDCODE version field (bits 31:28) holds the major number */
+/* VERSION, release 1.3; the IDCODE version field (bits 31:28) holds the major number */
 #define LNL_VERSION_MAJOR(v) (((v) >> 16) & 0xFFFFu)
 #define LNL_VERSION_MINOR(v) ((v) & 0xFFFFu)
-#define LNL_VERSION_VALUE 0x00010002u
+#define LNL_VERSION_VALUE 0x00010003u
 
 /* CTRL */
 #define LNL_CTRL_START (1u << 0)
@@ -160,6 +163,28 @@
   (((fail_cluster) & 0x1Fu) | (((fail_block) & 0x1Fu) << 8))
 #define LNL_PROF_GEOMETRY(chain_count, chain_length) \
   (((chain_count) & 0x1FFu) | (((chain_length) & 0x7FFu) << 16))
+
+/* TP_TABLE entry: group enables, one bit per test-point group, from LBIST
+   pattern start on. Entry 0 starts at pattern 0 whatever its start field holds */
+#define LNL_TP_GROUPS 16u
+#define LNL_TP_ENTRIES 8u
+#define LNL_TP_ENTRY(start, enables) ((((start) & 0xFFFFu) << 16) | ((enables) & 0xFFFFu))
+#define LNL_TP_ENTRY_START(v) (((v) >> 16) & 0xFFFFu)
+#define LNL_TP_ENTRY_ENABLES(v) ((v) & 0xFFFFu)
+#define LNL_TP_GROUP(g) (1u << (g))
+
+/* TP_CTRL: LBIST phase count P, 1 to 8. A write of 0 sets 1 and a write above 8
+   sets 8; reads give the value in use */
+#define LNL_TP_CTRL_PHASES(v) ((v) & 0xFu)
+#define LNL_TP_PHASES_MIN 1u
+#define LNL_TP_PHASES_MAX 8u
+#define LNL_TP_CTRL_RESET 0x00000001u
+
+/* TP_STATUS: the enables being driven, their entry, and whether a stream
+   header named it (0 for the LBIST phase rule); all zero while tp_enable is 0 */
+#define LNL_TP_STATUS_ENABLES(v) ((v) & 0xFFFFu)
+#define LNL_TP_STATUS_ENTRY(v) (((v) >> 16) & 0x7u)
+#define LNL_TP_STATUS_STREAM (1u << 19)
 
 /* STREAM_BURST: burst length 1 to LNL_STREAM_BURST_MAX beats (half the prefetch
    FIFO), outstanding bursts 1 to LNL_STREAM_OUTSTANDING_MAX */

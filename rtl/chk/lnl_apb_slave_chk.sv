@@ -57,6 +57,19 @@ module lnl_apb_slave_chk
   assert property (@(posedge clk) disable iff (inactive) penable |-> psel);
   a_setup_to_access :
   assert property (@(posedge clk) disable iff (inactive) psel && !penable |=> psel && penable);
+  // An access phase begins in the cycle after its setup phase, with the same
+  // address and direction, because the register file decodes the copy it
+  // takes in the setup cycle. This holds in the first cycle after reset too.
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (inactive) psel && penable && !$past(
+      psel && penable && !pready
+  ) |-> $past(
+      psel && !penable
+  ) && (paddr == $past(
+      paddr
+  )) && (pwrite == $past(
+      pwrite
+  )));
   a_access_held :
   assert property (@(posedge clk) disable iff (inactive)
     psel && !(penable && pready) |=> psel && $stable(

@@ -196,6 +196,17 @@ module lnl_scan_sequencer
     return (pipe_q == '0) ? enable : se_stage[pipe_q-1'b1];
   endfunction
 
+  // The flops see scan enable low from the next cycle on. A stop soon after
+  // the start can leave the start's rise in the stages behind a low one.
+  function automatic logic flops_stay_low(logic enable);
+    logic in_flight;
+    in_flight = 1'b0;
+    for (int i = 0; i < LNL_SE_PIPE_MAX; i++) begin
+      in_flight |= se_stage[i] && (LNL_SE_PIPE_W'(i) < pipe_q);
+    end
+    return !enable && !in_flight;
+  endfunction
+
   // Tick decision
   assign decide = (state == SEQ_SHIFT) && (session.phase == LNL_PHASE_DECIDE) && !session.stop
       && !rst;
@@ -357,7 +368,7 @@ module lnl_scan_sequencer
     // Error stop. Halt has already killed any pending pulse, and scan enable
     // now only waits for the hold after the last pulse that did happen. The
     // gates stay closed until the flops see the fall, which may be an LOS
-    // fall already on its way.
+    // fall already on its way, and until no rise is left in the stages.
     if (state != SEQ_IDLE && session.stop) begin
       enable_next = scan_enable;
       gated_next  = gated_q;
@@ -365,7 +376,7 @@ module lnl_scan_sequencer
       if (stop_age >= EDGE_W'(hold_port)) begin
         enable_next = 1'b0;
       end
-      if (stop_age >= EDGE_W'(hold_cycles) && !flops_after(enable_next)) begin
+      if (stop_age >= EDGE_W'(hold_cycles) && flops_stay_low(enable_next)) begin
         gated_next = 1'b0;
         state_next = SEQ_IDLE;
       end

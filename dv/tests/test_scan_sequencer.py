@@ -28,6 +28,8 @@ def run(binary, scenario, seed=1, **plusargs):
                      out)
     result.update(zip(("diagnosed", "passes", "rotations", "views", "recirculated"),
                       map(int, diag.groups())))
+    points = re.search(r"tp_loads (\d+) tp_lbist_loads (\d+) tp_flushes (\d+)", out)
+    result.update(zip(("tp_loads", "tp_lbist_loads", "tp_flushes"), map(int, points.groups())))
     return result
 
 
@@ -41,6 +43,7 @@ def test_first_load_alone_then_overlap(binary):
     result = run(binary, "first_load_overlap", repeats=4)
     assert result["overlaps"] == 4 * 4
     assert result["alone"] == 4
+    assert result["tp_loads"] == 4 * 5 and result["tp_flushes"] == 4
 
 
 def test_compare_unload_alone_with_expect_word_stalls(binary):
@@ -238,6 +241,15 @@ def test_pipeline_depth_changes_between_sessions(binary):
     assert result["patterns"] > 60
 
 
+# An error in S or within Q + 4 cycles of it, with the start's rise possibly
+# still on its way to the flops: the gates stay closed until the flops are low
+# for good
+@pytest.mark.parametrize("seed", [1, 2, 3])
+@pytest.mark.parametrize("pipe", range(5))
+def test_stop_soon_after_start(binary, pipe, seed):
+    run(binary, "early_stop", seed=seed, pipe=pipe, repeats=20)
+
+
 @pytest.mark.parametrize("seed", [1, 2])
 @pytest.mark.parametrize("pipe", [2, 4])
 def test_start_during_final_hold_with_pipeline(binary, pipe, seed):
@@ -362,3 +374,46 @@ def test_random_sessions_with_diagnosis(binary, seed, pipe):
     result = run(binary, "random_diagnose", seed=seed, pipe=pipe, repeats=40)
     assert result["diagnosed"] > 20
     assert result["rotations"] > 0
+
+
+# First-load and flush strobes for the test points. The testbench checks every
+# cycle of both against its model, with the pattern number and entry of each
+# first load; here every pattern must have had exactly one first load and every
+# session one flush. The compare case loads alone after unloads alone, the
+# chain-length case starts loads alone after a length change and has patterns
+# of one shift.
+TP_CASES = {
+    "first_load_overlap": dict(repeats=3),
+    "compare_unload": dict(repeats=3),
+    "chain_lengths": dict(repeats=3),
+    "lbist_then_stream": dict(repeats=3),
+    "lbist_length_change": dict(repeats=3),
+    "lbist_only": dict(repeats=6),
+    "diagnose": dict(chains=130, length=5, compare=1, lbist=2, diag_last=1, expect_max=6,
+                     repeats=2),
+    "los": dict(mode=1, pipe=4, repeats=3),
+}
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+@pytest.mark.parametrize("scenario", TP_CASES)
+def test_first_load_and_flush_strobes(binary, scenario, seed):
+    settings = TP_CASES[scenario]
+    result = run(binary, scenario, seed=seed, **settings)
+    sessions = settings["repeats"]
+    assert result["tp_loads"] == result["patterns"] > 0
+    assert result["tp_flushes"] == sessions
+    lbist = {"lbist_then_stream": 3, "lbist_length_change": 2, "diagnose": 2}.get(scenario, 0)
+    if scenario == "lbist_only":
+        assert result["tp_lbist_loads"] == result["tp_loads"]
+    else:
+        assert result["tp_lbist_loads"] == lbist * sessions
+
+
+# After a stop no first load or flush is decided; the testbench's model holds
+# the strobes to the error cycle, so a strobe in e is expected and none after it
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_strobes_stop_at_the_error_cycle(binary, seed):
+    result = run(binary, "error_stop", seed=seed, repeats=15)
+    assert result["tp_loads"] >= result["patterns"]
+    assert result["tp_flushes"] <= 15

@@ -54,11 +54,17 @@ module lnl_scan_sequencer_chk
     input logic              [  LNL_CHAIN_LEN_W-1:0] unload_length,
     input logic              [LNL_CHAIN_COUNT_W-1:0] unload_chains,
     input logic                                      sample_diagnose,
-    input logic              [       LNL_PASS_W-1:0] sample_pass
+    input logic              [       LNL_PASS_W-1:0] sample_pass,
+    input logic                                      load_last,
+    input logic                                      tp_load,
+    input logic                                      tp_lbist,
+    input logic              [   LNL_TP_ENTRY_W-1:0] tp_entry,
+    input logic                                      tp_flush
 );
 
   localparam logic [3:0] LAST_STATE = 4'd8;
   localparam logic [3:0] SHIFT_STATE = 4'd1;
+  localparam logic [3:0] END_HOLD_STATE = 4'd7;
   localparam int unsigned GROUP_BITS = $clog2(LNL_OUTPUTS);
   localparam logic [LNL_SE_W-1:0] AGE_MAX = '1;
 
@@ -94,6 +100,11 @@ module lnl_scan_sequencer_chk
   logic [   LNL_CHAINS-1:0] recirculated_bits;
   logic                     scan_enable_before;
   logic                     stop_before;
+
+  // Test-point strobes
+  logic                     pattern_open;
+  logic                     session_loaded;
+  logic                     state_shift_before;
 
   // Scan-enable timing of the session, as taken at its start
   always_ff @(posedge clk) begin
@@ -177,6 +188,31 @@ module lnl_scan_sequencer_chk
       recirculated_bits  <= scan_out ^ chain_polarity;
       scan_enable_before <= scan_enable;
       stop_before        <= stop;
+    end
+  end
+
+  // A pattern is open from its first-load strobe until its launch is decided
+  always_ff @(posedge clk) begin
+    if (rst || start) begin
+      pattern_open   <= 1'b0;
+      session_loaded <= 1'b0;
+    end else begin
+      if (shift_now && do_load && load_last) begin
+        pattern_open <= 1'b0;
+      end else if (tp_load) begin
+        pattern_open <= 1'b1;
+      end
+      if (tp_load) begin
+        session_loaded <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      state_shift_before <= 1'b0;
+    end else begin
+      state_shift_before <= (state == SHIFT_STATE);
     end
   end
 
@@ -300,6 +336,77 @@ module lnl_scan_sequencer_chk
   a_diagnosis_enable_steady :
   assert property (@(posedge clk) disable iff (rst)
       state == SHIFT_STATE && diagnosis_midway |-> scan_enable && scan_enable_before && se_flops);
+
+  // First-load strobe: in a decision cycle without stop, once per pattern, and
+  // with the record pop for a stream pattern
+  a_tp_load_decision :
+  assert property (@(posedge clk) disable iff (rst)
+      tp_load |-> (phase == LNL_PHASE_DECIDE) && !stop && (state == SHIFT_STATE) && shift_now);
+
+  a_tp_load_once :
+  assert property (@(posedge clk) disable iff (rst) tp_load |-> !pattern_open);
+
+  a_tp_load_every_pattern :
+  assert property (@(posedge clk) disable iff (rst) shift_now && do_load |-> tp_load || pattern_open);
+
+  a_tp_load_record_pop :
+  assert property (@(posedge clk) disable iff (rst) record_pop == (tp_load && !tp_lbist));
+
+  a_tp_load_slice :
+  assert property (@(posedge clk) disable iff (rst) tp_load |-> slice_take);
+
+  a_tp_lbist_entry :
+  assert property (@(posedge clk) disable iff (rst) tp_load && tp_lbist |-> tp_entry == '0);
+
+  // Flush strobe: the decision that sends the sequencer to its end hold
+  a_tp_flush_decision :
+  assert property (@(posedge clk) disable iff (rst)
+      tp_flush |-> (phase == LNL_PHASE_DECIDE) && !stop && (state == SHIFT_STATE) && !tp_load);
+
+  a_tp_flush_end_hold :
+  assert property (@(posedge clk) disable iff (rst) tp_flush |=> state == END_HOLD_STATE);
+
+  a_end_hold_after_flush :
+  assert property (@(posedge clk) disable iff (rst)
+      state == END_HOLD_STATE && state_shift_before |-> $past(
+      tp_flush
+  ));
+
+  c_tp_load_first_lbist :
+  cover property (@(posedge clk) disable iff (rst) tp_load && tp_lbist && !session_loaded);
+
+  c_tp_load_first_stream :
+  cover property (@(posedge clk) disable iff (rst) tp_load && !tp_lbist && !session_loaded);
+
+  c_tp_load_overlap :
+  cover property (@(posedge clk) disable iff (rst) tp_load && do_unload);
+
+  c_tp_load_after_unload_alone :
+  cover property (@(posedge clk) disable iff (rst) tp_load && !unload_valid && session_loaded);
+
+  c_tp_load_lbist_to_stream :
+  cover property (@(posedge clk) disable iff (rst) tp_load && !tp_lbist && load_lbist);
+
+  c_tp_load_entry_zero :
+  cover property (@(posedge clk) disable iff (rst) tp_load && !tp_lbist && tp_entry == '0);
+
+  c_tp_load_entry_seven :
+  cover property (@(posedge clk) disable iff (rst) tp_load && !tp_lbist && tp_entry == '1);
+
+  c_tp_load_single_shift :
+  cover property (@(posedge clk) disable iff (rst) tp_load && load_last);
+
+  c_tp_load_in_error_cycle :
+  cover property (@(posedge clk) disable iff (rst) tp_load ##1 stop);
+
+  c_tp_flush_stream :
+  cover property (@(posedge clk) disable iff (rst) tp_flush && !unload_lbist);
+
+  c_tp_flush_lbist_only :
+  cover property (@(posedge clk) disable iff (rst) tp_flush && unload_lbist);
+
+  c_tp_flush_diagnosis :
+  cover property (@(posedge clk) disable iff (rst) tp_flush && unload_diagnose);
 
   c_diagnosis_first_pass :
   cover property (@(posedge clk) disable iff (rst)
@@ -461,5 +568,10 @@ bind lnl_scan_sequencer lnl_scan_sequencer_chk u_chk (
     .unload_length   (unload_length),
     .unload_chains   (unload_record.geometry.chain_count),
     .sample_diagnose (unload.diagnose),
-    .sample_pass     (unload.pass)
+    .sample_pass     (unload.pass),
+    .load_last       (load_last),
+    .tp_load         (tp.load),
+    .tp_lbist        (tp.lbist),
+    .tp_entry        (tp.entry),
+    .tp_flush        (tp.flush)
 );

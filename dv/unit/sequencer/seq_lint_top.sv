@@ -8,6 +8,7 @@ module seq_lint_top
     input  logic                                  armed,
     input  logic                                  start,
     input  logic                                  running,
+    input  logic                                  halt,
     input  logic                                  stop,
     input  logic                                  lbist_active,
     input  logic          [                 15:0] lbist_patterns,
@@ -35,6 +36,11 @@ module seq_lint_top
     output logic                                  sample_last,
     output logic                                  sample_lbist_end,
     output logic                                  sample_final,
+    output logic                                  tp_load,
+    output logic                                  tp_lbist,
+    output logic          [                 15:0] tp_pattern,
+    output logic          [   LNL_TP_ENTRY_W-1:0] tp_entry,
+    output logic                                  tp_flush,
     input  logic          [       LNL_CHAINS-1:0] scan_out,
     output logic          [       LNL_CHAINS-1:0] scan_in,
     output logic                                  scan_enable,
@@ -49,11 +55,13 @@ module seq_lint_top
   lnl_expect_if expect_q ();
   lnl_capture_if cap ();
   lnl_unload_if unload ();
+  lnl_tp_if tp ();
 
   assign session.phase          = phase;
   assign session.armed          = armed;
   assign session.start          = start;
   assign session.running        = running;
+  assign session.halt           = halt;
   assign session.stop           = stop;
   assign session.lbist_active   = lbist_active;
   assign session.lbist_patterns = lbist_patterns;
@@ -81,6 +89,11 @@ module seq_lint_top
   assign sample_last            = unload.last_shift;
   assign sample_lbist_end       = unload.lbist_end;
   assign sample_final           = unload.final_shift;
+  assign tp_load                = tp.load;
+  assign tp_lbist               = tp.lbist;
+  assign tp_pattern             = tp.pattern;
+  assign tp_entry               = tp.entry;
+  assign tp_flush               = tp.flush;
 
   lnl_scan_sequencer u_sequencer (
       .clk        (clk),
@@ -92,6 +105,7 @@ module seq_lint_top
       .expect_q   (expect_q),
       .cap        (cap),
       .unload     (unload),
+      .tp         (tp),
       .scan_out   (scan_out),
       .scan_in    (scan_in),
       .scan_enable(scan_enable),

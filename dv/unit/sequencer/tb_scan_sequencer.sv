@@ -78,6 +78,7 @@ module tb_scan_sequencer;
   lnl_expect_if expect_q ();
   lnl_capture_if cap ();
   lnl_unload_if unload ();
+  lnl_tp_if tp ();
 
   lnl_scan_sequencer dut (
       .clk        (clk),
@@ -89,6 +90,7 @@ module tb_scan_sequencer;
       .expect_q   (expect_q),
       .cap        (cap),
       .unload     (unload),
+      .tp         (tp),
       .scan_out   (scan_out),
       .scan_in    (scan_in),
       .scan_enable(scan_enable),
@@ -129,6 +131,13 @@ module tb_scan_sequencer;
   logic                           exp_stall       [MAX_CYCLES];
   logic                           obs_stall       [MAX_CYCLES];
   logic                           exp_ending      [MAX_CYCLES];
+  // First-load strobe with its pattern word {lbist, pattern, entry}, and the flush
+  logic                           exp_tp_load     [MAX_CYCLES];
+  logic                           obs_tp_load     [MAX_CYCLES];
+  logic         [           19:0] exp_tp_word     [MAX_CYCLES];
+  logic         [           19:0] obs_tp_word     [MAX_CYCLES];
+  logic                           exp_tp_flush    [MAX_CYCLES];
+  logic                           obs_tp_flush    [MAX_CYCLES];
 
   int unsigned                    cycle;
   int unsigned                    shifts_total;
@@ -142,6 +151,9 @@ module tb_scan_sequencer;
   int unsigned                    launch_stalls;
   int unsigned                    commits;
   int unsigned                    slices_made;
+  int unsigned                    tp_loads;
+  int unsigned                    tp_lbist_loads;
+  int unsigned                    tp_flushes;
 
   // Producers
   record_item_t                   stream_records  [         $];
@@ -286,14 +298,22 @@ module tb_scan_sequencer;
   logic reset_before = 1'b0;
 
   always @(negedge clk) begin
-    cycle              = cycle_at($realtime);
-    obs_enable[cycle]  = enable_at_flops;
-    obs_take[cycle]    = slice.take;
-    obs_rec_pop[cycle] = rec.pop;
-    obs_exp_pop[cycle] = expect_q.pop;
-    obs_sample[cycle]  = unload.sample;
-    obs_shift[cycle]   = shift_tick;
-    obs_stall[cycle]   = stall_tick;
+    cycle               = cycle_at($realtime);
+    obs_enable[cycle]   = enable_at_flops;
+    obs_take[cycle]     = slice.take;
+    obs_rec_pop[cycle]  = rec.pop;
+    obs_exp_pop[cycle]  = expect_q.pop;
+    obs_sample[cycle]   = unload.sample;
+    obs_shift[cycle]    = shift_tick;
+    obs_stall[cycle]    = stall_tick;
+    obs_tp_load[cycle]  = tp.load;
+    obs_tp_word[cycle]  = {tp.lbist, tp.pattern, tp.entry};
+    obs_tp_flush[cycle] = tp.flush;
+    // A stream pattern's first load pops its record, an LBIST one pops nothing
+    if (rec.pop !== (tp.load && !tp.lbist)) begin
+      fail($sformatf("record pop %b with first-load strobe %b lbist %b", rec.pop, tp.load, tp.lbist
+           ));
+    end
     if (reset_before && (scan_in != '0 || scan_enable)) begin
       fail("scan_in or scan_enable not cleared in reset");
     end
@@ -531,9 +551,13 @@ module tb_scan_sequencer;
       if (do_load) begin
         exp_take[n] = 1'b1;
         if (first_load) begin
-          load       = next;
-          load_on    = 1'b1;
+          load = next;
+          load_on = 1'b1;
           load_count = 0;
+          exp_tp_load[n] = 1'b1;
+          exp_tp_word[n] = {
+            next_lbist, next.record.pattern, next_lbist ? 3'd0 : next.record.tp_entry
+          };
           if (next_lbist) begin
             lbist_issued++;
           end else begin
@@ -594,8 +618,9 @@ module tb_scan_sequencer;
         end
         // Flush end: scan enable low from k + H, domain clocks follow clk from k + H + 1
         if (unload_pattern.record.last) begin
-          k           = n + 2;
-          final_pulse = k;
+          exp_tp_flush[n] = 1'b1;
+          k               = n + 2;
+          final_pulse     = k;
           set_enable_from(k + hold, 1'b0);
           session_end = k + hold + 1;
           for (int unsigned i = session_end; i < session_end + HORIZON; i++) exp_pulse[i] = '1;
@@ -723,6 +748,8 @@ module tb_scan_sequencer;
       exp_exp_pop[i] = 1'b0;
       exp_sample[i]  = 1'b0;
       exp_shift[i]   = 1'b0;
+      exp_tp_load[i] = 1'b0;
+      exp_tp_flush[i] = 1'b0;
     end
     exp_sample[n] = 1'b0;
     exp_shift[n]  = 1'b0;
@@ -780,6 +807,25 @@ module tb_scan_sequencer;
       if (obs_stall[n] !== exp_stall[n]) begin
         fail($sformatf("cycle %0d: stall tick %b", n, obs_stall[n]));
       end
+      if (obs_tp_load[n] !== exp_tp_load[n]) begin
+        fail($sformatf("cycle %0d: first-load strobe %b", n, obs_tp_load[n]));
+      end
+      if (exp_tp_load[n] && obs_tp_word[n] !== exp_tp_word[n]) begin
+        fail($sformatf(
+             "cycle %0d: first load of lbist %b pattern %0d entry %0d, expected %h",
+             n,
+             obs_tp_word[n][19],
+             obs_tp_word[n][18:3],
+             obs_tp_word[n][2:0],
+             exp_tp_word[n]
+             ));
+      end
+      if (obs_tp_flush[n] !== exp_tp_flush[n]) begin
+        fail($sformatf("cycle %0d: flush strobe %b", n, obs_tp_flush[n]));
+      end
+      if (exp_tp_load[n]) tp_loads++;
+      if (exp_tp_load[n] && exp_tp_word[n][19]) tp_lbist_loads++;
+      if (exp_tp_flush[n]) tp_flushes++;
       if (exp_shift[n]) shifts_total++;
       if (exp_stall[n]) stalls_total++;
     end
@@ -811,6 +857,11 @@ module tb_scan_sequencer;
     return desc;
   endfunction
 
+  // Test-point entries come from a generator of their own, so the other draws
+  // of a seed stay as they were. Verilator's $random(seed) takes from the
+  // common stream, hence the small congruential generator.
+  logic [31:0] entry_state = 32'd1;
+
   function automatic void add_stream_pattern(int unsigned index, int unsigned length, logic compare,
                                              logic last);
     record_item_t item;
@@ -824,7 +875,9 @@ module tb_scan_sequencer;
     item.record.geometry.chain_count  = 9'($urandom_range(256, 1));
     item.record.geometry.chain_length = 11'(length);
     for (int w = 0; w < LNL_CHAINS / 32; w++) item.record.mask[32*w+:32] = $urandom;
-    item.ready = 0;
+    entry_state          = entry_state * 32'd1103515245 + 32'd12345;
+    item.record.tp_entry = entry_state[18:16];
+    item.ready           = 0;
     stream_records.push_back(item);
   endfunction
 
@@ -945,6 +998,16 @@ module tb_scan_sequencer;
         slice_delay_max = $urandom_range(6, 0);
         // Stream records left in the queue must never be popped
         if ($urandom_range(1, 0) == 1) add_stream_pattern(0, 4, 1'b0, 1'b1);
+      end
+      "early_stop": begin
+        // An error from S until a few cycles after the start's rise reaches
+        // the flops, so with Q > 0 the rise may still be in the stages, and
+        // in one session of four a later one
+        slice_delay_max = 2;
+        for (int i = 0; i < 3; i++) add_stream_pattern(i, 4, 1'b0, i == 2);
+        error_after = $urandom_range(3, 0) == 0 ? $urandom_range(pipe + 60, pipe + 5) :
+            $urandom_range(pipe + 4, 0);
+        hold = $urandom_range(1, 0) ? 4 : $urandom_range(12, 4);
       end
       "error_stop": begin
         slice_delay_max = 6;
@@ -1234,6 +1297,8 @@ module tb_scan_sequencer;
       exp_take[n]    = 1'b0;
       exp_rec_pop[n] = 1'b0;
       exp_exp_pop[n] = 1'b0;
+      exp_tp_load[n] = 1'b0;
+      exp_tp_flush[n] = 1'b0;
       if (n > reset_cycle) begin
         exp_sample[n] = 1'b0;
         exp_shift[n]  = 1'b0;
@@ -1261,6 +1326,9 @@ module tb_scan_sequencer;
     launch_stalls   = 0;
     commits         = 0;
     slices_made     = 0;
+    tp_loads        = 0;
+    tp_lbist_loads  = 0;
+    tp_flushes      = 0;
     if (!$value$plusargs("pipe=%d", pipe)) pipe = 0;
     if (!$value$plusargs("pipe_cycle=%d", pipe_cycle)) pipe_cycle = 0;
     if (!$value$plusargs("ready_offset=%d", ready_offset)) ready_offset = -1;
@@ -1285,6 +1353,8 @@ module tb_scan_sequencer;
     cfg                    = '0;
     session.start          = 1'b0;
     session.stop           = 1'b0;
+    // The sequencer acts on the stop alone
+    session.halt           = 1'b0;
     session.armed          = 1'b0;
     session.running        = 1'b0;
     session.lbist_active   = 1'b0;
@@ -1301,6 +1371,9 @@ module tb_scan_sequencer;
       exp_shift[n]   = 1'b0;
       exp_stall[n]   = 1'b0;
       exp_ending[n]  = 1'b0;
+      exp_tp_load[n] = 1'b0;
+      exp_tp_word[n] = '0;
+      exp_tp_flush[n] = 1'b0;
     end
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "stalls";
     if (!$value$plusargs("mode=%d", mode)) mode = -1;
@@ -1349,6 +1422,8 @@ module tb_scan_sequencer;
     $display("pipe %0d launch_stalls %0d commits %0d", pipe, launch_stalls, commits);
     $display("diagnose %0d passes %0d rotations %0d views %0d recirculated %0d", diag_patterns,
              diag_passes, rotations_checked, views_checked, recirculated);
+    $display("tp_loads %0d tp_lbist_loads %0d tp_flushes %0d", tp_loads, tp_lbist_loads,
+             tp_flushes);
     if (shifts_total == 0) fail("no shift seen");
     lnl_unit_pkg::verdict();
     $finish;

@@ -13,6 +13,7 @@ module lnl_session_controller_chk
     input logic                         armed,
     input logic                         running,
     input logic                         busy,
+    input logic                         halt,
     input logic                         stop,
     input logic                         ended,
     input logic                         reader_draining,
@@ -113,6 +114,19 @@ module lnl_session_controller_chk
   ) || ($past(
       state
   ) == STATE_STOPPING));
+  // Halt marks the error cycle e alone, and stop rises in e + 1 and only then
+  a_halt_error :
+  assert property (@(posedge clk) disable iff (rst) halt == error_now);
+  a_halt_then_stop :
+  assert property (@(posedge clk) disable iff (rst) halt |-> !stop ##1 stop);
+  a_halt_single :
+  assert property (@(posedge clk) disable iff (rst) halt |=> !halt);
+  a_stop_after_halt :
+  assert property (@(posedge clk) disable iff (rst || reset_q) stop && !$past(
+      stop
+  ) |-> $past(
+      halt
+  ));
   a_cycles_frozen :
   assert property (@(posedge clk) disable iff (rst) error_now && !start |=> $stable(
       cycles
@@ -167,6 +181,17 @@ module lnl_session_controller_chk
   cover property (@(posedge clk) disable iff (rst) done_rise && (error == LNL_ERR_ABORT));
 
   // Corners of the session rules
+  c_halt_in_start :
+  cover property (@(posedge clk) disable iff (rst) halt && start);
+  c_halt_decode :
+  cover property (@(posedge clk) disable iff (rst) halt && decode_error);
+  c_halt_stream :
+  cover property (@(posedge clk) disable iff (rst) halt && stream_error && !decode_error);
+  c_halt_timeout :
+  cover property (@(posedge clk) disable iff (rst) halt && timeout && !decode_error && !stream_error);
+  c_halt_abort :
+  cover property (@(posedge clk) disable iff (rst)
+    halt && abort_error && !decode_error && !stream_error && !timeout);
   c_abort_while_armed :
   cover property (@(posedge clk) disable iff (rst) abort_error && (state == STATE_ARMED));
   c_error_at_final_compare :
@@ -202,6 +227,7 @@ bind lnl_session_controller lnl_session_controller_chk #(
     .armed          (armed),
     .running        (running),
     .busy           (busy),
+    .halt           (session.halt),
     .stop           (stop),
     .ended          (ended),
     .reader_draining(reader_draining),

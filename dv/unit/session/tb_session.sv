@@ -111,6 +111,36 @@ module tb_session #(
     end
   end
 
+  // Halt is high in the error cycle alone, and stop follows it in the next
+  // cycle. Each stop check takes the halt cycles seen since the last one.
+  int unsigned halt_cycles [$];
+  logic        halt_before;
+  logic        stop_before;
+
+  always @(negedge clk) begin
+    if (rst) begin
+      halt_before = 1'b0;
+      stop_before = 1'b0;
+    end else begin
+      if (session.halt === 1'b1) halt_cycles.push_back(cycle);
+      if (session.halt !== 1'b0 && session.halt !== 1'b1) report_error("halt unknown");
+      if (halt_before && session.halt) report_error("halt high for two cycles");
+      if (halt_before && (stop_before || !session.stop)) begin
+        report_error($sformatf("stop %b after halt, %b with it", session.stop, stop_before));
+      end
+      if (session.stop && !stop_before && !halt_before) report_error("stop without halt before");
+      halt_before = session.halt;
+      stop_before = session.stop;
+    end
+  end
+
+  task automatic check_halt(int unsigned e);
+    if (halt_cycles.size() != 1 || halt_cycles[0] != e) begin
+      report_error($sformatf("halt in cycles %p, expected only in e = %0d", halt_cycles, e));
+    end
+    halt_cycles.delete();
+  endtask
+
   // Busy is high from S until done, and whenever the reader drains
   logic in_session_model;
   always @(posedge clk) begin
@@ -217,6 +247,8 @@ module tb_session #(
     rst = 1'b1;
     in_session_model = 1'b0;
     repeat (length) step();
+    if (halt_cycles.size() != 0) report_error($sformatf("halt in cycles %p", halt_cycles));
+    halt_cycles.delete();
     @(posedge clk);
     #0.2;
     rst    = 1'b0;
@@ -479,6 +511,7 @@ module tb_session #(
   // A session stopped by an error in cycle e
   task automatic check_stop(int unsigned e, lnl_error_e code);
     go_to(e + 1);
+    check_halt(e);
     expect_bit("stop in e + 1", session.stop, 1'b1);
     expect_bit("ended in e + 1", session.ended, 1'b1);
     expect_bit("done in e + 1", done, 1'b0);
@@ -965,6 +998,7 @@ module tb_session #(
     normal_session(0, 1, 1, 0);
 
     step();
+    if (halt_cycles.size() != 0) report_error($sformatf("halt in cycles %p", halt_cycles));
     if (sessions < 40) report_error("too few sessions");
     if (errors == 0) begin
       $display("sessions run: %0d", sessions);

@@ -76,6 +76,8 @@ def make_case(name, case, **overrides):
         diagnose_at=tuple(case.get("diagnose_at", ())),
         compare_at=tuple(case.get("compare_at", ())),
         reserved_bit=case.get("reserved_bit", -1),
+        tp_entry=case.get("tp_entry", -1),
+        flipped_bit=case.get("flipped_bit", -1),
     )
     directory = SCRATCH / name
     expected = stream.write_case(directory, case["seed"], profiles, opts)
@@ -118,7 +120,7 @@ def later_pass_words(expected):
             record += 1
             words = 0
         elif token[0] == stream.EXPECT:
-            _, _, _, _, diagnose, _, _, chain_length, _ = expected.records[record]
+            _, _, _, _, diagnose, _, _, chain_length, _, _ = expected.records[record]
             if diagnose and words > chain_length:
                 points.append(k)
             words += 1
@@ -132,17 +134,54 @@ def test_decode_controller(binary, name):
     run_case(binary, name, case, directory, expected)
 
 
-@pytest.mark.parametrize("bit", range(18, 28))
+@pytest.mark.parametrize("bit", stream.RESERVED_BITS)
 def test_reserved_bit_refused(binary, bit):
-    """Every reserved header bit gives a framing error, with or without the diagnose bit."""
+    """Every reserved header bit gives a framing error, with or without the diagnose bit and
+    beside any test-point entry."""
     name = f"reserved_bit_{bit}"
     case = CASES["reserved_bits"]
     diagnose_at = [4] if bit % 2 else []
-    directory, expected = make_case(name, case, reserved_bit=bit, diagnose_at=diagnose_at)
+    entry = bit % 8
+    directory, expected = make_case(name, case, reserved_bit=bit, diagnose_at=diagnose_at,
+                                    tp_entry=entry)
     header = expected.tokens[expected.error_token][1]
-    assert header >> 18 & 0x3FF == 1 << (bit - 18)
+    assert header >> 21 & 0x7F == 1 << (bit - 21)
+    assert header >> 18 & 7 == entry
     assert header >> 17 & 1 == bit % 2
     run_case(binary, name, case, directory, expected)
+
+
+@pytest.mark.parametrize("entry", range(8))
+def test_tp_entry_in_record(binary, entry):
+    """Header bits 20:18 are no error and reach the record's test-point entry unchanged."""
+    name = f"tp_entry_{entry}"
+    case = CASES["random_small"]
+    directory, expected = make_case(name, case, tp_entry=entry)
+    headers = [t[1] for t in expected.tokens if t[0] == stream.HEADER]
+    assert headers and all(h >> 18 & 7 == entry and h >> 21 & 0x7F == 0 for h in headers)
+    assert [r[9] for r in expected.records] == [entry] * len(headers)
+    run_case(binary, name, case, directory, expected)
+
+
+@pytest.mark.parametrize("bit", stream.TP_ENTRY_BITS)
+def test_check_covers_tp_entry(binary, bit):
+    """A test-point entry bit flipped after the check nibble was formed is a framing error."""
+    name = f"flipped_entry_bit_{bit}"
+    case = CASES["bad_check"]
+    directory, expected = make_case(name, case, error="flipped_bit", flipped_bit=bit)
+    header = expected.tokens[expected.error_token][1]
+    assert stream.header_check(header & 0x0FFFFFFF) != header >> 28
+    assert stream.header_check((header ^ 1 << bit) & 0x0FFFFFFF) == header >> 28
+    run_case(binary, name, case, directory, expected)
+
+
+def test_cases_carry_every_tp_entry():
+    """The drawn test-point entries of the named cases take every value of the field."""
+    entries = set()
+    for name in ("random_small", "random_mixed_swaps", "diagnose_chains_1_16"):
+        _, expected = make_case(name, CASES[name])
+        entries.update(r[9] for r in expected.records)
+    assert entries == set(range(8))
 
 
 def expect_sections(expected):
@@ -174,7 +213,7 @@ def test_diagnosis_case_sections(name):
     sections = expect_sections(expected)
     assert len(sections) == CASES[name]["patterns"]
     for record, words in sections:
-        _, _, _, compare, diagnose, _, chain_count, chain_length, _ = record
+        _, _, _, compare, diagnose, _, chain_count, chain_length, _, _ = record
         assert words == spec_expect_words(chain_count, chain_length, compare, diagnose)
     assert any(r[3] and r[4] for r, _ in sections)
     assert any(r[3] and not r[4] for r, _ in sections)

@@ -27,7 +27,9 @@ CHAINS = 256
 BLOCK_BITS = 8
 OUTPUTS = 16
 DIAGNOSE_BIT = 17
-RESERVED_BITS = range(18, 28)
+TP_ENTRY_LSB = 18
+TP_ENTRY_BITS = range(18, 21)
+RESERVED_BITS = range(21, 28)
 
 
 def header_check(body):
@@ -37,11 +39,13 @@ def header_check(body):
     return check
 
 
-def make_header(seq, capture, mask_mode, swap, compare, last, diagnose=0, reserved=0):
-    """reserved is a mask of header bits, which must lie in 27:18."""
+def make_header(seq, capture, mask_mode, swap, compare, last, diagnose=0, tp_entry=0,
+                reserved=0):
+    """reserved is a mask of header bits, which must lie in 27:21."""
     assert reserved & ~sum(1 << b for b in RESERVED_BITS) == 0
+    assert 0 <= tp_entry < 1 << len(TP_ENTRY_BITS)
     body = (seq | capture << 8 | mask_mode << 12 | swap << 14 | compare << 15 | last << 16
-            | diagnose << DIAGNOSE_BIT | reserved)
+            | diagnose << DIAGNOSE_BIT | tp_entry << TP_ENTRY_LSB | reserved)
     return body | header_check(body) << 28
 
 
@@ -121,8 +125,14 @@ class Options:
     diagnose_rate: float = 0.0
     diagnose_at: tuple = ()
     compare_at: tuple = ()
-    # Header bit of the reserved error, or -1 for a random one of 27:18
+    # Header bit of the reserved error, or -1 for a random one of 27:21
     reserved_bit: int = -1
+    # Test-point entry of every header, or -1 for one drawn per header from a
+    # generator of its own, so that the rest of the stream stays the same
+    tp_entry: int = 0
+    # Header bit flipped after the check nibble is formed, for the
+    # flipped_bit error
+    flipped_bit: int = -1
     # Groups never run past their pattern
     exact_end: bool = False
 
@@ -140,6 +150,7 @@ class Expected:
 
 def generate(seed, profiles, opts, static_mask):
     rng = random.Random(seed)
+    entries = random.Random(f"tp_entry {seed}")
     out = Expected()
     active = 0
     shadow_ready = opts.swap_ready
@@ -181,12 +192,15 @@ def generate(seed, profiles, opts, static_mask):
             if bit < 0:
                 bit = rng.choice(RESERVED_BITS)
             reserved = 1 << bit
+        tp_entry = entries.randrange(8) if opts.tp_entry < 0 else opts.tp_entry
         header = make_header(seq, capture, mask_mode=mode, swap=swap, compare=compare,
-                             last=last, diagnose=diagnose, reserved=reserved)
+                             last=last, diagnose=diagnose, tp_entry=tp_entry, reserved=reserved)
         if opts.error == "bad_check" and last:
             header ^= 1 << (28 + rng.randrange(4))
+        if opts.error == "flipped_bit" and last:
+            header ^= 1 << opts.flipped_bit
         token(HEADER, header, bits=32)
-        if opts.error in ("bad_seq", "reserved", "bad_check") and last:
+        if opts.error in ("bad_seq", "reserved", "bad_check", "flipped_bit") and last:
             fail(FRAMING)
             return out
         if swap:
@@ -216,7 +230,7 @@ def generate(seed, profiles, opts, static_mask):
         for c in range(prof.chain_count, CHAINS):
             mask |= 1 << c
         out.records.append((opts.lbist + i, i & 0xFF, capture, compare, diagnose, last,
-                            *geometry, mask))
+                            *geometry, mask, tp_entry))
 
         k = prof.clusters
         total = prof.chain_length * k
@@ -334,8 +348,8 @@ def write_case(directory, seed, profiles, opts, static_mask=None):
     lines = [f"{kind} {count:x} {cell:x} {cc:x} {cl:x} {lit:016x}"
              for kind, count, cell, cc, cl, lit in exp.cmds]
     (directory / "cmds.txt").write_text("\n".join(lines) + "\n")
-    lines = [f"{p:x} {s:x} {cap:x} {cmp} {diag} {last} {cc:x} {cl:x} {mask:064x}"
-             for p, s, cap, cmp, diag, last, cc, cl, mask in exp.records]
+    lines = [f"{p:x} {s:x} {cap:x} {cmp} {diag} {last} {cc:x} {cl:x} {mask:064x} {entry:x}"
+             for p, s, cap, cmp, diag, last, cc, cl, mask, entry in exp.records]
     (directory / "records.txt").write_text("\n".join(lines) + "\n")
     (directory / "expects.txt").write_text("".join(f"{w:08x}\n" for w in exp.expects))
     config = [

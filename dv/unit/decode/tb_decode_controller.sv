@@ -118,6 +118,7 @@ module tb_decode_controller;
   int rec_cc[MaxItems];
   int rec_cl[MaxItems];
   logic [255:0] rec_mask[MaxItems];
+  int rec_entry[MaxItems];
   logic [31:0] exp_word[MaxItems];
 
   int n_tokens;
@@ -195,7 +196,7 @@ module tb_decode_controller;
     for (int i = 0; i < n_records; i++) begin
       n = $fscanf(
           fd,
-          "%h %h %h %d %d %d %h %h %h",
+          "%h %h %h %d %d %d %h %h %h %h",
           rec_pattern[i],
           rec_seq[i],
           rec_capture[i],
@@ -204,9 +205,10 @@ module tb_decode_controller;
           rec_last[i],
           rec_cc[i],
           rec_cl[i],
-          mask
+          mask,
+          rec_entry[i]
       );
-      if (n != 9) fail("short records.txt");
+      if (n != 10) fail("short records.txt");
       rec_mask[i] = mask;
     end
     $fclose(fd);
@@ -229,6 +231,8 @@ module tb_decode_controller;
     session.start = start;
     session.running = !rst;
     session.stop = stop;
+    // The controller acts on the stop alone
+    session.halt = 1'b0;
     session.ended = 1'b0;
     session.lbist_active = 1'b0;
     session.lbist_patterns = 16'(lbist_patterns);
@@ -669,6 +673,11 @@ module tb_decode_controller;
         end
         if (got_rec.mask != rec_mask[ri]) begin
           fail($sformatf("record %0d mask %h, expected %h", ri, got_rec.mask, rec_mask[ri]));
+        end
+        if (int'(got_rec.tp_entry) != rec_entry[ri]) begin
+          fail($sformatf(
+               "record %0d test-point entry %0d, expected %0d", ri, got_rec.tp_entry, rec_entry[ri]
+               ));
         end
         ri <= ri + 1;
       end

@@ -155,6 +155,7 @@ module tb_decode_chain #(
   int rec_last[MaxRecords];
   int rec_cc[MaxRecords];
   int rec_cl[MaxRecords];
+  int rec_entry[MaxRecords];
   logic [31:0] exp_word[MaxSlices];
 
   int n_slices;
@@ -238,21 +239,48 @@ module tb_decode_chain #(
     end
     $fclose(fd);
 
+    // The test-point entry is an optional last column, 0 where it is left out.
+    // The columns are counted first, because $sscanf gives -1 in this simulator
+    // for a line shorter than its format.
     fd = open_case("records.txt");
     for (int i = 0; i < n_records; i++) begin
-      n = $fscanf(
-          fd,
-          "%h %h %h %h %h %h %h %h",
-          rec_pattern[i],
-          rec_seq[i],
-          rec_capture[i],
-          rec_compare[i],
-          rec_last[i],
-          rec_cc[i],
-          rec_cl[i],
-          wide
-      );
-      if (n != 8) fail("short records.txt");
+      string line;
+      int    columns;
+      if ($fgets(line, fd) == 0) fail("short records.txt");
+      columns = 0;
+      for (int c = 0; c < line.len(); c++) begin
+        if (line[c] > 8'h20 && (c == 0 || line[c-1] <= 8'h20)) columns++;
+      end
+      rec_entry[i] = 0;
+      if (columns == 9) begin
+        n = $sscanf(
+            line,
+            "%h %h %h %h %h %h %h %h %h",
+            rec_pattern[i],
+            rec_seq[i],
+            rec_capture[i],
+            rec_compare[i],
+            rec_last[i],
+            rec_cc[i],
+            rec_cl[i],
+            wide,
+            rec_entry[i]
+        );
+      end else begin
+        n = $sscanf(
+            line,
+            "%h %h %h %h %h %h %h %h",
+            rec_pattern[i],
+            rec_seq[i],
+            rec_capture[i],
+            rec_compare[i],
+            rec_last[i],
+            rec_cc[i],
+            rec_cl[i],
+            wide
+        );
+      end
+      if (n != columns || (columns != 8 && columns != 9)) fail("short records.txt");
       rec_mask[i] = wide;
     end
     $fclose(fd);
@@ -323,6 +351,8 @@ module tb_decode_chain #(
     session.start = start;
     session.running = running;
     session.stop = stop;
+    // The controller acts on the stop alone
+    session.halt = 1'b0;
     session.lbist_active = running && (cfg.lbist_patterns != '0);
     session.lbist_patterns = cfg.lbist_patterns;
     session.lbist_geometry = lbist_geometry;
@@ -618,6 +648,14 @@ module tb_decode_chain #(
               end
               if (got_rec.mask != rec_mask[ri]) begin
                 fail($sformatf("record %0d mask %h, expected %h", ri, got_rec.mask, rec_mask[ri]));
+              end
+              if (int'(got_rec.tp_entry) != rec_entry[ri]) begin
+                fail($sformatf(
+                     "record %0d test-point entry %0d, expected %0d",
+                     ri,
+                     got_rec.tp_entry,
+                     rec_entry[ri]
+                     ));
               end
             end
             ri <= ri + 1;

@@ -1257,8 +1257,8 @@ reset value is not given resets to zero.
    * - 0x070
      - TP_CTRL
      - RW
-     - 3:0 LBIST phase count P, reset 1. A write of 0 sets 1, and a write of
-       a value above 8 sets 8
+     - 3:0 LBIST phase count P, reset 1. A write of 0 to the field sets 1,
+       and a write of 9 to 15 sets 8
    * - 0x071
      - TP_STATUS
      - RO

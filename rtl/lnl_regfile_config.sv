@@ -135,12 +135,11 @@ module lnl_regfile_config
     endcase
   end
 
-  // A phase count outside 1 to 8 is never refused. The whole word is compared,
-  // so a value with upper bits set is above 8 and sets 8.
+  // A phase count outside 1 to 8 is never refused, only taken as the nearest
   always_comb begin
-    if (wdata == '0) begin
+    if (wdata[LNL_TP_PHASES_W-1:0] == '0) begin
       new_tp_phases = TP_PHASES_MIN;
-    end else if (wdata > DATA_W'(TP_PHASES_MAX)) begin
+    end else if (wdata[LNL_TP_PHASES_W-1:0] > TP_PHASES_MAX) begin
       new_tp_phases = TP_PHASES_MAX;
     end else begin
       new_tp_phases = wdata[LNL_TP_PHASES_W-1:0];

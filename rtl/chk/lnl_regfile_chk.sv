@@ -246,7 +246,8 @@ module lnl_regfile_chk
   c_tp_phases_clamped :
   cover property (@(posedge clk) disable iff (inactive)
       tp_request && !session_locked && (addr == LNL_REG_TP_CTRL)
-      && ((wdata == '0) || (wdata > LNL_REG_DATA_W'(LNL_TP_ENTRIES))));
+      && ((wdata[LNL_TP_PHASES_W-1:0] == '0)
+      || (wdata[LNL_TP_PHASES_W-1:0] > LNL_TP_PHASES_W'(LNL_TP_ENTRIES))));
   c_stream_write_locked :
   cover property (@(posedge clk) disable iff (inactive) stream_write && session_locked);
   c_stream_write_draining :

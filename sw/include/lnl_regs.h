@@ -173,8 +173,8 @@
 #define LNL_TP_ENTRY_ENABLES(v) ((v) & 0xFFFFu)
 #define LNL_TP_GROUP(g) (1u << (g))
 
-/* TP_CTRL: LBIST phase count P, 1 to 8. A write of 0 sets 1 and a write above 8
-   sets 8; reads give the value in use */
+/* TP_CTRL: LBIST phase count P, 1 to 8, in bits 3:0. A field of 0 sets 1 and
+   a field of 9 to 15 sets 8, and reads give the value in use */
 #define LNL_TP_CTRL_PHASES(v) ((v) & 0xFu)
 #define LNL_TP_PHASES_MIN 1u
 #define LNL_TP_PHASES_MAX 8u

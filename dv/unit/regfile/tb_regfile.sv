@@ -331,13 +331,13 @@ module tb_regfile #(
   endfunction
 
   // The value a register holds after an accepted write of data. TP_CTRL takes
-  // 1 for 0 and 8 for any word above 8.
+  // 1 for a field of 0 and 8 for a field above 8.
   function automatic logic [31:0] written_value(input logic [11:0] addr, input logic [31:0] data,
                                                 input logic [31:0] mask);
     if (addr == TP_CTRL) begin
-      if (data == 0) return 32'd1;
-      if (data > 8) return 32'd8;
-      return data;
+      if (data[3:0] == 0) return 32'd1;
+      if (data[3:0] > 8) return 32'd8;
+      return 32'(data[3:0]);
     end
     return data & mask;
   endfunction
@@ -940,7 +940,7 @@ module tb_regfile #(
       phases.push_back(32'hFFFF_FFFF);
       phases.push_back(32'h0000_0000);
       foreach (phases[k]) begin
-        want = (phases[k] == 0) ? 32'd1 : (phases[k] > 8) ? 32'd8 : phases[k];
+        want = (phases[k][3:0] == 0) ? 32'd1 : (phases[k][3:0] > 8) ? 32'd8 : 32'(phases[k][3:0]);
         write_ok(TP_CTRL, phases[k]);
         read_expect(TP_CTRL, want);
         check($sformatf("phase count after a write of 0x%0h", phases[k]), cfg.tp_phases, want);

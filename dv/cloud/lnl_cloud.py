@@ -19,6 +19,7 @@ OUT = ROOT / "build" / "cloud"
 
 CHAINS = 256
 X_SOURCES = 4
+TP_GROUPS = 16
 DOMAIN_CHAINS = 64
 
 # Yosys gate types after abc -g, as (bench gate, invert input B)
@@ -51,6 +52,8 @@ class Netlist:
             self.names[bit] = f"c{index}"
         for index, bit in enumerate(ports["x_source"]["bits"]):
             self.names[bit] = f"x{index}"
+        for index, bit in enumerate(ports["tp_enable"]["bits"]):
+            self.names[bit] = f"e{index}"
         self.outputs = [self._net(bit) for bit in ports["capture_value"]["bits"]]
         self.gates = []
         for cell in module["cells"].values():
@@ -91,6 +94,7 @@ class Netlist:
         """ISCAS89 text; constants and inverted inputs become explicit gates."""
         lines = [f"INPUT(c{i})" for i in range(CHAINS)]
         lines += [f"INPUT(x{i})" for i in range(X_SOURCES)]
+        lines += [f"INPUT(e{i})" for i in range(TP_GROUPS)]
         lines += [f"OUTPUT(o{i})" for i in range(CHAINS)]
         lines += ["k0 = XOR(c0, c0)", "k1 = XNOR(c0, c0)"]
         for out, kind, ins, invert_b in self.gates:
@@ -105,14 +109,17 @@ class Netlist:
         """Gate table read by the partition model, one [ROWS-1:0] vector per net.
 
         Nets 0 to 255 are the chains, 256 to 259 the X sources, 260 and 261 the
-        constants 0 and 1, and every gate output follows.
+        constants 0 and 1, 262 to 277 the test-point enables, and every gate
+        output follows.
         """
         index = {f"c{i}": i for i in range(CHAINS)}
         index.update({f"x{i}": CHAINS + i for i in range(X_SOURCES)})
         index.update({"k0": CHAINS + X_SOURCES, "k1": CHAINS + X_SOURCES + 1})
+        index.update({f"e{i}": CHAINS + X_SOURCES + 2 + i for i in range(TP_GROUPS)})
+        inputs = len(index)
         for out, _, _, _ in self.gates:
             index.setdefault(out, len(index))
-        lines = [f"nets {len(index)}"]
+        lines = [f"nets {len(index)}", f"inputs {inputs}"]
         for out, kind, ins, invert_b in self.gates:
             code = TABLE_OPS[kind + ("NOT" if invert_b else "")]
             b = index[ins[1]] if len(ins) > 1 else 0
@@ -121,7 +128,10 @@ class Netlist:
         return "\n".join(lines) + "\n"
 
     def support(self):
-        """Cone inputs of every output, as sets of input names (cN, xN)."""
+        """Cone inputs of every output, as sets of input names (cN, xN).
+
+        The test-point enables are left out, because they are the same for every row.
+        """
         cone = {}
         for out, _, ins, _ in self.gates:
             cone[out] = set().union(*({name} if name[0] in "cx" else cone.get(name, set())
@@ -159,11 +169,19 @@ def _simulator(rows):
     return _SIM[rows]
 
 
-def responses(rows, xsources=None):
+def enable_columns(count, enables):
+    """The 16 group enables as (R, 16) columns, the same in every row."""
+    if not 0 <= enables < 1 << TP_GROUPS:
+        raise ValueError(f"test-point enables {enables:#x} are wider than {TP_GROUPS} groups")
+    row = np.array([(enables >> g) & 1 for g in range(TP_GROUPS)], dtype=np.uint8)
+    return np.repeat(row[None, :], count, axis=0)
+
+
+def responses(rows, xsources=None, enables=0):
     """Captured values of every chain for each cell row, simulated by kyupy.
 
-    rows is (R, 256) of 0/1, xsources (R, 4) of 0/1 (zero when omitted).
-    Returns (R, 256) uint8.
+    rows is (R, 256) of 0/1, xsources (R, 4) of 0/1 (zero when omitted) and
+    enables the 16-bit tp_enable vector. Returns (R, 256) uint8.
     """
     rows = np.asarray(rows, dtype=np.uint8)
     count = rows.shape[0]
@@ -171,8 +189,9 @@ def responses(rows, xsources=None):
         xsources = np.zeros((count, X_SOURCES), dtype=np.uint8)
     xsources = np.asarray(xsources, dtype=np.uint8)
     circuit, sim = _simulator(count)
-    values = np.concatenate([rows, xsources], axis=1)
+    values = np.concatenate([rows, xsources, enable_columns(count, enables)], axis=1)
     names = [f"c{i}" for i in range(CHAINS)] + [f"x{i}" for i in range(X_SOURCES)]
+    names += [f"e{g}" for g in range(TP_GROUPS)]
     position = {node.name: index for index, node in enumerate(circuit.io_nodes)}
     sim.s[0] = 0
     for column, name in enumerate(names):
@@ -194,7 +213,7 @@ def x_chains():
     return Netlist(out / "cloud_netlist.json").x_chains()
 
 
-def capture(cells, steps, chain_count=CHAINS, xsource_fn=None):
+def capture(cells, steps, chain_count=CHAINS, xsource_fn=None, enables=0):
     """Apply a capture burst to the partition state.
 
     cells is (R, 256), the loaded cell rows. steps lists, in order, the set of
@@ -202,13 +221,13 @@ def capture(cells, steps, chain_count=CHAINS, xsource_fn=None):
     the cloud's value computed from the state before that cycle. Chains at or
     above chain_count are absent from the partition and read as zero.
     xsource_fn() returns the (R, 4) X-source values of one cycle (zero when
-    omitted).
+    omitted), and enables is the tp_enable vector of the burst.
     """
     state = np.array(cells, dtype=np.uint8, copy=True)
     state[:, chain_count:] = 0
     for domains in steps:
         xs = None if xsource_fn is None else xsource_fn()
-        captured = responses(state, xs)
+        captured = responses(state, xs, enables)
         for domain in domains:
             span = slice(domain * DOMAIN_CHAINS, (domain + 1) * DOMAIN_CHAINS)
             state[:, span] = captured[:, span]

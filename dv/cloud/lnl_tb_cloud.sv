@@ -1,16 +1,22 @@
 // Capture logic of the partition used by the top-level testbench.
 module lnl_tb_cloud #(
     parameter int unsigned CHAINS = 256,
-    parameter int unsigned X_SOURCES = 4
+    parameter int unsigned X_SOURCES = 4,
+    parameter int unsigned TP_GROUPS = 16
 ) (
     input  logic [   CHAINS-1:0] cell_value,
     input  logic [X_SOURCES-1:0] x_source,
+    input  logic [TP_GROUPS-1:0] tp_enable,
     output logic [   CHAINS-1:0] capture_value
 );
 
   localparam int unsigned ADDER_W = 8;
   localparam int unsigned SLICE_W = 16;
   localparam int unsigned DOMAIN_CHAINS = 64;
+  localparam int unsigned POINT_SPACING = 16;
+
+  // Every control point takes its cell from the cone that its output already
+  // has, so that the X analysis of the netlist does not depend on the enables.
 
   // Domain 0: four 8-bit adders with carry and compare flags
   for (genvar slice = 0; slice < DOMAIN_CHAINS / SLICE_W; slice++) begin : g_adder
@@ -21,22 +27,34 @@ module lnl_tb_cloud #(
     logic [ADDER_W:0] sum;
     logic equal;
     logic below;
+    logic low_ones;
+    logic common;
+    logic equal_point;
+    logic low_ones_point;
+    logic common_point;
 
     assign operand_a = cell_value[BASE+:ADDER_W];
     assign operand_b = cell_value[BASE+ADDER_W+:ADDER_W];
     assign sum = operand_a + operand_b + {8'd0, cell_value[(BASE+100)%CHAINS]};
     assign equal = operand_a == operand_b;
     assign below = operand_a < operand_b;
+    assign low_ones = &operand_b[3:0];
+    assign common = |(operand_a & operand_b);
+
+    // Control points of groups slice, slice + 4 and slice + 8
+    assign equal_point = equal | (tp_enable[slice] & operand_a[3]);
+    assign low_ones_point = low_ones | (tp_enable[slice+4] & operand_b[1]);
+    assign common_point = common & ~(tp_enable[slice+8] & operand_a[6]);
 
     assign capture_value[BASE+:ADDER_W] = sum[ADDER_W-1:0];
     assign capture_value[BASE+ADDER_W] = sum[ADDER_W];
-    assign capture_value[BASE+ADDER_W+1] = equal;
+    assign capture_value[BASE+ADDER_W+1] = equal_point;
     assign capture_value[BASE+ADDER_W+2] = below;
     assign capture_value[BASE+ADDER_W+3] = ^operand_a;
-    assign capture_value[BASE+ADDER_W+4] = &operand_b[3:0] | cell_value[(BASE+200)%CHAINS];
+    assign capture_value[BASE+ADDER_W+4] = low_ones_point | cell_value[(BASE+200)%CHAINS];
     assign capture_value[BASE+ADDER_W+5] = operand_a[7] ? operand_b[0] : operand_b[7];
     assign capture_value[BASE+ADDER_W+6] = ~(operand_a[1] & operand_b[2]) ^ cell_value[BASE+70];
-    assign capture_value[BASE+ADDER_W+7] = |(operand_a & operand_b);
+    assign capture_value[BASE+ADDER_W+7] = common_point;
   end
 
   // Domain 1: mux network and a rotate by cell-selected amounts
@@ -45,6 +63,7 @@ module lnl_tb_cloud #(
     localparam int unsigned LEFT = (chain + 1) % CHAINS;
     localparam int unsigned RIGHT = (chain + 63) % CHAINS;
     localparam int unsigned FAR = (chain + 130) % CHAINS;
+    localparam int unsigned POINT = (chain - DOMAIN_CHAINS) / POINT_SPACING;
 
     logic pick;
 
@@ -53,27 +72,64 @@ module lnl_tb_cloud #(
     if (chain % 4 == 0) begin : g_plain
       assign capture_value[chain] = pick;
     end else if (chain % 4 == 1) begin : g_and_or
-      assign capture_value[chain] = (pick & cell_value[FAR]) | cell_value[chain];
+      logic both;
+      logic both_point;
+
+      assign both = pick & cell_value[FAR];
+
+      // Control points of groups 12 to 15
+      if (chain % POINT_SPACING == 1) begin : g_point
+        assign both_point = both | (tp_enable[POINT+12] & cell_value[SELECT]);
+      end else begin : g_no_point
+        assign both_point = both;
+      end
+
+      assign capture_value[chain] = both_point | cell_value[chain];
     end else if (chain % 4 == 2) begin : g_xor
       assign capture_value[chain] = pick ^ cell_value[FAR] ^ cell_value[chain-1];
     end else begin : g_nor
-      assign capture_value[chain] = ~(pick | cell_value[FAR]);
+      logic either;
+      logic either_point;
+
+      assign either = pick | cell_value[FAR];
+
+      // Control points of groups 4 to 7, forcing 0
+      if (chain % POINT_SPACING == 3) begin : g_point
+        assign either_point = either & ~(tp_enable[POINT+4] & cell_value[LEFT]);
+      end else begin : g_no_point
+        assign either_point = either;
+      end
+
+      assign capture_value[chain] = ~either_point;
     end
   end
 
   // Domain 2: parity trees and a small state machine next-state
   for (genvar chain = 2 * DOMAIN_CHAINS; chain < 3 * DOMAIN_CHAINS; chain++) begin : g_parity
     localparam int unsigned WINDOW_BASE = (chain * 3) % (CHAINS - 8);
+    localparam int unsigned POINT_FIRST = 2 * DOMAIN_CHAINS + 2;
+    localparam int unsigned POINT_STEP = 6;
+    localparam int unsigned POINTS = 8;
+    localparam int unsigned POINT = (chain - POINT_FIRST) / POINT_STEP;
 
     logic [7:0] window;
     logic [1:0] state;
+    logic [1:0] state_point;
     logic [1:0] state_next;
 
     assign window = cell_value[WINDOW_BASE+:8];
     assign state  = {cell_value[(chain+17)%CHAINS], cell_value[(chain+33)%CHAINS]};
 
+    // Control points of groups 8 to 15, forcing state 3
+    if (chain >= POINT_FIRST && (chain - POINT_FIRST) % POINT_STEP == 0 &&
+        POINT < POINTS) begin : g_point
+      assign state_point = state | {2{tp_enable[POINT+8]}};
+    end else begin : g_no_point
+      assign state_point = state;
+    end
+
     always_comb begin
-      unique case (state)
+      unique case (state_point)
         2'd0: state_next = window[0] ? 2'd1 : 2'd0;
         2'd1: state_next = window[1] ? 2'd2 : 2'd0;
         2'd2: state_next = window[2] ^ window[3] ? 2'd3 : 2'd1;
@@ -95,11 +151,23 @@ module lnl_tb_cloud #(
     localparam int unsigned A = (chain + 11) % CHAINS;
     localparam int unsigned B = (chain * 7) % CHAINS;
     localparam int unsigned C = (chain * 13 + 5) % CHAINS;
+    localparam int unsigned POINT_STEP = 8;
+    localparam int unsigned POINT = (chain - 3 * DOMAIN_CHAINS) / POINT_STEP;
 
+    logic pair;
+    logic pair_point;
     logic vote;
 
-    assign vote = (cell_value[A] & cell_value[B]) | (cell_value[B] & cell_value[C]) |
-        (cell_value[A] & cell_value[C]);
+    assign pair = cell_value[A] & cell_value[B];
+
+    // Control points of groups 0 to 7
+    if (chain % POINT_STEP == 0) begin : g_point
+      assign pair_point = pair | (tp_enable[POINT] & cell_value[chain-64]);
+    end else begin : g_no_point
+      assign pair_point = pair;
+    end
+
+    assign vote = pair_point | (cell_value[B] & cell_value[C]) | (cell_value[A] & cell_value[C]);
 
     if (chain == 201) begin : g_x_always
       assign capture_value[chain] = vote ^ x_source[0];

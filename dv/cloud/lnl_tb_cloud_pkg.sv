@@ -4,6 +4,10 @@ package lnl_tb_cloud_pkg;
   localparam int unsigned CLOUD_CHAINS = 256;
   localparam int unsigned CLOUD_ROWS = 1024;
   localparam int unsigned CLOUD_X_SOURCES = 4;
+  localparam int unsigned CLOUD_TP_GROUPS = 16;
+  localparam int unsigned CLOUD_CONSTANTS = 2;
+  localparam int unsigned CLOUD_INPUTS = CLOUD_CHAINS + CLOUD_X_SOURCES + CLOUD_CONSTANTS +
+      CLOUD_TP_GROUPS;
 
   typedef logic [CLOUD_ROWS-1:0] row_vector_t;
 
@@ -34,6 +38,8 @@ package lnl_tb_cloud_pkg;
       string line;
       string word;
       int values[4];
+      int inputs;
+      inputs = 0;
       fd = $fopen(path, "r");
       if (fd == 0) $fatal(1, "TEST FAILED: cannot open the cloud gate table %s", path);
       while ($fgets(
@@ -44,6 +50,10 @@ package lnl_tb_cloud_pkg;
           "nets": begin
             void'($sscanf(line, "%s %d", word, values[0]));
             net = new[values[0]];
+          end
+          "inputs": begin
+            void'($sscanf(line, "%s %d", word, values[0]));
+            inputs = values[0];
           end
           "gate": begin
             void'($sscanf(
@@ -65,10 +75,15 @@ package lnl_tb_cloud_pkg;
       if (net.size() == 0 || gate_op.size() == 0) begin
         $fatal(1, "TEST FAILED: empty cloud gate table %s", path);
       end
+      if (inputs != CLOUD_INPUTS) begin
+        $fatal(1, "TEST FAILED: %s has %0d input nets, expected %0d with the test-point enables",
+               path, inputs, CLOUD_INPUTS);
+      end
     endfunction
 
     function void evaluate(input row_vector_t cells[CLOUD_CHAINS],
                            input row_vector_t x_value[CLOUD_X_SOURCES],
+                           input logic [CLOUD_TP_GROUPS-1:0] tp_enable,
                            output row_vector_t captured[CLOUD_CHAINS]);
       for (int chain = 0; chain < CLOUD_CHAINS; chain++) net[chain] = cells[chain];
       for (int source = 0; source < CLOUD_X_SOURCES; source++) begin
@@ -76,6 +91,9 @@ package lnl_tb_cloud_pkg;
       end
       net[CLOUD_CHAINS+CLOUD_X_SOURCES]   = '0;
       net[CLOUD_CHAINS+CLOUD_X_SOURCES+1] = '1;
+      for (int group = 0; group < CLOUD_TP_GROUPS; group++) begin
+        net[CLOUD_CHAINS+CLOUD_X_SOURCES+CLOUD_CONSTANTS+group] = {CLOUD_ROWS{tp_enable[group]}};
+      end
 
       foreach (gate_op[g]) begin
         row_vector_t a;

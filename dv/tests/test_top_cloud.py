@@ -1,17 +1,29 @@
-"""Partition cloud: RTL, gate table and kyupy agree on random rows."""
+"""Partition cloud: RTL, gate table, kyupy and the model's capture agree on random rows."""
 
+import hashlib
 import pathlib
 import sys
 
 import numpy as np
+import pytest
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
 sys.path.insert(0, str(ROOT / "dv" / "cloud"))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import lnl_cloud  # noqa: E402
 from dv import sim  # noqa: E402
 from dv.top import lnl_tb_run  # noqa: E402
+from lnl_model.cloud import cloud_capture  # noqa: E402
+
+GROUPS = 16
+X_CHAINS = {201, 214, 230, 231, 255}
+
+# Responses of the cloud before it had control points, for rows drawn from
+# seed 7 with the X sources at zero. Cases written before the enables existed
+# must keep them.
+RESPONSES_WITHOUT_ENABLES = "a26a665de5471938129a689ad58fe50b9cf828674e2e6048bbf68b591c003ad1"
 
 
 def bits(text, width):
@@ -19,7 +31,14 @@ def bits(text, width):
     return [(value >> n) & 1 for n in range(width)]
 
 
-def test_top_cloud_rtl_table_and_kyupy_agree(tmp_path):
+def random_rows(seed, count=1024):
+    return np.random.default_rng(seed).integers(0, 2, (count, 256), dtype=np.uint8)
+
+
+@pytest.fixture(scope="module")
+def passes(tmp_path_factory):
+    """Rows of the RTL check, grouped by enable vector: {enables: (rows, xs, expected)}."""
+    tmp_path = tmp_path_factory.mktemp("cloud")
     table = lnl_tb_run.cloud_table()
     sources = [str(ROOT / "dv" / "cloud" / name)
                for name in ("lnl_tb_cloud_pkg.sv", "lnl_tb_cloud.sv", "lnl_tb_cloud_check.sv")]
@@ -27,21 +46,64 @@ def test_top_cloud_rtl_table_and_kyupy_agree(tmp_path):
     dump = tmp_path / "rows.txt"
     sim.run(binary, [f"+cloud_table={table}", f"+dump={dump}"])
 
-    lines = [line.split() for line in dump.read_text().splitlines()]
-    rows = np.array([bits(cells, 256) for cells, _, _ in lines], dtype=np.uint8)
-    xs = np.array([bits(x, 4) for _, x, _ in lines], dtype=np.uint8)
-    expected = np.array([bits(out, 256) for _, _, out in lines], dtype=np.uint8)
-    assert len(rows) == 1024
-    assert (lnl_cloud.responses(rows, xs) == expected).all()
+    passes = {}
+    for cells, x, enables, out in (line.split() for line in dump.read_text().splitlines()):
+        passes.setdefault(int(enables, 16), []).append((bits(cells, 256), bits(x, 4), bits(out, 256)))
+    return {enables: tuple(np.array(column, dtype=np.uint8) for column in zip(*lines))
+            for enables, lines in passes.items()}
+
+
+def test_top_cloud_rtl_table_and_kyupy_agree(passes):
+    assert 0 in passes and 0xFFFF in passes
+    assert all(1 << group in passes for group in range(GROUPS))
+    assert len(passes) >= GROUPS + 2
+    for enables, (rows, xs, expected) in passes.items():
+        assert len(rows) == 1024
+        assert (lnl_cloud.responses(rows, xs, enables) == expected).all(), f"enables {enables:04x}"
+
+
+def test_top_cloud_model_capture_follows_the_gate_table(passes):
+    for enables, (rows, _, expected) in passes.items():
+        values, unknown = cloud_capture(rows.astype(bool), np.zeros(rows.shape, dtype=bool), enables=enables)
+        assert set(np.flatnonzero(unknown.any(axis=0))) == X_CHAINS
+        clean = [c for c in range(256) if c not in X_CHAINS]
+        assert (values[:, clean] == expected[:, clean]).all(), f"enables {enables:04x}"
+
+
+def test_top_cloud_every_group_changes_responses(passes):
+    _, _, plain = passes[0]
+    for group in range(GROUPS):
+        changed = np.flatnonzero((passes[1 << group][2] != plain).any(axis=0))
+        assert len(changed) > 0, f"group {group} changes no captured value"
+        assert not set(changed) & X_CHAINS, f"group {group} changes X chains {set(changed) & X_CHAINS}"
+
+
+def test_top_cloud_groups_reach_every_domain():
+    rows = random_rows(9)
+    plain = lnl_cloud.responses(rows)
+    domains = set()
+    for group in range(GROUPS):
+        changed = (lnl_cloud.responses(rows, enables=1 << group) != plain).any(axis=0)
+        domains |= {int(c) // 64 for c in np.flatnonzero(changed)}
+        # a group changes far more than the odd row, so random patterns see it
+        assert (lnl_cloud.responses(rows, enables=1 << group) != plain).any(axis=1).mean() > 0.05
+    assert domains == {0, 1, 2, 3}
+
+
+def test_top_cloud_enables_off_keep_the_responses():
+    rows = random_rows(7)
+    digest = hashlib.sha256(np.packbits(lnl_cloud.responses(rows)).tobytes()).hexdigest()
+    assert digest == RESPONSES_WITHOUT_ENABLES
 
 
 def test_top_cloud_x_sources_reach_only_listed_chains():
     rng = np.random.default_rng(5)
     rows = rng.integers(0, 2, (512, 256), dtype=np.uint8)
-    clean = lnl_cloud.responses(rows)
-    moved = set()
-    for _ in range(4):
-        xs = rng.integers(0, 2, (512, 4), dtype=np.uint8)
-        moved |= set(np.nonzero((lnl_cloud.responses(rows, xs) != clean).any(axis=0))[0])
-    assert moved == set(lnl_cloud.x_chains())
-    assert moved == {201, 214, 230, 231, 255}
+    for enables in (0, 0xFFFF, 0x5A3C):
+        clean = lnl_cloud.responses(rows, enables=enables)
+        moved = set()
+        for _ in range(4):
+            xs = rng.integers(0, 2, (512, 4), dtype=np.uint8)
+            moved |= set(np.nonzero((lnl_cloud.responses(rows, xs, enables) != clean).any(axis=0))[0])
+        assert moved == set(lnl_cloud.x_chains())
+        assert moved == X_CHAINS

@@ -3,7 +3,8 @@ module lnl_tb_partition #(
     parameter int unsigned CHAINS = 256,
     parameter int unsigned ROWS = 1024,
     parameter int unsigned DOMAINS = 4,
-    parameter int unsigned X_SOURCES = 4
+    parameter int unsigned X_SOURCES = 4,
+    parameter int unsigned TP_GROUPS = 16
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -12,7 +13,8 @@ module lnl_tb_partition #(
     output logic [ CHAINS-1:0] scan_out,
     input  logic               scan_enable,
     output logic               scan_enable_flops,
-    input  logic [DOMAINS-1:0] domain_clk
+    input  logic [DOMAINS-1:0] domain_clk,
+    input  logic [TP_GROUPS-1:0] tp_enable
 );
 
   import lnl_tb_cloud_pkg::*;
@@ -46,6 +48,7 @@ module lnl_tb_partition #(
   realtime evaluated_at = -1.0;
   logic rst;
   logic [SE_PIPE_MAX:1] se_stage;
+  logic [TP_GROUPS-1:0] tp_enable_before_edge = '0;
 
   // Inverting links of the case: bit k of a chain's links feeds cell k, and bit
   // L, L being the chain length, feeds scan_out
@@ -95,6 +98,10 @@ module lnl_tb_partition #(
     end
   end
 
+  // Enables as they stand at the next clk edge, which is where a capture
+  // pulse takes them
+  always @(negedge clk) tp_enable_before_edge = tp_enable;
+
   // Cloud values from the state before this edge, with fresh X-source values
   function automatic void evaluate_once();
     row_vector_t present[CHAINS];
@@ -106,7 +113,7 @@ module lnl_tb_partition #(
     for (int chain = 0; chain < CHAINS; chain++) begin
       present[chain] = chain < partition_count ? cells[chain] : '0;
     end
-    cloud.evaluate(present, x_value, captured);
+    cloud.evaluate(present, x_value, tp_enable_before_edge, captured);
   endfunction
 
   // Scan flops. Domains can rise in different deltas of one edge, so each

@@ -20,7 +20,10 @@ class CloudCapture:
     """Good-machine values from kyupy, X flags from the cones of the netlist.
 
     X sources are simulated as zero. Their chains are flagged unknown, so the
-    value never reaches a compared output.
+    value never reaches a compared output. enables is the tp_enable vector of
+    the pattern (16 bits, the same for every row). The control points take
+    their cells from cones the outputs already have, so the X flags do not
+    depend on it.
     """
 
     def __init__(self):
@@ -31,8 +34,8 @@ class CloudCapture:
         self.inputs = [sorted(int(n[1:]) for n in names if n[0] == "c") for names in support]
         self.x_chains = netlist.x_chains()
 
-    def __call__(self, values, unknown):
-        out = self.cloud.responses(values.astype(np.uint8)).astype(bool)
+    def __call__(self, values, unknown, enables=0):
+        out = self.cloud.responses(values.astype(np.uint8), enables=enables).astype(bool)
         out_unknown = np.repeat(self.x_source[None, :], len(values), axis=0)
         if unknown.any():
             for chain in range(CHAINS):
@@ -53,10 +56,10 @@ def x_chains_of(descriptors, chain_count=CHAINS):
 _SHARED = []
 
 
-def cloud_capture(values, unknown):
+def cloud_capture(values, unknown, enables=0):
     if not _SHARED:
         _SHARED.append(CloudCapture())
-    return _SHARED[0](values, unknown)
+    return _SHARED[0](values, unknown, enables=enables)
 
 
 WARM_UP_BENCH = """INPUT(a)

@@ -33,10 +33,12 @@ module lnl_tb_partition #(
   import lnl_tb_pkg::fault_chain;
   import lnl_tb_pkg::se_stages;
   import lnl_tb_pkg::SE_PIPE_MAX;
+  import lnl_tb_pkg::OP_WRITE;
 
   localparam int unsigned DOMAIN_CHAINS = CHAINS / DOMAINS;
   localparam realtime SAMPLE_DELAY = 0.5ns;
   localparam int unsigned PRINTED_CHAINS = 5;
+  localparam int unsigned SCAN_OUT_DELAY_MAX = 3;
 
   lnl_tb_cloud_rows cloud;
   row_vector_t cells[CHAINS];
@@ -49,6 +51,15 @@ module lnl_tb_partition #(
   logic rst;
   logic [SE_PIPE_MAX:1] se_stage;
   logic [TP_GROUPS-1:0] tp_enable_before_edge = '0;
+
+  // scan_out delay D of the case, and the clk falls left until each domain's
+  // scan_out is valid again
+  int unsigned scan_out_delay = 0;
+  bit delay_forced = 1'b0;
+  int unsigned settle_left[DOMAINS] = '{default: 0};
+  logic [DOMAINS-1:0] settling;
+  logic [CHAINS-1:0] junk = '0;
+  logic [63:0] junk_state = 64'h9E37_79B9_7F4A_7C15;
 
   // Inverting links of the case: bit k of a chain's links feeds cell k, and bit
   // L, L being the chain length, feeds scan_out
@@ -72,6 +83,13 @@ module lnl_tb_partition #(
       capture_pulses[domain] = 0;
     end
     for (int chain = 0; chain < CHAINS; chain++) links[chain] = '0;
+    if ($value$plusargs("scan_out_delay=%d", scan_out_delay)) begin
+      delay_forced = 1'b1;
+      if (scan_out_delay > SCAN_OUT_DELAY_MAX) begin
+        $fatal(1, "TEST FAILED: +scan_out_delay=%0d is above %0d", scan_out_delay,
+               SCAN_OUT_DELAY_MAX);
+      end
+    end
   end
 
   // Scan-enable stages on clk, reset with the core
@@ -95,8 +113,21 @@ module lnl_tb_partition #(
     if (active_case != null && active_case != linked_case) begin
       linked_case = active_case;
       for (int chain = 0; chain < CHAINS; chain++) links[chain] = active_case.link_invert[chain];
+      if (!delay_forced) scan_out_delay = delay_of_case(active_case);
+      $display("partition: scan_out delay %0d for %s", scan_out_delay, active_case.directory);
     end
   end
+
+  // The delay of a case comes from its config.txt writes, which hold the
+  // seeds drawn from the case seed
+  function automatic int unsigned delay_of_case(lnl_tb_case the_case);
+    logic [31:0] folded;
+    folded = '0;
+    foreach (the_case.config_ops[n]) begin
+      if (the_case.config_ops[n].kind == OP_WRITE) folded ^= the_case.config_ops[n].data;
+    end
+    return int'(folded[1:0]);
+  endfunction
 
   // Enables as they stand at the next clk edge, which is where a capture
   // pulse takes them
@@ -141,6 +172,32 @@ module lnl_tb_partition #(
           capture_pulses[domain]++;
           capture_open = 1'b1;
         end
+        settle_left[domain] <= scan_out_delay;
+      end
+    end
+  end
+
+  // scan_out of a pulsed domain shows junk from the pulse edge n to the
+  // middle of cycle n + D - 1. With D = 3 it is valid for the last half
+  // period before edge n + 3, where a diagnosis pass takes it back in. The
+  // simulation is two-state, so fresh random bits stand for X.
+  always @(negedge clk) begin
+    for (int domain = 0; domain < DOMAINS; domain++) begin
+      if (settle_left[domain] > 0) settle_left[domain] <= settle_left[domain] - 1;
+    end
+  end
+
+  always_comb begin
+    for (int domain = 0; domain < DOMAINS; domain++) settling[domain] = settle_left[domain] > 0;
+  end
+
+  always @(posedge clk) begin
+    if (scan_out_delay > 0) begin
+      for (int word = 0; word < CHAINS / 64; word++) begin
+        junk_state ^= junk_state << 13;
+        junk_state ^= junk_state >> 7;
+        junk_state ^= junk_state << 17;
+        junk[64*word+:64] <= junk_state;
       end
     end
   end
@@ -306,8 +363,13 @@ module lnl_tb_partition #(
 
   // Chains past the chain count are absent and read as zero
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_scan_out
+    localparam int unsigned DOMAIN = chain / DOMAIN_CHAINS;
+
+    logic settled;
+
+    assign settled = cells[chain][partition_length-1] ^ links[chain][partition_length];
     assign scan_out[chain] = (chain < partition_count ?
-        cells[chain][partition_length-1] ^ links[chain][partition_length] : 1'b0) ^
+        (settling[DOMAIN] ? junk[chain] : settled) : 1'b0) ^
         (fault_active && chain == fault_chain);
   end
 

@@ -54,7 +54,11 @@ def test_header_bit_17_round_trip():
         check = 0xA
         for nibble in range(7):
             check ^= body >> 4 * nibble & 0xF
-        assert not Header.parse(body | check << 28)[1]
+        # bits 20:18 hold the test-point entry, 27:21 are reserved
+        parsed, valid = Header.parse(body | check << 28)
+        assert valid == (bit < 21)
+        if valid:
+            assert parsed.tp_entry == 1 << (bit - 18)
 
 
 @pytest.mark.parametrize("chains", [1, 16, 17, 40, 200])

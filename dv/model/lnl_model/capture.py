@@ -3,7 +3,8 @@
 A capture function takes values and X flags, both (rows, 256) bool arrays with
 row j holding slice j, and returns the captured values and X flags of every
 chain. The session applies it once per capture cycle and keeps the result only
-for the domains that pulse in that cycle.
+for the domains that pulse in that cycle. The pattern's test-point vector comes
+as the keyword enables, and these stand-ins ignore it.
 """
 
 import numpy as np
@@ -14,7 +15,7 @@ LEFT = (CHAIN * 5 + 1) % CHAINS
 RIGHT = (CHAIN + 67) % CHAINS
 
 
-def standin_capture(values, unknown):
+def standin_capture(values, unknown, enables=0):
     out = values ^ (values[:, LEFT] & values[:, RIGHT])
     return out, unknown | unknown[:, LEFT] | unknown[:, RIGHT]
 
@@ -26,7 +27,7 @@ class XSourceCapture:
         self.x_chains = sorted(x_chains)
         self.rng = np.random.default_rng(seed)
 
-    def __call__(self, values, unknown):
+    def __call__(self, values, unknown, enables=0):
         out, out_unknown = standin_capture(values, unknown)
         out = out.copy()
         out_unknown = out_unknown.copy()

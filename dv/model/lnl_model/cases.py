@@ -15,12 +15,18 @@ from .code import MAX_LENGTH
 from .partition import parse_defects, parse_links
 from .profile import Descriptor, clusters_per_slice, last_width
 from .session import SessionConfig, build_stream, entry_fields, run_session
+from .test_points import (REG_TP_CTRL, REG_TP_STATUS, REG_TP_TABLE, TP_ENTRIES, TP_PHASES_MASK, TP_PHASES_RESET,
+                          ZERO_TABLE, change_events, parse_table, table_words, tp_phases)
 
 SE_TIMING_PIPE_LSB = 16
 
 # Options of the diagnosis unload and the partition, with their defaults. A
 # tool that builds its own argument set (the in-field testbench's) adds these.
 DIAGNOSIS_DEFAULTS = dict(diagnose="", invert="", polarity="auto", defect="")
+
+# The testbench needs about 200 cycles from S to shift in a timed register request
+EARLIEST_TIMED_ACCESS = 240
+TIMED_ACCESS_SPACING = 400
 
 DESCRIPTORS = [
     Descriptor(),
@@ -69,7 +75,9 @@ def make_session(args):
                            lbist_cell=(int(rng.integers(0, 64)), int(rng.integers(0, 2))),
                            lbist_capture=int(rng.integers(0, len(DESCRIPTORS))),
                            setup=args.setup, hold=args.hold, pipe=getattr(args, "pipe", 0), descriptors=descriptors,
-                           static_mask=static_mask, watchdog=args.watchdog)
+                           static_mask=static_mask, watchdog=args.watchdog,
+                           tp_table=tuple(parse_table(getattr(args, "tp_table", ""))),
+                           tp_phases=tp_phases(getattr(args, "tp_phases", TP_PHASES_RESET)))
 
     if getattr(args, "cubes", None):
         patterns = cubes.cube_set(args.cubes, args.patterns, args.chains, args.length)
@@ -106,6 +114,11 @@ def make_session(args):
             cube.value[::every, lo:] = rng.integers(0, 2, (len(cube.care[::every]), width))
     for index in diagnosed_patterns(getattr(args, "diagnose", ""), args.patterns):
         patterns[index].diagnose = True
+    entries = [int(e) for e in getattr(args, "tp_entries", "").split(",") if e]
+    if any(not 0 <= e < TP_ENTRIES for e in entries):
+        raise SystemExit(f"--tp-entries {args.tp_entries} names an entry outside 0 to {TP_ENTRIES - 1}")
+    for i, cube in enumerate(patterns):
+        cube.tp_entry = entries[i % len(entries)] if entries else 0
     config.partition, config.chain_polarity = partition_of(args, patterns)
     shape_stream(args, patterns)
     capture = load_capture(args.capture)
@@ -319,8 +332,55 @@ def register_writes(config, profiles, result):
             writes.append((profile.REG_CHAIN_POLARITY + i, (config.chain_polarity >> (32 * i)) & 0xFFFFFFFF))
     for i, word in enumerate(config.descriptors):
         writes.append((profile.REG_DESC + i, word))
+    if test_points_written(config):
+        writes += [(REG_TP_TABLE + i, word) for i, word in enumerate(table_words(config.tp_table))]
+        writes.append((REG_TP_CTRL, config.tp_phases))
     writes.append((profile.REG_CTRL, profile.CTRL_START))
     return writes
+
+
+def test_points_written(config):
+    """A case writes TP_TABLE and TP_CTRL only when they differ from their
+    reset values, so the cases without test points keep their register writes."""
+    return tuple(config.tp_table) != ZERO_TABLE or config.tp_phases != TP_PHASES_RESET
+
+
+def tp_ctrl_checks():
+    """TP_CTRL writes of 0 and 12, which set P to 1 and 8."""
+    return [f"write {REG_TP_CTRL:03x} 00000000", f"read {REG_TP_CTRL:03x} 00000001 {TP_PHASES_MASK:08x}",
+            f"write {REG_TP_CTRL:03x} 0000000c", f"read {REG_TP_CTRL:03x} 00000008 {TP_PHASES_MASK:08x}"]
+
+
+def tp_register_reads(config):
+    """TP_TABLE and TP_CTRL as the case wrote them, and TP_STATUS at 0 after the session."""
+    reads = []
+    if test_points_written(config):
+        reads += [(REG_TP_TABLE + i, word) for i, word in enumerate(table_words(config.tp_table))]
+        reads.append((REG_TP_CTRL, config.tp_phases))
+    reads.append((REG_TP_STATUS, 0))
+    return [f"read {address:03x} {data:08x} ffffffff" for address, data in reads]
+
+
+def tp_events(result):
+    """tp c value: tp_enable holds value from cycle c to the next tp event."""
+    return [(cycle, f"tp {cycle} {value:04x}") for cycle, value in change_events(result.tp_changes)]
+
+
+def tp_status_reads(result, count):
+    """Timed TP_STATUS reads in the middle of up to count vector holds,
+    the first from EARLIEST_TIMED_ACCESS and each at least
+    TIMED_ACCESS_SPACING after the one before."""
+    changes = result.tp_changes
+    reads = []
+    after = EARLIEST_TIMED_ACCESS
+    for (cycle, _, status), (following, _, _) in zip(changes, changes[1:]):
+        middle = (cycle + following) // 2
+        if len(reads) < count and middle >= after and following - cycle >= 4:
+            reads.append((middle, status))
+            after = middle + TIMED_ACCESS_SPACING
+    if len(reads) < count:
+        raise SystemExit(f"--tp-status-reads {count}: only {len(reads)} vector holds can be read")
+    return [(cycle, f"access {cycle} read {REG_TP_STATUS:03x} {status:08x} ffffffff") for cycle, status in reads]
 
 
 def write_lines(path, lines):
@@ -386,6 +446,8 @@ def top_operations(config, profiles, result, pops=False):
     too, where otherwise only the oldest is read."""
     setup = []
     for address, data in register_writes(config, profiles, result):
+        if address == REG_TP_CTRL:
+            setup += tp_ctrl_checks()
         setup.append(f"write {address:03x} {data:08x}")
         if address == profile.REG_PROFILE_CTRL:
             state = 2 if data == profile.PROFILE_COMMIT else 0
@@ -393,6 +455,7 @@ def top_operations(config, profiles, result, pops=False):
 
     timing = result.timing
     final = [f"poll {0x002:03x} 00000004 00000004"]
+    final += tp_register_reads(config)
     registers = timing.registers
     counters = [(0x004, registers["CYCLES"]), (0x005, 0), (0x006, registers["PATTERNS"]),
                 (0x007, registers["STALLS"]), (0x00B, registers["SHIFTS"])]
@@ -529,6 +592,7 @@ def top_events(result):
         last = unloads[n + 1][0] - 1 if n + 1 < len(unloads) else cycle + 3
         events.append((cycle, f"out {cycle} {last} {value:04x} {enable:04x}"))
     events += rotate_events(result)
+    events += tp_events(result)
     return [text for _, text in sorted(events, key=lambda e: e[0])]
 
 
@@ -593,7 +657,13 @@ def write_top(args):
     write_lines(out / "stream.txt", [f"{tick} {word:04x}" for (tick, _), word in zip(timing.taken_ticks, words)])
     first = result.patterns[0]
     events = [f"geometry {result.loaded_chain_counts[0]} {first.length}"]
-    events += [text for _, text in timed_accesses(args, timing)]
+    accesses = timed_accesses(args, timing)
+    if getattr(args, "tp_status_reads", 0):
+        accesses = sorted(accesses + tp_status_reads(result, args.tp_status_reads))
+        cycles = [cycle for cycle, _ in accesses]
+        if any(b - a < TIMED_ACCESS_SPACING for a, b in zip(cycles, cycles[1:])):
+            raise SystemExit("timed register accesses too close together")
+    events += [text for _, text in accesses]
     if timing.error_code:
         events.append(f"error {timing.error_cycle} {timing.error_code}")
     events += top_events(result)
@@ -609,7 +679,9 @@ def write_top(args):
                    "stall_decisions": timing.stall_decisions,
                    "unloads": [[pulse, *unload] for pulse, _, unload in timing.shifts if unload is not None],
                    "fail_log": [list(m) for m in result.expect_mismatches],
-                   "x_chains": args.resolved_x_chains, "shapes": stream_shapes(result)})
+                   "x_chains": args.resolved_x_chains, "shapes": stream_shapes(result),
+                   "tp_entries": result.tp_entries, "tp_vectors": result.tp_vectors, "tp_stream": result.tp_stream,
+                   "tp_changes": [list(change) for change in result.tp_changes]})
     if diagnosis:
         status.update(diagnosis_status(result))
     (out / "status.json").write_text(json.dumps(status, indent=1) + "\n")
@@ -660,7 +732,15 @@ def case_parser():
         sub.add_argument("--probe-patterns", action="store_true", help="read PATTERNS in place of STATUS")
         sub.add_argument("--swap-geometry", default="",
                          help="CHAINS:LENGTH of the patterns from the swap on (needs --swap)")
+        sub.add_argument("--tp-table", default="",
+                         help="TP_TABLE from entry 0, comma-separated start:enables (enables in hex)")
+        sub.add_argument("--tp-phases", type=int, default=TP_PHASES_RESET,
+                         help="TP_CTRL as written, the LBIST phase count P")
+        sub.add_argument("--tp-entries", default="",
+                         help="comma-separated header test-point entries, cycled over the stream patterns")
         if name == "top":
+            sub.add_argument("--tp-status-reads", type=int, default=0,
+                             help="timed TP_STATUS reads in the session, each in the middle of a vector hold")
             sub.add_argument("--diagnose", default=DIAGNOSIS_DEFAULTS["diagnose"],
                              help="comma-separated stream patterns (0 first) with the diagnose bit, or all")
             sub.add_argument("--invert", default=DIAGNOSIS_DEFAULTS["invert"],

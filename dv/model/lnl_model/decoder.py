@@ -102,6 +102,7 @@ class Record:
     swap: bool = False
     clusters: tuple = None
     diagnose: bool = False
+    tp_entry: int = 0
 
     @property
     def passes(self):
@@ -200,7 +201,7 @@ class Decoder:
         record = Record(seq=header.seq, capture_code=header.capture_code, mask_mode=header.mask_mode,
                         compare=header.compare, last=header.last, chain_count=profile.chain_count,
                         chain_length=profile.chain_length, mask=mask | mask_above(profile.chain_count),
-                        swap=header.swap, diagnose=header.diagnose)
+                        swap=header.swap, diagnose=header.diagnose, tp_entry=header.tp_entry)
         self.records.append(record)
 
         widths = cluster_widths(profile.chain_count)

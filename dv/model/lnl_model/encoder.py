@@ -26,6 +26,8 @@ class CubePattern:
     swap: bool = False
     forced_failures: np.ndarray = None
     diagnose: bool = False
+    # header entry of the test-point table, 0 for every group off
+    tp_entry: int = 0
 
     @property
     def chain_length(self):
@@ -296,7 +298,7 @@ class Encoder:
             cell_index, length_index, block_index, block_choice = symbol_maps[s]
             header = Header(seq=i & 0xFF, capture_code=p.capture_code, mask_mode=p.mask_mode,
                             swap=p.swap and i > 0, compare=p.compare, last=i == len(patterns) - 1,
-                            diagnose=p.diagnose)
+                            diagnose=p.diagnose, tp_entry=p.tp_entry)
             headers.append(header)
             header_positions.append(len(writer))
             writer.raw(header.word(), 32)

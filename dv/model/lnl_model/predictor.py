@@ -74,6 +74,8 @@ class Timing:
     scan_enable_port: list = field(default_factory=list)
     forecasts: list = field(default_factory=list)
     ready_cycles: list = field(default_factory=list)
+    # (decision cycle n, pattern) of every first load shift, also without keep_shifts
+    first_loads: list = field(default_factory=list)
     pipe: int = 0
     stall_ticks: int = 0
     shift_ticks: int = 0
@@ -460,6 +462,8 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
                 take ^= 1
             records -= pop_record
             expects -= pop_expect
+            if loading and load_index == 0:
+                timing.first_loads.append((cycle, load_pattern))
             load_event = (load_pattern, load_index) if loading else None
             unload_event = (unload_pattern, unload_index) if unloading else None
             if keep_shifts:
@@ -511,6 +515,22 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
     return timing
 
 
+def tp_changes(timing):
+    """Cycles from which tp_enable takes a pattern's vector, (cycle, pattern),
+    and the cycle from which it reads 0 again, (cycle, None).
+
+    A pattern's vector shows from n + 1, n being the decision cycle of its
+    first load shift. tp_enable reads 0 from k + 1 after the last flush pulse
+    k, and from e + 1 at a stop in cycle e.
+    """
+    changes = [(cycle + 1, pattern) for cycle, pattern in timing.first_loads]
+    if timing.error_code:
+        changes.append((timing.error_cycle + 1, None))
+    else:
+        changes.append((timing.final_cycle - 1, None))
+    return changes
+
+
 def stop_after_error(timing, error_cycle, error_code, hold, pipe, shift_pulses, unload_ends, last_shift_unloads):
     """Drop what an error in cycle e cancels, and close scan enable and the gates.
 
@@ -525,6 +545,7 @@ def stop_after_error(timing, error_cycle, error_code, hold, pipe, shift_pulses, 
         timing.shift_ticks -= 1
         timing.unload_ticks -= last_shift_unloads
     timing.shifts = [s for s in timing.shifts if s[0] <= limit]
+    timing.first_loads = [(cycle, p) for cycle, p in timing.first_loads if cycle < error_cycle]
     timing.captures = [c for c in timing.captures if c[1] <= limit]
     ports = port_edges(timing.scan_enable, pipe)
     edges = [edge for edge, port in zip(timing.scan_enable, ports) if port[0] <= limit]

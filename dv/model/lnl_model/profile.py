@@ -132,20 +132,21 @@ class Header:
     compare: bool = False
     last: bool = False
     diagnose: bool = False
+    tp_entry: int = 0
 
     def word(self):
         body = (self.seq & 0xFF) | (self.capture_code & 0xF) << 8 | (self.mask_mode & 3) << 12
         body |= int(self.swap) << 14 | int(self.compare) << 15 | int(self.last) << 16
-        body |= int(self.diagnose) << 17
+        body |= int(self.diagnose) << 17 | (self.tp_entry & 7) << 18
         return body | header_check(body) << 28
 
     @classmethod
     def parse(cls, word):
         body = word & 0x0FFFFFFF
-        valid = (word >> 28) == header_check(body) and (word >> 18) & 0x3FF == 0
+        valid = (word >> 28) == header_check(body) and (word >> 21) & 0x7F == 0
         header = cls(seq=word & 0xFF, capture_code=(word >> 8) & 0xF, mask_mode=(word >> 12) & 3,
                      swap=bool(word >> 14 & 1), compare=bool(word >> 15 & 1), last=bool(word >> 16 & 1),
-                     diagnose=bool(word >> 17 & 1))
+                     diagnose=bool(word >> 17 & 1), tp_entry=(word >> 18) & 7)
         return header, valid
 
 

@@ -9,8 +9,9 @@ from .capture import standin_capture
 from .decoder import Decoded, decode, mask_above
 from .encoder import encode
 from .partition import Partition
-from .predictor import SessionPattern, capture_schedule, predict
+from .predictor import SessionPattern, capture_schedule, predict, tp_changes
 from .profile import DEFAULT_DESCRIPTOR, MAX_CHAINS, Descriptor, clusters_per_slice, diagnosis_passes
+from .test_points import TP_PHASES_RESET, ZERO_TABLE, pattern_points, status_word, stream_vector
 
 DOMAIN_CHAINS = 64
 
@@ -32,6 +33,9 @@ class SessionConfig:
     partition: Partition = None
     # None leaves CHAIN_POLARITY at its reset value, unwritten
     chain_polarity: int = None
+    # TP_TABLE as (start, enables) entries, and P as TP_CTRL holds it
+    tp_table: tuple = ZERO_TABLE
+    tp_phases: int = TP_PHASES_RESET
 
     @property
     def chains(self):
@@ -64,6 +68,22 @@ class SessionResult:
     golden_final: int = 0
     golden_lbist: int = 0
     rotations: list = field(default_factory=list)
+    # (entry, vector, stream) of every session pattern
+    tp_points: list = field(default_factory=list)
+    # (cycle, vector, TP_STATUS): tp_enable holds vector from cycle to the next change
+    tp_changes: list = field(default_factory=list)
+
+    @property
+    def tp_entries(self):
+        return [entry for entry, _, _ in self.tp_points]
+
+    @property
+    def tp_vectors(self):
+        return [vector for _, vector, _ in self.tp_points]
+
+    @property
+    def tp_stream(self):
+        return [stream for _, _, stream in self.tp_points]
 
     @property
     def error_code(self):
@@ -99,13 +119,13 @@ def lbist_slices(config, chain_count, chain_length):
     return list(iter_lbist_slices(config, chain_count, chain_length))
 
 
-def apply_capture(capture, slices, descriptor, chain_count=MAX_CHAINS, flips=()):
+def apply_capture(capture, slices, descriptor, chain_count=MAX_CHAINS, flips=(), enables=0):
     """Captured values and X flags of a loaded pattern (rows in slice order).
 
     Chains at or above the chain count are not part of the partition and read
     as zero in every capture cycle. flips lists (row, chain) cells of a planted
     defect, which take the inverted value in every capture pulse of their
-    domain.
+    domain. enables is the pattern's test-point vector.
     """
     values = slices.astype(bool)
     unknown = np.zeros_like(values)
@@ -113,8 +133,12 @@ def apply_capture(capture, slices, descriptor, chain_count=MAX_CHAINS, flips=())
     by_cycle = {}
     for cycle, domain in pulses:
         by_cycle.setdefault(cycle, []).append(domain)
+    # The vector goes to the capture function only when a group is on, so
+    # capture functions written before the test points still run every case
+    # with a zero table.
+    options = {"enables": enables} if enables else {}
     for cycle in sorted(by_cycle):
-        new_values, new_unknown = capture(values, unknown)
+        new_values, new_unknown = capture(values, unknown, **options)
         values, unknown = values.copy(), unknown.copy()
         for domain in by_cycle[cycle]:
             chains = slice(DOMAIN_CHAINS * domain, DOMAIN_CHAINS * (domain + 1))
@@ -169,7 +193,9 @@ def build_stream(cubes, config, capture=standin_capture, **options):
     def expect(index, slices):
         cube = cubes[index]
         descriptor = Descriptor.parse(config.descriptors[cube.capture_code])
-        values, unknown = apply_capture(capture, chains.load(slices), descriptor, cube.chain_count)
+        vector = stream_vector(config.tp_table, cube.tp_entry)
+        values, unknown = apply_capture(capture, chains.load(slices), descriptor, cube.chain_count,
+                                        enables=vector)
         passes = diagnosis_passes(cube.chain_count) if cube.diagnose else 1
         pattern = SessionPattern(cube.chain_length, 0, True, False, True, descriptor, passes, cube.diagnose)
         words, x_words, _ = unload_response(chains, values, unknown, masks[index], pattern,
@@ -219,6 +245,8 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
         counts.append(record.chain_count)
         compares.append(words if record.compare else None)
 
+    points = pattern_points(config.tp_table, config.tp_phases, config.lbist_patterns,
+                            [record.tp_entry for record in decoded.records])
     stream_words = -(-decoded.bits_used // 16)
     timing = predict(decoded.actions, patterns, config.setup, config.hold, stream_words,
                      lbist_patterns=config.lbist_patterns, keep_shifts=keep, ingress=ingress,
@@ -246,7 +274,8 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
         rows = loaded[index] if loaded[index] is not None else chains.load(next(lbist))
         count = counts[index]
         flips = chains.flips(index, pattern.length, count)
-        values, unknown = apply_capture(capture, rows, pattern.descriptor, count, flips)
+        vector = points[index][1]
+        values, unknown = apply_capture(capture, rows, pattern.descriptor, count, flips, enables=vector)
         words, x_words, checked = unload_response(chains, values, unknown, masks[index], pattern,
                                                   config.polarity, count)
         rotations.extend((index, rotation) for rotation in checked)
@@ -254,7 +283,8 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
         wrong = pattern.diagnose and (config.polarity ^ parity) & ((1 << count) - 1)
         good_words = words
         if flips or wrong:
-            good_values = apply_capture(capture, rows, pattern.descriptor, count)[0] if flips else values
+            good_values = apply_capture(capture, rows, pattern.descriptor, count, enables=vector)[0] if flips \
+                else values
             good_words, _, _ = unload_response(chains, good_values, unknown, masks[index], pattern, parity, count)
         if keep:
             captured.append((values, unknown))
@@ -292,12 +322,21 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
             p, j = unload
             chan_out.append((pulse + 1, p, j, int(unload_words[p][j]), int(enables[p][j])))
 
+    changes = []
+    for cycle, index in tp_changes(timing):
+        if index is None:
+            changes.append((cycle, 0, 0))
+        else:
+            entry, vector, stream = points[index]
+            changes.append((cycle, vector, status_word(vector, entry, stream)))
+
     return SessionResult(config=config, profiles=profiles, decoded=decoded, patterns=patterns, loaded=loaded,
                          captured=captured, unload_words=unload_words, unload_x=unload_x,
                          compare_enables=enables, timing=timing, chan_out=chan_out,
                          misr_final=misr_state, misr_lbist=misr_lbist, x_violations=x_violations,
                          expect_mismatches=mismatches, loaded_chain_counts=counts, slices=stimulus,
-                         golden_final=golden_state, golden_lbist=golden_lbist, rotations=rotations)
+                         golden_final=golden_state, golden_lbist=golden_lbist, rotations=rotations,
+                         tp_points=points, tp_changes=changes)
 
 
 def fail_entry(pattern, index, shift, mismatch):

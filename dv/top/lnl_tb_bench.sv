@@ -4,13 +4,14 @@ module lnl_tb_bench
 #(
     parameter realtime CLK_HALF_PERIOD = 1.5ns
 ) (
-    output logic               clk,
-    input  logic               rst_n,
-    input  int                 cycle,
-    input  logic [ CHAINS-1:0] scan_in,
-    output logic [ CHAINS-1:0] scan_out,
-    input  logic               scan_enable,
-    input  logic [DOMAINS-1:0] domain_clk
+    output logic                 clk,
+    input  logic                 rst_n,
+    input  int                   cycle,
+    input  logic [   CHAINS-1:0] scan_in,
+    output logic [   CHAINS-1:0] scan_out,
+    input  logic                 scan_enable,
+    input  logic [  DOMAINS-1:0] domain_clk,
+    input  logic [TP_GROUPS-1:0] tp_enable
 );
 
   initial clk = 1'b0;
@@ -35,8 +36,9 @@ module lnl_tb_bench
   );
 
   lnl_tb_monitor #(
-      .CHAINS (CHAINS),
-      .DOMAINS(DOMAINS)
+      .CHAINS(CHAINS),
+      .DOMAINS(DOMAINS),
+      .TP_GROUPS(TP_GROUPS)
   ) u_monitor (
       .clk(clk),
       .rst_n(rst_n),
@@ -44,6 +46,7 @@ module lnl_tb_bench
       .scan_enable_flops(scan_enable_flops),
       .domain_clk(domain_clk),
       .scan_in(scan_in),
+      .tp_enable(tp_enable),
       .cycle(cycle)
   );
 

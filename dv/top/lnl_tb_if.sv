@@ -12,5 +12,6 @@ interface lnl_tb_if;
   logic [255:0] scan_in;
   logic scan_enable;
   logic [3:0] domain_clk;
+  logic [15:0] tp_enable;
   int cycle;
 endinterface

@@ -1,15 +1,17 @@
-// Checks of domain clocks, scan enable at the port and the flops, outputs in reset and loaded chain contents.
+// Checks of domain clocks, scan enable at the port and the flops, tp_enable, outputs in reset and loaded chain contents.
 module lnl_tb_monitor #(
-    parameter int unsigned CHAINS  = 256,
-    parameter int unsigned DOMAINS = 4
+    parameter int unsigned CHAINS    = 256,
+    parameter int unsigned DOMAINS   = 4,
+    parameter int unsigned TP_GROUPS = 16
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               scan_enable,
-    input logic               scan_enable_flops,
-    input logic [DOMAINS-1:0] domain_clk,
-    input logic [ CHAINS-1:0] scan_in,
-    input int                 cycle
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 scan_enable,
+    input logic                 scan_enable_flops,
+    input logic [  DOMAINS-1:0] domain_clk,
+    input logic [   CHAINS-1:0] scan_in,
+    input logic [TP_GROUPS-1:0] tp_enable,
+    input int                   cycle
 );
 
   import lnl_tb_pkg::*;
@@ -18,6 +20,7 @@ module lnl_tb_monitor #(
 
   logic expected_se = 1'b0;
   logic expected_port = 1'b0;
+  logic [TP_GROUPS-1:0] expected_tp = '0;
   logic edge_in_reset;
 
   // Pulse edges must line up with clk edges so that no pulse is cut short
@@ -118,7 +121,7 @@ module lnl_tb_monitor #(
     partition_length = length;
   endtask
 
-  // The stages clear at the first clk edge that sees the core in reset
+  // The stages and tp_enable clear at the first clk edge that sees the core in reset
   always @(posedge clk) begin
     edge_in_reset = !rst_n;
     #(SAMPLE_DELAY);
@@ -127,6 +130,10 @@ module lnl_tb_monitor #(
       if (scan_enable_flops !== 1'b0) begin
         fail($sformatf(
              "cycle %0d in reset: scan enable at the flops is %b", cycle, scan_enable_flops));
+      end
+      check_count++;
+      if (tp_enable !== '0) begin
+        fail($sformatf("cycle %0d in reset: tp_enable is %h", cycle, tp_enable));
       end
     end
   end
@@ -137,6 +144,7 @@ module lnl_tb_monitor #(
     if (cycle == start_cycle) begin
       expected_se = 1'b0;
       expected_port = active_case == null ? 1'b0 : active_case.se_at(se_stages);
+      expected_tp = '0;
       shift_pulses_seen = 0;
       capture_pulses_seen = 0;
       loads_checked = 0;
@@ -144,17 +152,19 @@ module lnl_tb_monitor #(
     if (reset_checks) begin
       check_count++;
       if (domain_clk !== '1 || scan_enable !== 1'b0 || scan_enable_flops !== 1'b0 ||
-          scan_in !== '0) begin
+          scan_in !== '0 || tp_enable !== '0) begin
         fail($sformatf(
-             "in reset: domain_clk %b, scan_enable %b (flops %b), scan_in %0s",
+             "in reset: domain_clk %b, scan_enable %b (flops %b), scan_in %0s, tp_enable %h",
              domain_clk,
              scan_enable,
              scan_enable_flops,
-             scan_in === '0 ? "zero" : "not zero"
+             scan_in === '0 ? "zero" : "not zero",
+             tp_enable
              ));
       end
     end else if (session_checks && start_cycle >= 0 && active_case != null &&
                  cycle > start_cycle && cycle - start_cycle < active_case.free_cycle) begin
+      check_tp_cycle(cycle - start_cycle);
       if (active_case.light) count_pulse();
       else check_session_cycle(cycle - start_cycle);
     end else if (session_checks && tail_case != null && tail_start >= 0 && cycle > tail_start &&
@@ -178,8 +188,21 @@ module lnl_tb_monitor #(
              scan_enable_flops
              ));
       end
+      check_count++;
+      if (tp_enable !== '0) begin
+        fail($sformatf("cycle %0d outside a session: tp_enable %h", cycle, tp_enable));
+      end
     end
   end
+
+  // tp_enable in the session window, a light case included
+  function automatic void check_tp_cycle(int offset);
+    if (active_case.tp_value.exists(offset)) expected_tp = active_case.tp_value[offset];
+    check_count++;
+    if (tp_enable !== expected_tp) begin
+      fail($sformatf("cycle S+%0d: tp_enable %h, expected %h", offset, tp_enable, expected_tp));
+    end
+  endfunction
 
   // A light case is checked by its pulse and cycle counts only
   function automatic void count_pulse();
@@ -234,6 +257,16 @@ module lnl_tb_monitor #(
            cycle - start_cycle,
            scan_enable,
            port
+           ));
+    end
+    check_count++;
+    if (tp_enable !== tail_case.tp_at(offset)) begin
+      fail($sformatf(
+           "cycle S+%0d of the previous session (S+%0d of the next): tp_enable %h, expected %h",
+           offset,
+           cycle - start_cycle,
+           tp_enable,
+           tail_case.tp_at(offset)
            ));
     end
   endtask

@@ -15,6 +15,11 @@ package lnl_tb_pkg;
   localparam int unsigned SE_TIMING_PIPE_W = 3;
   localparam logic [11:0] REG_CHAIN_POLARITY = 12'h060;
   localparam int unsigned POLARITY_WORDS = CHAINS / 32;
+  localparam int unsigned TP_GROUPS = 16;
+  localparam int unsigned TP_ENTRIES = 8;
+  localparam logic [11:0] REG_TP_TABLE = 12'h068;
+  localparam logic [11:0] REG_TP_CTRL = 12'h070;
+  localparam logic [11:0] REG_TP_STATUS = 12'h071;
 
   // Register-request crossing: a request is handed over at the rising tck
   // edge that leaves Update-DR, and the core performs it in cycle u + 2, edge u
@@ -123,10 +128,17 @@ package lnl_tb_pkg;
     rotate_check_t rotate_checks[int];
     // CHAIN_POLARITY as config.txt writes it
     logic [CHAINS-1:0] chain_polarity = '0;
+    // tp_enable from each tp event's cycle to the next one
+    logic [TP_GROUPS-1:0] tp_value[int];
+    // TP_TABLE and TP_CTRL as config.txt last writes them
+    logic [31:0] tp_table[TP_ENTRIES];
+    logic [31:0] tp_ctrl = 32'h1;
+    bit tp_written = 0;
 
     function new(string directory);
       this.directory = directory;
       foreach (link_invert[chain]) link_invert[chain] = '0;
+      foreach (tp_table[entry]) tp_table[entry] = '0;
     endfunction
 
     protected function int open(string name, bit required);
@@ -268,6 +280,13 @@ package lnl_tb_pkg;
             timed.op.kind = kind == "write" ? OP_WRITE : OP_READ;
             timed_ops.push_back(timed);
           end
+          "tp": begin
+            logic [TP_GROUPS-1:0] enables;
+            if ($sscanf(line, "%s %d %h", word, cycle, enables) != 3) begin
+              $fatal(1, "TEST FAILED: bad line in events.txt: %s", line);
+            end
+            tp_value[cycle] = enables;
+          end
           "rotate": begin
             rotate_check_t rotation;
             void'($sscanf(line, "%s %d %d %d", word, cycle, rotation.pattern, rotation.pass));
@@ -304,6 +323,38 @@ package lnl_tb_pkg;
       foreach (config_ops[n]) begin
         if (config_ops[n].kind == OP_WRITE && config_ops[n].addr == REG_SE_TIMING) begin
           pipe = int'(config_ops[n].data[SE_TIMING_PIPE_LSB+:SE_TIMING_PIPE_W]);
+        end
+      end
+    endfunction
+
+    // tp_enable in a cycle of the session window, from the last tp event at or before it
+    function logic [TP_GROUPS-1:0] tp_at(int offset);
+      int change;
+      logic [TP_GROUPS-1:0] value;
+      value = '0;
+      if (tp_value.first(change)) begin
+        do begin
+          if (change > offset) break;
+          value = tp_value[change];
+        end while (tp_value.next(
+            change
+        ));
+      end
+      return value;
+    endfunction
+
+    local function void read_test_points();
+      int entry;
+      foreach (config_ops[n]) begin
+        if (config_ops[n].kind != OP_WRITE) continue;
+        entry = int'(config_ops[n].addr) - int'(REG_TP_TABLE);
+        if (entry >= 0 && entry < TP_ENTRIES) begin
+          tp_table[entry] = config_ops[n].data;
+          tp_written = 1'b1;
+        end
+        if (config_ops[n].addr == REG_TP_CTRL) begin
+          tp_ctrl = config_ops[n].data;
+          tp_written = 1'b1;
         end
       end
     endfunction
@@ -390,6 +441,7 @@ package lnl_tb_pkg;
       read_ops("config.txt", config_ops);
       read_pipe();
       read_polarity();
+      read_test_points();
       read_ops("final.txt", final_ops);
       read_stream();
       read_events();
@@ -398,6 +450,9 @@ package lnl_tb_pkg;
       $display("case %s: %0d config ops, %0d stream words, %0d shifts, %0d loads, end %0d, Q %0d",
                directory, config_ops.size(), stream_word.size(), shift_mask.size(),
                load_checks.size(), end_cycle, pipe);
+      if (tp_value.size() > 0) begin
+        $display("case %s: %0d tp_enable changes", directory, tp_value.size());
+      end
       if (inverting_links > 0 || defects.size() > 0 || rotate_checks.size() > 0) begin
         $display("case %s: %0d inverting links, %0d defects, %0d rotations", directory,
                  inverting_links, defects.size(), rotate_checks.size());

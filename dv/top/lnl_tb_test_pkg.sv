@@ -231,6 +231,27 @@ package lnl_tb_test_pkg;
       if (polarity != '0) begin
         jtag.run_op('{kind: OP_READ, addr: REG_CHAIN_POLARITY, data: polarity, mask: '1});
       end
+      if (the_case.tp_written) locked_test_points();
+    endtask
+
+    // TP_TABLE and TP_CTRL are locked like the static mask, and the session's
+    // tp_enable events are checked on as before
+    task locked_test_points();
+      logic [3:0] phases;
+      phases = the_case.tp_ctrl[3:0];
+      if (phases == 0) phases = 1;
+      if (phases > TP_ENTRIES) phases = 4'(TP_ENTRIES);
+      for (int entry = 0; entry < TP_ENTRIES; entry++) begin
+        jtag.run_op('{kind: OP_REFUSED, addr: REG_TP_TABLE + 12'(entry),
+                    data: ~the_case.tp_table[entry], mask: 32'h0});
+      end
+      jtag.run_op('{kind: OP_REFUSED, addr: REG_TP_CTRL, data: phases == 1 ? 32'h2 : 32'h1,
+                  mask: 32'h0});
+      for (int entry = 0; entry < TP_ENTRIES; entry++) begin
+        jtag.run_op('{kind: OP_READ, addr: REG_TP_TABLE + 12'(entry),
+                    data: the_case.tp_table[entry], mask: '1});
+      end
+      jtag.run_op('{kind: OP_READ, addr: REG_TP_CTRL, data: 32'(phases), mask: '1});
     endtask
 
     // A request handed to the core completes there although trst_n resets the TAP at once

@@ -40,7 +40,8 @@ module lnl_tb_top;
       .scan_in(pins.scan_in),
       .scan_out(scan_out),
       .scan_enable(pins.scan_enable),
-      .domain_clk(pins.domain_clk)
+      .domain_clk(pins.domain_clk),
+      .tp_enable(pins.tp_enable)
   );
 
   lnl_tb_bench u_bench (
@@ -50,7 +51,8 @@ module lnl_tb_top;
       .scan_in(pins.scan_in),
       .scan_out(scan_out),
       .scan_enable(pins.scan_enable),
-      .domain_clk(pins.domain_clk)
+      .domain_clk(pins.domain_clk),
+      .tp_enable(pins.tp_enable)
   );
 
   lnl_tb_tester #(
@@ -70,14 +72,15 @@ module lnl_tb_top;
     if (reset_quiet) begin
       check_count++;
       if (pins.scan_enable !== 1'b0 || pins.scan_in !== '0 || pins.chan_out !== '0 ||
-          pins.domain_clk !== '1) begin
+          pins.domain_clk !== '1 || pins.tp_enable !== '0) begin
         fail($sformatf(
-             "cycle %0d after a core reset: scan_enable %b, scan_in %0s, chan_out %h, domain_clk %b",
+             "cycle %0d after a core reset: scan_enable %b, scan_in %0s, chan_out %h, domain_clk %b, tp_enable %h",
              pins.cycle,
              pins.scan_enable,
              pins.scan_in === '0 ? "zero" : "not zero",
              pins.chan_out,
-             pins.domain_clk
+             pins.domain_clk,
+             pins.tp_enable
              ));
       end
     end

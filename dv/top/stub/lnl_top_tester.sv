@@ -13,7 +13,8 @@ module lnl_top_tester (
     output logic [255:0] scan_in,
     input  logic [255:0] scan_out,
     output logic         scan_enable,
-    output logic [  3:0] domain_clk
+    output logic [  3:0] domain_clk,
+    output logic [ 15:0] tp_enable
 );
 
   import lnl_pkg::*;
@@ -178,6 +179,9 @@ module lnl_top_tester (
     reset_sync <= {reset_sync[0], rst_n};
   end
   assign core_rst_n = reset_sync[1];
+
+  // No test points in the uncompressed pattern
+  assign tp_enable = '0;
 
   function automatic int first_shift_from(int earliest);
     return earliest + (7 - earliest % 4) % 4;

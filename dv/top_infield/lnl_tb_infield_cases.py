@@ -20,12 +20,21 @@ DEFAULT_STREAM = dict(base=0x12_3456_7F40, burst=16, outstanding=4, period=16, d
 DEFAULT_IRQ_ENABLE = 0x7
 FAIL_LOG_ENTRIES = infield.FAIL_LOG_ENTRIES
 
+REG_TP_TABLE = 0x068
+REG_TP_CTRL = 0x070
+REG_TP_STATUS = 0x071
+TP_ENTRIES = 8
+# A timed TP_STATUS read stays this many cycles clear of a tp_enable change,
+# and of the cycles of another timed access
+TP_READ_MARGIN = 2
+TP_READ_SPACING = 4
+
 # Options of the model's case tool, with its defaults
 SESSION_DEFAULTS = dict(chains=256, length=64, patterns=4, lbist=0, swap=False, fail_last=False, compare=False,
                         setup=4, hold=4, pipe=0, capture="cloud", x_chains="", error=None, error_pattern=None,
                         flip_expect=False, flip_words="", cubes=None, fail_every=4, dense_fail=0, raw_fail=0,
                         end_groups=False, split_swap=False, watchdog=0, abort_cycle=None, probe=0,
-                        **cases.DIAGNOSIS_DEFAULTS)
+                        swap_geometry="", tp_table="", tp_phases=1, tp_entries="", **cases.DIAGNOSIS_DEFAULTS)
 
 
 def session_args(spec):
@@ -96,6 +105,11 @@ def operations(config, profiles, golden, setup, spec):
     if config.watchdog or "watchdog" in spec:
         writes.append((profile.REG_WATCHDOG, config.watchdog))
     writes += setup.registers()
+    # TP_TABLE and TP_CTRL keep their values across sessions, so every case
+    # writes them. TP_CTRL takes the spec's value as it stands, 0 or above 8 included.
+    tp_writes = [(REG_TP_TABLE + i, start << 16 | enables) for i, (start, enables) in enumerate(config.tp_table)]
+    tp_writes.append((REG_TP_CTRL, spec.get("tp_phases", 1)))
+    writes = [w for w in writes if w[0] not in dict(tp_writes)] + tp_writes
     for address, data in writes:
         if address == profile.REG_LBIST and config.lbist_only:
             data |= infield.LBIST_ONLY
@@ -143,6 +157,10 @@ def final_operations(result, config, pops=False):
         polarity = config.chain_polarity or 0
         reads += [(profile.REG_CHAIN_POLARITY + i, polarity >> 32 * i & 0xFFFFFFFF) for i in range(8)]
     reads.append((infield.REG_STREAM_STATUS, (result.delivered & 0xFFFFFF) << 8))
+    # tp_enable is 0 after the end or stop, and the table is locked through the session
+    reads.append((REG_TP_STATUS, 0))
+    reads += [(REG_TP_TABLE + i, start << 16 | enables) for i, (start, enables) in enumerate(config.tp_table)]
+    reads.append((REG_TP_CTRL, config.tp_phases))
     if result.error_code:
         # BUS_ERROR changes only when a bus error is the session's error, and
         # every case runs after a reset or after sessions without one
@@ -151,6 +169,24 @@ def final_operations(result, config, pops=False):
     reads.append((infield.REG_IRQ_STATUS, result.irq_status))
     ops += [f"read {address:03x} {data:08x} ffffffff" for address, data in reads]
     return ops
+
+
+def tp_status_reads(session, end, avoid=()):
+    """Timed TP_STATUS reads, one in the middle of every stretch of tp_enable
+    that is long enough, before cycle end and clear of the cycles in avoid.
+    Each is (cycle, expected TP_STATUS)."""
+    changes = list(session.tp_changes)
+    reads = []
+    for (cycle, _, status), following in zip(changes, changes[1:] + [(end, 0, 0)]):
+        first = cycle + TP_READ_MARGIN
+        last = min(following[0], end) - 1 - TP_READ_MARGIN
+        if last < first:
+            continue
+        middle = (first + last) // 2
+        if any(abs(middle - other) < TP_READ_SPACING for other in [*avoid, *(c for c, _ in reads)]):
+            continue
+        reads.append((middle, status))
+    return reads
 
 
 def write_lines(path, lines):
@@ -199,7 +235,15 @@ def write_case(spec, directory):
 
     first = session.patterns[0]
     events = [f"geometry {session.loaded_chain_counts[0]} {first.length}"]
-    if not light:
+    if spec.get("tp_reads"):
+        # the abort write and the reads share the APB, so they keep apart
+        stop = timing.error_cycle if result.error_code else timing.final_cycle
+        avoid = [abort - 1] if abort is not None else []
+        events += [f"access {cycle} read {REG_TP_STATUS:03x} {status:08x} ffffffff"
+                   for cycle, status in tp_status_reads(session, stop, avoid)]
+    if light:
+        events += [text for _, text in cases.tp_events(session)]
+    else:
         events += [line for line in cases.top_events(session) if not line.startswith("out ")]
         for index, rows in enumerate(session.loaded):
             write_lines(out / f"load_{index}.txt", [cases.slice_hex(row) for row in rows])

@@ -25,5 +25,6 @@ interface lnl_tb_infield_if;
   logic [255:0] scan_in;
   logic scan_enable;
   logic [3:0] domain_clk;
+  logic [15:0] tp_enable;
   int cycle;
 endinterface

@@ -26,6 +26,15 @@ package lnl_tb_infield_test_pkg;
   localparam logic [11:0] REG_STREAM_STATUS = 12'h056;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h05C;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h05D;
+  localparam logic [11:0] REG_VERSION = 12'h03F;
+  localparam logic [11:0] REG_TP_TABLE = 12'h068;
+  localparam logic [11:0] REG_TP_CTRL = 12'h070;
+  localparam logic [11:0] REG_TP_STATUS = 12'h071;
+  localparam int unsigned TP_ENTRIES = 8;
+  localparam logic [31:0] VERSION = 32'h0001_0003;
+  // A TP_CTRL write above 8 sets 8
+  localparam logic [31:0] TP_CTRL_OVER = 32'h9;
+  localparam logic [31:0] TP_CTRL_CLAMPED = 32'h8;
   localparam logic [31:0] CTRL_START = 32'h1;
   localparam logic [31:0] CTRL_ABORT = 32'h2;
   localparam logic [31:0] CTRL_CLEAR_STATUS = 32'h4;
@@ -66,12 +75,14 @@ package lnl_tb_infield_test_pkg;
     endfunction
 
     // rst_n low long enough for the core to settle, with the outputs checked in reset
+    // The cycle in which rst_n falls is still checked against the case, since
+    // the outputs keep their value to its end.
     task core_reset();
+      @(negedge pins.clk);
       session_checks = 1'b0;
       sm_checks = 1'b0;
       free_running_checks = 1'b0;
-      @(negedge pins.clk);
-      pins.rst_n  = 1'b0;
+      pins.rst_n = 1'b0;
       apb.abandon = 1'b1;
       // sm_start stays high through the reset and must start nothing
       sm_pulse_cycles.delete();
@@ -112,16 +123,51 @@ package lnl_tb_infield_test_pkg;
       free_running_checks = 1'b1;
     endtask
 
-    // An APB read with its access phase and an sm_start in cycle 1, the first
-    // cycle out of reset. No profile is active, so the start is refused.
+    // An APB access with its access phase and an sm_start in cycle 1, the
+    // first cycle out of reset, so its setup phase is in the last reset cycle.
+    // +first_access= picks it: id (the default), tp_status, version, or
+    // tp_ctrl_write (a write above 8, which must read back 8). No profile is
+    // active, so the start is refused.
     task first_cycle_after_reset();
       apb_result_t result;
+      string first_access;
+      if (!$value$plusargs("first_access=%s", first_access)) first_access = "id";
       sm_pulse_cycles.push_back(1);
       apb.to_cycle(0);
-      apb.transfer(1'b0, REG_ID, '0, 4'h0, 0, result);
-      expect_result("ID read in the first cycle after reset", result, 1'b0, BLOCK_ID, '1);
+      case (first_access)
+        "id": begin
+          apb.transfer(1'b0, REG_ID, '0, 4'h0, 0, result);
+          expect_result("ID read in the first cycle after reset", result, 1'b0, BLOCK_ID, '1);
+        end
+        "tp_status": begin
+          apb.transfer(1'b0, REG_TP_STATUS, '0, 4'h0, 0, result);
+          expect_result("TP_STATUS read in the first cycle after reset", result, 1'b0, '0, '1);
+        end
+        "version": begin
+          apb.transfer(1'b0, REG_VERSION, '0, 4'h0, 0, result);
+          expect_result("VERSION read in the first cycle after reset", result, 1'b0, VERSION, '1);
+        end
+        "tp_ctrl_write": begin
+          apb.transfer(1'b1, REG_TP_CTRL, TP_CTRL_OVER, 4'hF, 0, result);
+          expect_result("TP_CTRL write in the first cycle after reset", result, 1'b0, '0, '0);
+        end
+        default: $fatal(1, "TEST FAILED: unknown first access %s", first_access);
+      endcase
       expect_equal("pready cycle of an access phase in cycle 1", 64'(result.ready_cycle), 64'd2);
       watch_refused_start("sm_start in cycle 1");
+      if (first_access == "tp_ctrl_write") begin
+        apb.read_reg(REG_TP_CTRL, result);
+        expect_result("TP_CTRL after the write in cycle 1", result, 1'b0, TP_CTRL_CLAMPED, 32'hF);
+      end else begin
+        apb.read_reg(REG_TP_CTRL, result);
+        expect_result("TP_CTRL after reset", result, 1'b0, 32'h1, 32'hF);
+      end
+      for (int entry = 0; entry < TP_ENTRIES; entry++) begin
+        apb.read_reg(REG_TP_TABLE + 12'(entry), result);
+        expect_result($sformatf("TP_TABLE%0d after reset", entry), result, 1'b0, '0, '1);
+      end
+      apb.read_reg(REG_TP_STATUS, result);
+      expect_result("TP_STATUS after reset", result, 1'b0, '0, '1);
       apb.read_reg(REG_STATUS, result);
       expect_result("STATUS after reset", result, 1'b0, 32'h0, '1);
       apb.read_reg(REG_PROFILE_STATUS, result);
@@ -220,12 +266,40 @@ package lnl_tb_infield_test_pkg;
       $display("session %0d: %s start, pulse in cycle %0d (phase %0d), S = %0d", session_number,
                kind, pulse, (pulse - 1) % 4, start_cycle);
 
+      run_timed_ops(the_case);
+    endtask
+
+    // The core performs an access in its first access-phase cycle, so an
+    // access event of cycle c has its setup phase in c - 1, and the abort
+    // error falls in the pready cycle. Accesses run in cycle order.
+    task run_timed_ops(lnl_tb_infield_case the_case);
+      apb_result_t result;
+      timed_op_t ops[$];
+      timed_op_t op;
+      int pick;
+      ops = the_case.timed_ops;
       if (the_case.abort_cycle >= 0) begin
-        // The core performs the write in its first access-phase cycle, so the
-        // abort error falls in the pready cycle
-        apb.transfer(1'b1, REG_CTRL, CTRL_ABORT, 4'hF, start_cycle + the_case.abort_cycle - 2,
-                     result);
-        expect_result("CTRL.abort", result, 1'b0, '0, '0);
+        op.cycle = the_case.abort_cycle - 1;
+        op.op = '{kind: OP_WRITE, addr: REG_CTRL, data: CTRL_ABORT, mask: '0};
+        ops.push_back(op);
+      end
+      while (ops.size() > 0) begin
+        pick = 0;
+        foreach (ops[n]) if (ops[n].cycle < ops[pick].cycle) pick = n;
+        op = ops[pick];
+        ops.delete(pick);
+        if (op.op.kind == OP_WRITE) begin
+          apb.transfer(1'b1, op.op.addr, op.op.data, 4'hF, start_cycle + op.cycle - 1, result);
+          expect_result(op.op.addr == REG_CTRL && op.op.data == CTRL_ABORT ? "CTRL.abort" :
+                            $sformatf("write 0x%03h in S+%0d", op.op.addr, op.cycle), result,
+                        1'b0, '0, '0);
+        end else begin
+          apb.transfer(1'b0, op.op.addr, '0, 4'h0, start_cycle + op.cycle - 1, result);
+          expect_result($sformatf("read 0x%03h in S+%0d", op.op.addr, op.cycle), result, 1'b0,
+                        op.op.data, op.op.mask);
+        end
+        expect_equal($sformatf("pready cycle of the access in S+%0d", op.cycle),
+                     64'(result.ready_cycle), 64'(start_cycle + op.cycle + 1));
       end
     endtask
 

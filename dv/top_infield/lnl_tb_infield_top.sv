@@ -79,7 +79,8 @@ module lnl_tb_infield_top;
       .scan_in(pins.scan_in),
       .scan_out(scan_out),
       .scan_enable(pins.scan_enable),
-      .domain_clk(pins.domain_clk)
+      .domain_clk(pins.domain_clk),
+      .tp_enable(pins.tp_enable)
   );
 
   lnl_tb_axi_memory #(
@@ -115,7 +116,8 @@ module lnl_tb_infield_top;
       .scan_in(pins.scan_in),
       .scan_out(scan_out),
       .scan_enable(pins.scan_enable),
-      .domain_clk(pins.domain_clk)
+      .domain_clk(pins.domain_clk),
+      .tp_enable(pins.tp_enable)
   );
 
   lnl_tb_safety_manager u_safety_manager (

@@ -26,7 +26,7 @@ DIAGNOSIS_DEFAULTS = dict(diagnose="", invert="", polarity="auto", defect="")
 
 # The testbench needs about 200 cycles from S to shift in a timed register request
 EARLIEST_TIMED_ACCESS = 240
-TIMED_ACCESS_SPACING = 400
+TIMED_ACCESS_SPACING = 800
 
 DESCRIPTORS = [
     Descriptor(),

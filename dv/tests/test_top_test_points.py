@@ -144,3 +144,16 @@ def test_release_1_2_stream_after_lbist_phase_with_groups_on(cases):
     assert status["tp_vectors"][:6] == [0x00FF] * 3 + [0xFF00] * 3
     assert status["tp_vectors"][6:] == [0] * 4 and status["tp_stream"][6:] == [True] * 4
     assert status["pass"] and status_of(plain)["pass"]
+
+
+# Each case writes the whole table, so the second and third sessions take
+# their own vectors, and tp_enable is 0 between sessions
+def test_top_three_sessions_with_their_own_tables(design, cases):
+    lnl_tb_run.run_case(design, cases["tp_lbist_start_past_n"], scenario="three_sessions",
+                        next_case=cases["tp_topup_own_entries"], third_case=cases["tp_lbist_all_eight_entries"])
+
+
+# The next session starts in the hold of the first, whose tp_enable is
+# checked by its own events up to the new start
+def test_top_restart_in_scan_enable_hold_with_groups_on(design, cases):
+    lnl_tb_run.run_case(design, cases["tp_lbist_start_past_n"], scenario="restart_after_done")

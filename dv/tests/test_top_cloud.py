@@ -1,6 +1,7 @@
 """Partition cloud: RTL, gate table, kyupy and the model's capture agree on random rows."""
 
 import hashlib
+import json
 import pathlib
 import sys
 
@@ -14,10 +15,18 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import lnl_cloud  # noqa: E402
 from dv import sim  # noqa: E402
-from dv.top import lnl_tb_run  # noqa: E402
+from dv.top import lnl_tb_cases, lnl_tb_run  # noqa: E402
 from lnl_model.cloud import cloud_capture  # noqa: E402
 
 GROUPS = 16
+SCAN_OUT_DELAYS = range(4)
+
+# A diagnosis case with inverting links: its passes take scan_out back in from
+# the phase-0 cycle two cycles after each shift pulse, the latest point that
+# the partition's delay may reach
+DELAY_CASE = "diag_c64_l16_inverted_links"
+DIAGNOSIS = json.loads((ROOT / "dv" / "tests" / "cases" / "top_diagnosis.json").read_text())["cases"]
+DIAGNOSIS_FLAGS = ("lbist", "setup", "hold", "pipe", "capture_codes", "diagnose", "invert", "polarity", "defect")
 X_CHAINS = {201, 214, 230, 231, 255}
 
 # Responses of the cloud before it had control points, for rows drawn from
@@ -107,3 +116,18 @@ def test_top_cloud_x_sources_reach_only_listed_chains():
             moved |= set(np.nonzero((lnl_cloud.responses(rows, xs, enables) != clean).any(axis=0))[0])
         assert moved == set(lnl_cloud.x_chains())
         assert moved == X_CHAINS
+
+
+@pytest.fixture(scope="module")
+def design():
+    return lnl_tb_run.build_design()
+
+
+@pytest.mark.parametrize("delay", SCAN_OUT_DELAYS)
+def test_top_partition_scan_out_delay(design, delay):
+    out = sim.BUILD_ROOT / "top" / "partition_delay" / DELAY_CASE
+    case_dir = sim.shared(f"top_partition_delay_{DELAY_CASE}",
+                          lambda: lnl_tb_cases.write_model_case(DIAGNOSIS[DELAY_CASE], out, DIAGNOSIS_FLAGS,
+                                                                ("compare", "swap")))
+    log = lnl_tb_run.run_case(design, case_dir, plusargs=[f"+scan_out_delay={delay}"])
+    assert f"partition: scan_out delay {delay} for" in log

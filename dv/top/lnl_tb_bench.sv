@@ -32,7 +32,8 @@ module lnl_tb_bench
       .scan_out(scan_out),
       .scan_enable(scan_enable),
       .scan_enable_flops(scan_enable_flops),
-      .domain_clk(domain_clk)
+      .domain_clk(domain_clk),
+      .tp_enable(tp_enable)
   );
 
   lnl_tb_monitor #(

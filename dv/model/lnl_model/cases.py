@@ -296,12 +296,17 @@ def flip_expect_words(encoding, picks):
 
 def plant_error(encoding, kind, index=None):
     """Rewrite a header (the last by default) so that the core stops with a
-    framing or profile error."""
+    framing or profile error. With kind last, the header of an earlier
+    pattern gets the last bit, so the group or continuation that runs past it
+    is the framing error, raised at a codeword rather than at a header."""
     if index is None:
         index = len(encoding.headers) - 1
     header = encoding.headers[index]
     if kind == "header":
-        word = header.word() ^ 1 << 20
+        word = header.word() ^ 1 << 21
+    elif kind == "last":
+        header.last = True
+        word = header.word()
     else:
         header.swap = True
         word = header.word()
@@ -712,7 +717,8 @@ def case_parser():
                          help="standin, cloud or module:function")
         sub.add_argument("--x-chains", default="", help="comma-separated chains that can capture X")
         sub.add_argument("--capture-codes", default="", help="comma-separated capture codes, cycled over the patterns")
-        sub.add_argument("--error", choices=("header", "swap"), help="corrupt the last header")
+        sub.add_argument("--error", choices=("header", "swap", "last"),
+                         help="corrupt the last header, or with last set the last bit of an earlier one")
         sub.add_argument("--flip-expect", action="store_true", help="plant one expected-response mismatch")
         sub.add_argument("--flip-words", default="",
                          help="plant mismatches in these expect words, as stream pattern:shift pairs (* for all)")

@@ -157,3 +157,13 @@ def test_top_three_sessions_with_their_own_tables(design, cases):
 # checked by its own events up to the new start
 def test_top_restart_in_scan_enable_hold_with_groups_on(design, cases):
     lnl_tb_run.run_case(design, cases["tp_lbist_start_past_n"], scenario="restart_after_done")
+
+
+# A core reset in mid-burst while groups are on: tp_enable is 0 from the first
+# edge in reset, and the test-point registers read their reset values after it
+def test_top_core_reset_with_groups_on(design, cases):
+    case = cases["tp_lbist_all_eight_entries"]
+    on = [int(cycle) for cycle, value in events(case, "tp") if int(value, 16)]
+    captures = [int(cycle) for cycle, _ in events(case, "capture")]
+    burst = next(cycle for cycle in captures if cycle > on[4])
+    lnl_tb_run.run_case(design, case, scenario="core_reset", event_offset=burst)

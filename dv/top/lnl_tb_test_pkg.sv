@@ -349,10 +349,18 @@ package lnl_tb_test_pkg;
     endtask
 
     // Reset values of the status, the profile bank and, when the case wrote
-    // it, CHAIN_POLARITY after a core reset
+    // them, CHAIN_POLARITY and the test-point registers after a core reset
     task check_reset_values();
       jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h0, mask: 32'hFFFF_FFFF});
       jtag.run_op('{kind: OP_READ, addr: 12'h041, data: 32'h0, mask: 32'h3});
+      jtag.run_op('{kind: OP_READ, addr: REG_TP_STATUS, data: 32'h0, mask: 32'hFFFF_FFFF});
+      if (the_case.tp_written) begin
+        for (int entry = 0; entry < TP_ENTRIES; entry++) begin
+          jtag.run_op('{kind: OP_READ, addr: REG_TP_TABLE + 12'(entry), data: 32'h0,
+                      mask: 32'hFFFF_FFFF});
+        end
+        jtag.run_op('{kind: OP_READ, addr: REG_TP_CTRL, data: 32'h1, mask: 32'hFFFF_FFFF});
+      end
       if (the_case.chain_polarity != '0) begin
         for (int word = 0; word < POLARITY_WORDS; word++) begin
           jtag.run_op('{kind: OP_READ, addr: REG_CHAIN_POLARITY + 12'(word), data: 32'h0,

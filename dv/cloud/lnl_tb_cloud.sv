@@ -14,6 +14,7 @@ module lnl_tb_cloud #(
   localparam int unsigned SLICE_W = 16;
   localparam int unsigned DOMAIN_CHAINS = 64;
   localparam int unsigned POINT_SPACING = 16;
+  localparam int unsigned ADDER_POINTS = 8;
 
   // Every control point takes its cell from the cone that its output already
   // has, so that the X analysis of the netlist does not depend on the enables.
@@ -21,39 +22,74 @@ module lnl_tb_cloud #(
   // Domain 0: four 8-bit adders with carry and compare flags
   for (genvar slice = 0; slice < DOMAIN_CHAINS / SLICE_W; slice++) begin : g_adder
     localparam int unsigned BASE = slice * SLICE_W;
+    localparam int unsigned NIBBLE = ADDER_W / 2;
+    localparam int unsigned GROUP = (slice * ADDER_POINTS) % TP_GROUPS;
 
     logic [ADDER_W-1:0] operand_a;
     logic [ADDER_W-1:0] operand_b;
-    logic [ADDER_W:0] sum;
+    logic [ADDER_W-1:0] propagate;
+    logic [ADDER_W-1:0] carry_generate;
+    logic [ADDER_W:0] carry;
+    logic carry_in;
+    logic skip_high;
     logic equal;
     logic below;
     logic low_ones;
     logic common;
+    logic mixed;
+
+    // Control points of groups GROUP to GROUP + 7
+    logic carry_in_point;
+    logic [ADDER_W-1:0] generate_point;
+    logic skip_high_point;
     logic equal_point;
+    logic below_point;
     logic low_ones_point;
     logic common_point;
+    logic mixed_point;
 
     assign operand_a = cell_value[BASE+:ADDER_W];
     assign operand_b = cell_value[BASE+ADDER_W+:ADDER_W];
-    assign sum = operand_a + operand_b + {8'd0, cell_value[(BASE+100)%CHAINS]};
+    assign carry_in = cell_value[(BASE+100)%CHAINS];
+    assign propagate = operand_a ^ operand_b;
+    assign carry_generate = operand_a & operand_b;
+    assign skip_high = &propagate[ADDER_W-1:NIBBLE];
     assign equal = operand_a == operand_b;
     assign below = operand_a < operand_b;
     assign low_ones = &operand_b[3:0];
-    assign common = |(operand_a & operand_b);
+    assign common = |carry_generate;
+    assign mixed = ~(operand_a[1] & operand_b[2]);
 
-    // Control points of groups slice, slice + 4 and slice + 8
-    assign equal_point = equal | (tp_enable[slice] & operand_a[3]);
-    assign low_ones_point = low_ones | (tp_enable[slice+4] & operand_b[1]);
-    assign common_point = common & ~(tp_enable[slice+8] & operand_a[6]);
+    assign carry_in_point = carry_in | tp_enable[GROUP];
+    assign generate_point = {
+      carry_generate[ADDER_W-1] | (tp_enable[GROUP+1] & operand_b[0]),
+      carry_generate[ADDER_W-2:0]
+    };
+    assign skip_high_point = skip_high | (tp_enable[GROUP+2] & operand_a[5]);
+    assign equal_point = equal | (tp_enable[GROUP+3] & operand_a[3]);
+    assign below_point = below | (tp_enable[GROUP+4] & operand_a[0]);
+    assign low_ones_point = low_ones | (tp_enable[GROUP+5] & operand_b[1]);
+    assign common_point = common & ~(tp_enable[GROUP+6] & operand_a[6]);
+    assign mixed_point = mixed & ~(tp_enable[GROUP+7] & operand_a[1]);
 
-    assign capture_value[BASE+:ADDER_W] = sum[ADDER_W-1:0];
-    assign capture_value[BASE+ADDER_W] = sum[ADDER_W];
+    // Ripple carries with a skip over the high nibble. With its point off the
+    // skip term repeats what the ripple already gives.
+    always_comb begin
+      carry[0] = carry_in_point;
+      for (int position = 0; position < ADDER_W; position++) begin
+        carry[position+1] = generate_point[position] | (propagate[position] & carry[position]);
+      end
+      carry[ADDER_W] = carry[ADDER_W] | (skip_high_point & carry[NIBBLE]);
+    end
+
+    assign capture_value[BASE+:ADDER_W] = propagate ^ carry[ADDER_W-1:0];
+    assign capture_value[BASE+ADDER_W] = carry[ADDER_W];
     assign capture_value[BASE+ADDER_W+1] = equal_point;
-    assign capture_value[BASE+ADDER_W+2] = below;
+    assign capture_value[BASE+ADDER_W+2] = below_point;
     assign capture_value[BASE+ADDER_W+3] = ^operand_a;
     assign capture_value[BASE+ADDER_W+4] = low_ones_point | cell_value[(BASE+200)%CHAINS];
     assign capture_value[BASE+ADDER_W+5] = operand_a[7] ? operand_b[0] : operand_b[7];
-    assign capture_value[BASE+ADDER_W+6] = ~(operand_a[1] & operand_b[2]) ^ cell_value[BASE+70];
+    assign capture_value[BASE+ADDER_W+6] = mixed_point ^ cell_value[BASE+70];
     assign capture_value[BASE+ADDER_W+7] = common_point;
   end
 

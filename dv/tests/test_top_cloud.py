@@ -99,6 +99,15 @@ def test_top_cloud_groups_reach_every_domain():
     assert domains == {0, 1, 2, 3}
 
 
+def test_top_cloud_narrow_patterns_see_every_group():
+    rows = random_rows(10)
+    rows[:, 32:] = 0
+    plain = lnl_cloud.responses(rows)[:, :32]
+    for group in range(GROUPS):
+        changed = lnl_cloud.responses(rows, enables=1 << group)[:, :32] != plain
+        assert changed.any(), f"group {group} changes none of chains 0 to 31"
+
+
 def test_top_cloud_enables_off_keep_the_responses():
     rows = random_rows(7)
     digest = hashlib.sha256(np.packbits(lnl_cloud.responses(rows)).tobytes()).hexdigest()

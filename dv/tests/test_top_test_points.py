@@ -3,6 +3,7 @@
 import concurrent.futures
 import json
 import pathlib
+import shutil
 import sys
 
 import pytest
@@ -23,7 +24,13 @@ SWITCHES = ("compare",)
 TP_OFF = ("tp_table", "tp_phases", "tp_entries", "tp_status_reads")
 
 # Cases that fail against the present RTL, each with the failure it shows
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "tp_ctrl_bits_above_the_field": "a TP_CTRL write of 0x13 reads back 8, not 3 (0x10 reads back 1)",
+}
+
+# TP_CTRL writes with bits above 3:0 set, and the P that they leave. Bits that
+# no field holds ignore writes, so only bits 3:0 are clamped.
+TP_CTRL_WRITES = [(0x13, 3), (0x10, 1), (0x19, 8), (0x107, 7), (0xFFFFFFF5, 5)]
 
 
 def write_case(spec, out):
@@ -167,3 +174,17 @@ def test_top_core_reset_with_groups_on(design, cases):
     captures = [int(cycle) for cycle, _ in events(case, "capture")]
     burst = next(cycle for cycle in captures if cycle > on[4])
     lnl_tb_run.run_case(design, case, scenario="core_reset", event_offset=burst)
+
+
+@pytest.mark.parametrize("name", [pytest.param("tp_ctrl_bits_above_the_field",
+                                               marks=known("tp_ctrl_bits_above_the_field"))])
+def test_top_tp_ctrl_bits_above_the_field(design, cases, name):
+    source = cases["tp_lbist_start_past_n"]
+    target = CASE_DIR / name
+    shutil.rmtree(target, ignore_errors=True)
+    shutil.copytree(source, target)
+    checks = "".join(f"write 070 {written:08x}\nread 070 {used:08x} ffffffff\n" for written, used in TP_CTRL_WRITES)
+    config = (target / "config.txt").read_text()
+    assert config.count("write 070 0000000c\n") == 1
+    (target / "config.txt").write_text(config.replace("write 070 0000000c\n", "write 070 0000000c\n" + checks))
+    lnl_tb_run.run_case(design, target)

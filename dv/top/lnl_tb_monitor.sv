@@ -266,7 +266,9 @@ module lnl_tb_monitor #(
            offset,
            cycle - start_cycle,
            tp_enable,
-           tail_case.tp_at(offset)
+           tail_case.tp_at(
+               offset
+           )
            ));
     end
   endtask

@@ -181,7 +181,7 @@ module lnl_top_tester (
   assign core_rst_n = reset_sync[1];
 
   // No test points in the uncompressed pattern
-  assign tp_enable = '0;
+  assign tp_enable  = '0;
 
   function automatic int first_shift_from(int earliest);
     return earliest + (7 - earliest % 4) % 4;

@@ -231,6 +231,27 @@ package lnl_tb_test_pkg;
       if (polarity != '0) begin
         jtag.run_op('{kind: OP_READ, addr: REG_CHAIN_POLARITY, data: polarity, mask: '1});
       end
+      if (the_case.tp_written) locked_test_points();
+    endtask
+
+    // TP_TABLE and TP_CTRL are locked like the static mask, and the session's
+    // tp_enable events are checked on as before
+    task locked_test_points();
+      logic [3:0] phases;
+      phases = the_case.tp_ctrl[3:0];
+      if (phases == 0) phases = 1;
+      if (phases > TP_ENTRIES) phases = 4'(TP_ENTRIES);
+      for (int entry = 0; entry < TP_ENTRIES; entry++) begin
+        jtag.run_op('{kind: OP_REFUSED, addr: REG_TP_TABLE + 12'(entry),
+                    data: ~the_case.tp_table[entry], mask: 32'h0});
+      end
+      jtag.run_op('{kind: OP_REFUSED, addr: REG_TP_CTRL, data: phases == 1 ? 32'h2 : 32'h1,
+                  mask: 32'h0});
+      for (int entry = 0; entry < TP_ENTRIES; entry++) begin
+        jtag.run_op('{kind: OP_READ, addr: REG_TP_TABLE + 12'(entry),
+                    data: the_case.tp_table[entry], mask: '1});
+      end
+      jtag.run_op('{kind: OP_READ, addr: REG_TP_CTRL, data: 32'(phases), mask: '1});
     endtask
 
     // A request handed to the core completes there although trst_n resets the TAP at once
@@ -328,10 +349,18 @@ package lnl_tb_test_pkg;
     endtask
 
     // Reset values of the status, the profile bank and, when the case wrote
-    // it, CHAIN_POLARITY after a core reset
+    // them, CHAIN_POLARITY and the test-point registers after a core reset
     task check_reset_values();
       jtag.run_op('{kind: OP_READ, addr: 12'h002, data: 32'h0, mask: 32'hFFFF_FFFF});
       jtag.run_op('{kind: OP_READ, addr: 12'h041, data: 32'h0, mask: 32'h3});
+      jtag.run_op('{kind: OP_READ, addr: REG_TP_STATUS, data: 32'h0, mask: 32'hFFFF_FFFF});
+      if (the_case.tp_written) begin
+        for (int entry = 0; entry < TP_ENTRIES; entry++) begin
+          jtag.run_op('{kind: OP_READ, addr: REG_TP_TABLE + 12'(entry), data: 32'h0,
+                      mask: 32'hFFFF_FFFF});
+        end
+        jtag.run_op('{kind: OP_READ, addr: REG_TP_CTRL, data: 32'h1, mask: 32'hFFFF_FFFF});
+      end
       if (the_case.chain_polarity != '0) begin
         for (int word = 0; word < POLARITY_WORDS; word++) begin
           jtag.run_op('{kind: OP_READ, addr: REG_CHAIN_POLARITY + 12'(word), data: 32'h0,

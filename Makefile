@@ -197,7 +197,8 @@ endef
 gate: $(NETLIST) cloud
 	$(call gate_reset,lnl_tb_gate_reset,$(NETLIST),$(F_TESTER))
 	$(PY) dv/gate/run_top_case.py top_c1_l8_single_chain top_c255_l16_dense_failed_clusters \
-	  diag_c200_l128_defect --masked top_c255_l16_dense_failed_clusters \
+	  diag_c200_l128_defect tp_los_length_one_entry_changes \
+	  --masked top_c255_l16_dense_failed_clusters \
 	  $(addprefix --model ,$(GATE_MODELS))
 
 # In-field netlist: reset and register reads in Icarus, then one session

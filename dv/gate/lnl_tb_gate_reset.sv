@@ -7,6 +7,7 @@ module lnl_tb_gate_reset;
   localparam int unsigned OUTPUTS = 16;
   localparam int unsigned CHAINS = 256;
   localparam int unsigned DOMAINS = 4;
+  localparam int unsigned GROUPS = 16;
 
   localparam realtime CLK_HALF = 1.5ns;
   localparam realtime TCK_HALF = 5ns;
@@ -32,6 +33,7 @@ module lnl_tb_gate_reset;
   logic [CHAINS-1:0] scan_out;
   logic scan_enable;
   logic [DOMAINS-1:0] domain_clk;
+  logic [GROUPS-1:0] tp_enable;
 
   bit core_done = 1'b0;
   int unsigned errors = 0;
@@ -50,7 +52,8 @@ module lnl_tb_gate_reset;
       .scan_in    (scan_in),
       .scan_out   (scan_out),
       .scan_enable(scan_enable),
-      .domain_clk (domain_clk)
+      .domain_clk (domain_clk),
+      .tp_enable  (tp_enable)
   );
 
   always #(CLK_HALF) clk = !clk;
@@ -68,11 +71,13 @@ module lnl_tb_gate_reset;
     if ($isunknown(scan_in)) fail($sformatf("%s: scan_in is %h", phase, scan_in));
     if ($isunknown(chan_out)) fail($sformatf("%s: chan_out is %h", phase, chan_out));
     if ($isunknown(domain_clk)) fail($sformatf("%s: domain_clk is %b", phase, domain_clk));
+    if ($isunknown(tp_enable)) fail($sformatf("%s: tp_enable is %h", phase, tp_enable));
   endfunction
 
   function automatic void check_idle(string phase);
     check_known(phase);
     if (scan_enable !== 1'b0) fail($sformatf("%s: scan_enable is %b", phase, scan_enable));
+    if (tp_enable !== '0) fail($sformatf("%s: tp_enable is %h", phase, tp_enable));
     if (domain_clk !== {DOMAINS{clk}}) begin
       fail($sformatf("%s: domain_clk is %b with clk %b", phase, domain_clk, clk));
     end

@@ -11,6 +11,7 @@ module lnl_tb_gate_reset_infield;
   localparam int unsigned DATA_W = 32;
   localparam int unsigned CHAINS = 256;
   localparam int unsigned DOMAINS = 4;
+  localparam int unsigned GROUPS = 16;
 
   localparam realtime CLK_HALF = 1.5ns;
   localparam realtime SETTLE = 0.2ns;
@@ -78,6 +79,7 @@ module lnl_tb_gate_reset_infield;
   logic [CHAINS-1:0] scan_out;
   logic scan_enable;
   logic [DOMAINS-1:0] domain_clk;
+  logic [GROUPS-1:0] tp_enable;
 
   bit in_reset = 1'b1;
   bit bus_busy = 1'b0;
@@ -123,7 +125,8 @@ module lnl_tb_gate_reset_infield;
       .scan_in    (scan_in),
       .scan_out   (scan_out),
       .scan_enable(scan_enable),
-      .domain_clk (domain_clk)
+      .domain_clk (domain_clk),
+      .tp_enable  (tp_enable)
   );
 
   always #(CLK_HALF) clk = !clk;
@@ -167,12 +170,14 @@ module lnl_tb_gate_reset_infield;
     expect_known(phase, "scan_in", scan_in, CHAINS);
     expect_known(phase, "scan_enable", 256'(scan_enable), 1);
     expect_known(phase, "domain_clk", 256'(domain_clk), DOMAINS);
+    expect_known(phase, "tp_enable", 256'(tp_enable), GROUPS);
   endfunction
 
   // No session runs, so nothing is requested and the partition is idle
   function automatic void check_idle(string phase);
     check_known(phase);
     if (scan_enable !== 1'b0) fail($sformatf("%s: scan_enable is %b", phase, scan_enable));
+    if (tp_enable !== '0) fail($sformatf("%s: tp_enable is %h", phase, tp_enable));
     if (domain_clk !== {DOMAINS{clk}}) begin
       fail($sformatf("%s: domain_clk is %b with clk %b", phase, domain_clk, clk));
     end

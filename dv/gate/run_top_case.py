@@ -36,10 +36,11 @@ def macro_models(file_list):
 
 
 def tester_case(name):
-    """A session case of test_top_sessions.py or a diagnosis case of test_top_diagnosis.py."""
+    """A case of test_top_sessions.py, test_top_diagnosis.py or test_top_test_points.py."""
     import test_top_diagnosis
     import test_top_sessions
-    for tests in (test_top_sessions, test_top_diagnosis):
+    import test_top_test_points
+    for tests in (test_top_sessions, test_top_diagnosis, test_top_test_points):
         if name in tests.CASES:
             spec = tests.CASES[name]
             return spec, tests.write_case(spec, OUT / "cases" / name)

@@ -24,9 +24,7 @@ SWITCHES = ("compare",)
 TP_OFF = ("tp_table", "tp_phases", "tp_entries", "tp_status_reads")
 
 # Cases that fail against the present RTL, each with the failure it shows
-KNOWN_FAILURES = {
-    "tp_ctrl_bits_above_the_field": "a TP_CTRL write of 0x13 reads back 8, not 3 (0x10 reads back 1)",
-}
+KNOWN_FAILURES = {}
 
 # TP_CTRL writes with bits above 3:0 set, and the P that they leave. Bits that
 # no field holds ignore writes, so only bits 3:0 are clamped.

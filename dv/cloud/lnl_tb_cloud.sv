@@ -62,8 +62,7 @@ module lnl_tb_cloud #(
 
     assign carry_in_point = carry_in | tp_enable[GROUP];
     assign generate_point = {
-      carry_generate[ADDER_W-1] | (tp_enable[GROUP+1] & operand_b[0]),
-      carry_generate[ADDER_W-2:0]
+      carry_generate[ADDER_W-1] | (tp_enable[GROUP+1] & operand_b[0]), carry_generate[ADDER_W-2:0]
     };
     assign skip_high_point = skip_high | (tp_enable[GROUP+2] & operand_a[5]);
     assign equal_point = equal | (tp_enable[GROUP+3] & operand_a[3]);
@@ -82,8 +81,8 @@ module lnl_tb_cloud #(
       carry[ADDER_W] = carry[ADDER_W] | (skip_high_point & carry[NIBBLE]);
     end
 
-    assign capture_value[BASE+:ADDER_W] = propagate ^ carry[ADDER_W-1:0];
-    assign capture_value[BASE+ADDER_W] = carry[ADDER_W];
+    assign capture_value[BASE+:ADDER_W]  = propagate ^ carry[ADDER_W-1:0];
+    assign capture_value[BASE+ADDER_W]   = carry[ADDER_W];
     assign capture_value[BASE+ADDER_W+1] = equal_point;
     assign capture_value[BASE+ADDER_W+2] = below_point;
     assign capture_value[BASE+ADDER_W+3] = ^operand_a;

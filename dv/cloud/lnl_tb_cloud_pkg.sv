@@ -81,10 +81,9 @@ package lnl_tb_cloud_pkg;
       end
     endfunction
 
-    function void evaluate(input row_vector_t cells[CLOUD_CHAINS],
-                           input row_vector_t x_value[CLOUD_X_SOURCES],
-                           input logic [CLOUD_TP_GROUPS-1:0] tp_enable,
-                           output row_vector_t captured[CLOUD_CHAINS]);
+    function void evaluate(
+        input row_vector_t cells[CLOUD_CHAINS], input row_vector_t x_value[CLOUD_X_SOURCES],
+        input logic [CLOUD_TP_GROUPS-1:0] tp_enable, output row_vector_t captured[CLOUD_CHAINS]);
       for (int chain = 0; chain < CLOUD_CHAINS; chain++) net[chain] = cells[chain];
       for (int source = 0; source < CLOUD_X_SOURCES; source++) begin
         net[CLOUD_CHAINS+source] = x_value[source];

@@ -6,14 +6,14 @@ module lnl_tb_partition #(
     parameter int unsigned X_SOURCES = 4,
     parameter int unsigned TP_GROUPS = 16
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  int                 cycle,
-    input  logic [ CHAINS-1:0] scan_in,
-    output logic [ CHAINS-1:0] scan_out,
-    input  logic               scan_enable,
-    output logic               scan_enable_flops,
-    input  logic [DOMAINS-1:0] domain_clk,
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  int                   cycle,
+    input  logic [   CHAINS-1:0] scan_in,
+    output logic [   CHAINS-1:0] scan_out,
+    input  logic                 scan_enable,
+    output logic                 scan_enable_flops,
+    input  logic [  DOMAINS-1:0] domain_clk,
     input  logic [TP_GROUPS-1:0] tp_enable
 );
 

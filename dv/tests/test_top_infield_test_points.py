@@ -15,6 +15,7 @@ from dv import sim  # noqa: E402
 from dv.top_infield import lnl_tb_infield_cases, lnl_tb_infield_run  # noqa: E402
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield_test_points.json").read_text())
+PLAIN_CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield.json").read_text())
 CASE_DIR = sim.BUILD_ROOT / "top_infield" / "cases"
 
 
@@ -153,3 +154,30 @@ def test_infield_tp_reset_mid_capture(design, cases, access):
     assert lit, "no capture burst with tp_enable set"
     run(design, RESET_CASE, scenario="reset_capture", event_offset=lit[len(lit) // 2],
         plusargs=[f"+first_access={access}"])
+
+
+
+
+# Sessions with and without test points back to back: each case writes the
+# whole table, so nothing carries over from the session before
+def test_infield_tp_sessions_back_to_back(design, cases):
+    plain = "infield_c130_l24_stream_between_tp"
+    generate(plain, PLAIN_CASES["infield_c130_l24_stream"])
+    run(design, "infield_c130_l10_tp_key_on_five_phases", scenario="three_sessions", second=CASE_DIR / plain,
+        third=CASE_DIR / "infield_c96_l12_tp_release_1_2_stream")
+
+
+# A start in the previous session's scan-enable hold, by sm_start and by
+# CTRL.start: tp_enable is 0 from the end of the first session to the first
+# load of the second
+@pytest.mark.parametrize("scenario", ["restart_sm", "restart_apb"])
+def test_infield_tp_restart_in_scan_enable_hold(design, cases, scenario):
+    name = "infield_c130_l10_tp_hold64_restart"
+    check_entries(name, cases[name])
+    run(design, name, scenario=scenario)
+
+
+# TP_TABLE and TP_CTRL refuse writes in a session with groups on, and keep
+# their values. The case has no timed reads, which would hold the APB.
+def test_infield_tp_registers_locked_in_session(design, cases):
+    run(design, RESET_CASE, scenario="register_rules", event_offset=cases[RESET_CASE].first_loads[2][0])

@@ -469,6 +469,7 @@ package lnl_tb_infield_test_pkg;
                     32'h1F);
       apb.write_reg(REG_IRQ_ENABLE, 32'(first.irq_enable), result);
       expect_result("IRQ_ENABLE writable in a session", result, 1'b0, '0, '0);
+      locked_test_points();
       finish_session(first);
 
       apb.write_reg(REG_STREAM_BURST, 32'h0000_0400, result);
@@ -487,6 +488,27 @@ package lnl_tb_infield_test_pkg;
       expect_result("STREAM_BURST 16 x 8", result, 1'b0, '0, '0);
       apb.read_reg(REG_STREAM_BURST, result);
       expect_result("STREAM_BURST read back", result, 1'b0, 32'h0000_0810, 32'h0000_0F3F);
+    endtask
+
+    // TP_TABLE and TP_CTRL refuse a write in a session and keep their value,
+    // and TP_STATUS refuses every write
+    task locked_test_points();
+      apb_result_t result;
+      logic [31:0] kept;
+      for (int address = REG_TP_TABLE; address <= REG_TP_CTRL; address++) begin
+        apb.read_reg(12'(address), result);
+        expect_result($sformatf("read 0x%03h in a session", address), result, 1'b0, '0, '0);
+        kept = result.data;
+        apb.write_reg(12'(address), ~kept, result);
+        expect_result($sformatf("write 0x%03h in a session", address), result, 1'b1, '0, '0);
+        apb.read_reg(12'(address), result);
+        expect_result($sformatf("0x%03h after the refused write", address), result, 1'b0, kept, '1);
+      end
+      apb.write_reg(REG_TP_STATUS, '0, result);
+      expect_result("write to read-only TP_STATUS", result, 1'b1, '0, '0);
+      // the refusals count only while the session still runs
+      apb.read_reg(REG_STATUS, result);
+      expect_result("STATUS after the test-point writes", result, 1'b0, STATUS_RUNNING, 32'h1F);
     endtask
 
     // Stream registers refuse writes in a session and in the drain that

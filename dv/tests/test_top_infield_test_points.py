@@ -48,7 +48,9 @@ def generate(name, spec=None):
                                  tp_changes=list(session.tp_changes),
                                  first_loads=list(result.timing.first_loads),
                                  captures=sorted({cycle for _, cycle, _ in result.timing.captures}),
-                                 last_unload=max(pulse for pulse, _, unload in result.timing.shifts if unload))
+                                 last_unload=max(pulse for pulse, _, unload in result.timing.shifts if unload),
+                                 lengths=[pattern.length for pattern in session.patterns],
+                                 log=lnl_tb_infield_cases.fail_log_entries(session))
 
 
 # The model's cloud capture keeps one simulator per process, so cases are written in processes
@@ -181,3 +183,18 @@ def test_infield_tp_restart_in_scan_enable_hold(design, cases, scenario):
 # their values. The case has no timed reads, which would hold the APB.
 def test_infield_tp_registers_locked_in_session(design, cases):
     run(design, RESET_CASE, scenario="register_rules", event_offset=cases[RESET_CASE].first_loads[2][0])
+
+
+# Inverting links across the chain-length change at the swap, with a
+# diagnosis pattern on each side of it. CHAIN_POLARITY keeps the parity of the
+# first length, so the short diagnosis pattern fails, and it alone.
+def test_infield_tp_links_across_chain_length_change(design, cases):
+    name = "infield_c64_l12_tp_links_length_change"
+    outcome = cases[name]
+    check_entries(name, outcome)
+    lbist = CASES[name]["lbist"]
+    stream = outcome.lengths[lbist:]
+    assert len(set(stream)) == 2 and stream[0] != stream[-1], outcome.lengths
+    assert outcome.failed and not outcome.error_code
+    assert {entry.pattern for entry in outcome.log} == {lbist + 3}
+    run(design, name)

@@ -15,6 +15,7 @@ from dv import sim  # noqa: E402
 from dv.top_infield import lnl_tb_infield_cases, lnl_tb_infield_run  # noqa: E402
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield_test_points.json").read_text())
+PLAIN_CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield.json").read_text())
 CASE_DIR = sim.BUILD_ROOT / "top_infield" / "cases"
 
 
@@ -47,7 +48,9 @@ def generate(name, spec=None):
                                  tp_changes=list(session.tp_changes),
                                  first_loads=list(result.timing.first_loads),
                                  captures=sorted({cycle for _, cycle, _ in result.timing.captures}),
-                                 last_unload=max(pulse for pulse, _, unload in result.timing.shifts if unload))
+                                 last_unload=max(pulse for pulse, _, unload in result.timing.shifts if unload),
+                                 lengths=[pattern.length for pattern in session.patterns],
+                                 log=lnl_tb_infield_cases.fail_log_entries(session))
 
 
 # The model's cloud capture keeps one simulator per process, so cases are written in processes
@@ -153,3 +156,45 @@ def test_infield_tp_reset_mid_capture(design, cases, access):
     assert lit, "no capture burst with tp_enable set"
     run(design, RESET_CASE, scenario="reset_capture", event_offset=lit[len(lit) // 2],
         plusargs=[f"+first_access={access}"])
+
+
+
+
+# Sessions with and without test points back to back: each case writes the
+# whole table, so nothing carries over from the session before
+def test_infield_tp_sessions_back_to_back(design, cases):
+    plain = "infield_c130_l24_stream_between_tp"
+    generate(plain, PLAIN_CASES["infield_c130_l24_stream"])
+    run(design, "infield_c130_l10_tp_key_on_five_phases", scenario="three_sessions", second=CASE_DIR / plain,
+        third=CASE_DIR / "infield_c96_l12_tp_release_1_2_stream")
+
+
+# A start in the previous session's scan-enable hold, by sm_start and by
+# CTRL.start: tp_enable is 0 from the end of the first session to the first
+# load of the second
+@pytest.mark.parametrize("scenario", ["restart_sm", "restart_apb"])
+def test_infield_tp_restart_in_scan_enable_hold(design, cases, scenario):
+    name = "infield_c130_l10_tp_hold64_restart"
+    check_entries(name, cases[name])
+    run(design, name, scenario=scenario)
+
+
+# TP_TABLE and TP_CTRL refuse writes in a session with groups on, and keep
+# their values. The case has no timed reads, which would hold the APB.
+def test_infield_tp_registers_locked_in_session(design, cases):
+    run(design, RESET_CASE, scenario="register_rules", event_offset=cases[RESET_CASE].first_loads[2][0])
+
+
+# Inverting links across the chain-length change at the swap, with a
+# diagnosis pattern on each side of it. CHAIN_POLARITY keeps the parity of the
+# first length, so the short diagnosis pattern fails, and it alone.
+def test_infield_tp_links_across_chain_length_change(design, cases):
+    name = "infield_c64_l12_tp_links_length_change"
+    outcome = cases[name]
+    check_entries(name, outcome)
+    lbist = CASES[name]["lbist"]
+    stream = outcome.lengths[lbist:]
+    assert len(set(stream)) == 2 and stream[0] != stream[-1], outcome.lengths
+    assert outcome.failed and not outcome.error_code
+    assert {entry.pattern for entry in outcome.log} == {lbist + 3}
+    run(design, name)

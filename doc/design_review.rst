@@ -653,3 +653,91 @@ before the feature was built. Each row names the tests that cover it now.
        synth-infield`` meet the clock with the loop at +794 ps and +906 ps,
        and both loop blocks sign off in layout at CODE_BITS 7 (see the
        README's release 1.2 section).
+
+Review of the test-point control registers
+------------------------------------------
+
+The third later-work feature drives 16 test-point group enables from a table
+of eight entries, switched between LBIST phases and named per stream pattern
+in the header. One reviewer read the requirements, the plan and the
+specification of the block as built, and worked the ordinary, limit and
+budget cases through it. The rows keep the review's numbering.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 27
+     - S = 100 with WATCHDOG = 4,001, and stream pattern p names entry 3
+       (0x0030) with its first load shift decided in cycle 4,101, the
+       timeout's cycle e. The sequencer still decides in e and raises its
+       first-load strobe, and only the pulse is cancelled. Taken as an
+       event, the stop would leave tp_enable at 0x0030 from 4,102 after the
+       gates return to pass-through, until the next session or a core reset.
+       An abort written in 4,100 or a decode error seen in 4,100 does the
+       same.
+     - Serious
+     - The stop dominates. The session controller broadcasts halt in e, and
+       the unit's next value is 0 whenever halt or stop is high, so a first
+       load strobe in e or later is ignored and tp_enable reads 0 from e + 1.
+     - test_top_tp_stops.py::test_tester_tp_stop and ::test_infield_tp_stop
+       (timeout, abort and decode error at e = n - 1, n and n + 1 around a
+       first load, in an LBIST and a stream phase, 36 stops, the port
+       compared every cycle with the checker bound),
+       test_test_points.py::test_test_points[stops_around_an_lbist_load] and
+       [stops_around_a_stream_load] (halt in every cycle around a first
+       load), formal/lnl_test_points.sby task control (the port is 0 from the
+       cycle after halt and while stop is high), and the bound checker
+       lnl_test_points_chk with its cover points for a halt one cycle before,
+       in and after a first load.
+   * - 28
+     - LOS at chain length 1, decided in n = 4,101 with the launch in 4,103.
+       A registered output changes in 4,102, not 4,101 as the plan said, and
+       a decode error seen at the unit in e clears the port in e + 1 at the
+       earliest, so the model and the checker would disagree with every
+       pattern.
+     - Minor
+     - The change cycles are n + 1, e + 1 and k + 1 after the last flush
+       pulse. The path from the port to the test points has one period at
+       LOS with chain length 1, and the port's output delay (1,500 ps against
+       each domain clock, like scan_in) is the binding budget.
+     - Every top-level case compares tp_enable in every cycle, among them
+       test_top_test_points.py::test_top_test_points[tp_los_length_one_entry_changes],
+       [tp_los_length_one_entry_changes_q2] and
+       [tp_lbist_los_length_one_phase_changes]. Both SDCs give tp_enable its
+       output delay, and ``make gate`` runs
+       tp_los_length_one_entry_changes on the tester netlist.
+   * - 29
+     - rst_n falls in cycle 5,000 during a capture burst with tp_enable =
+       0x0030. The synchronous reset clears the port from 5,001, and the 0
+       takes up to a period to reach the test points while the domain clocks
+       already pass through, so "at once" does not hold.
+     - Minor
+     - The specification states the bound: 0 from the first cycle that
+       begins in reset, with up to two pass-through edges before the test
+       points see it. The integration guide asks that the enables also be
+       qualified by the partition's reset or test mode.
+     - test_top_test_points.py::test_top_core_reset_with_groups_on and
+       test_top_infield_test_points.py::test_infield_tp_reset_mid_capture (a
+       reset in mid-capture with groups on, the port checked at every edge in
+       reset, and a register access in the first cycle after it),
+       test_test_points.py::test_test_points[core_reset_mid_pattern].
+   * - 30
+     - P = 2, entry 0 = 0x00FF, entry 1 = 0xFF00 from pattern 2,048. A
+       release 1.2 top-up stream has bits 20:18 = 0, so every top-up pattern
+       would run with groups 0 to 7 on, and its responses and final golden
+       compare would no longer match. With P = 8 no stream pattern could run
+       with every group off.
+     - Minor
+     - Header value 0 means every group off, and values 1 to 7 name entries
+       1 to 7. Entry 0 serves LBIST phase 0 only.
+     - test_top_test_points.py::test_top_test_points[tp_release_1_2_topup_after_lbist]
+       with ::test_release_1_2_stream_after_lbist_phase_with_groups_on (the
+       stream and its responses equal those of the same case without a
+       table), and
+       test_top_infield_test_points.py::test_infield_tp_release_1_2_stream_after_lbist.

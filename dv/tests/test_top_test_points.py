@@ -184,5 +184,7 @@ def test_top_tp_ctrl_bits_above_the_field(design, cases, name):
     checks = "".join(f"write 070 {written:08x}\nread 070 {used:08x} ffffffff\n" for written, used in TP_CTRL_WRITES)
     config = (target / "config.txt").read_text()
     assert config.count("write 070 0000000c\n") == 1
-    (target / "config.txt").write_text(config.replace("write 070 0000000c\n", "write 070 0000000c\n" + checks))
+    # The case's own P is written again after the checks, so its session is unchanged
+    restore = "write 070 0000000c\n"
+    (target / "config.txt").write_text(config.replace(restore, restore + checks + restore))
     lnl_tb_run.run_case(design, target)

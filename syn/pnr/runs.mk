@@ -345,7 +345,7 @@ lnl_regfile_infield_TIED := stream_cfg
 # reader's status bits, so it arrives with them. Halt is the error cycle's
 # own term, from the decode and stream errors, the abort strobe and the
 # 32-bit watchdog compare. The configuration it takes grew by the test-point
-# table, and its 1,977 pins need a die of 48 um a side.
+# table, and its 1,977 pins need a die of 52 um a side.
 LNL_SESSION_PORTS := {sync_hit 0.5} {shift_tick 0.5} {start_allowed 0.55} \
   {reader_draining 0.4} {busy 0.55} {session.halt 0.45}
 LNL_SESSION_FEEDS := {reader_draining busy} {error_valid session.halt} \
@@ -353,7 +353,7 @@ LNL_SESSION_FEEDS := {reader_draining busy} {error_valid session.halt} \
 
 lnl_session_controller_tester_MODULE := lnl_session_controller
 lnl_session_controller_tester_LIST := tester
-lnl_session_controller_tester_AREA := 0 0 48 48
+lnl_session_controller_tester_AREA := 0 0 52 52
 lnl_session_controller_tester_PORTS := $(LNL_SESSION_PORTS)
 lnl_session_controller_tester_FEEDS := $(LNL_SESSION_FEEDS)
 lnl_session_controller_tester_CONSTANTS := {start_pulse 0} {reader_draining 0}
@@ -361,7 +361,7 @@ lnl_session_controller_tester_CONSTANTS := {start_pulse 0} {reader_draining 0}
 lnl_session_controller_infield_MODULE := lnl_session_controller
 lnl_session_controller_infield_LIST := infield
 lnl_session_controller_infield_PARAMS := INFIELD 1
-lnl_session_controller_infield_AREA := 0 0 48 48
+lnl_session_controller_infield_AREA := 0 0 52 52
 lnl_session_controller_infield_PORTS := $(LNL_SESSION_PORTS) {session.start 0.1} \
   {session.stop 0.1} {session.ended 0.1}
 lnl_session_controller_infield_FEEDS := $(LNL_SESSION_FEEDS)

@@ -443,6 +443,109 @@ of the per-chain diagnosis unload.
        CHAIN_POLARITY back after the session
      - ``make test``
 
+Test-point control at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both testbenches compare tp_enable in every cycle of the session window with
+the case's ``tp`` events, which the model writes from the phase rule, the
+header entries and the change cycles, and check it is 0 outside sessions and
+at every edge that sees the core in reset. Every existing case does this too,
+with its table at zero. The partition's cloud holds 56 control points, each
+gated by one group enable as it stands at the capture pulse, so a wrong
+vector in any capture also changes the responses and the signature. The
+partition also shows scan_out 0 to 3 cycles after each pulse, a delay drawn
+per case, with random bits before it is valid. Stop cases are also checked
+against the specification's rule written out in the test, apart from the
+model.
+
+The findings named below are the rows of the design review's section Review
+of the test-point control registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement
+     - Shown by
+     - Target
+   * - Phase rule: every entry taken with P = 8, unordered starts, a start
+       at or past N, P below the entries written, and the port from n + 1
+       of every first-load decision
+     - test_top_test_points.py::test_top_test_points
+       [tp_lbist_all_eight_entries, tp_lbist_unordered_starts,
+       tp_lbist_start_past_n], ::test_phase_rule_of_the_cases_matches_the_table,
+       test_model_test_points.py, test_test_points.py (random tables against
+       the rule)
+     - ``make test``
+   * - Header entries: top-up patterns with their own entries, entry 0 with
+       every group off, a diagnosis pattern keeping its vector through all
+       passes, TP_STATUS read in mid-session
+     - test_top_test_points.py::test_top_test_points [tp_topup_own_entries,
+       tp_diagnosis_with_entry, tp_status_reads_lbist,
+       tp_status_reads_stream],
+       test_top_infield_test_points.py::test_infield_tp_key_on_session,
+       test_decode_controller.py::test_tp_entry_in_record,
+       ::test_reserved_bit_refused and ::test_check_covers_tp_entry
+     - ``make test``
+   * - LOS at chain length 1 with an entry change between patterns, at Q = 0
+       and Q = 2 and in LBIST (finding 28)
+     - test_top_test_points.py::test_top_test_points
+       [tp_los_length_one_entry_changes, tp_los_length_one_entry_changes_q2,
+       tp_lbist_los_length_one_phase_changes], and the first of them on the
+       tester netlist
+     - ``make test``, ``make gate``
+   * - Stops at e = n - 1, n and n + 1 around a first load by timeout,
+       abort and decode error, in an LBIST and a stream phase, both builds
+       (finding 27)
+     - test_top_tp_stops.py::test_tester_tp_stop and ::test_infield_tp_stop,
+       test_scan_sequencer.py::test_strobes_stop_at_the_error_cycle,
+       test_session_controller.py (halt in the error cycle)
+     - ``make test``
+   * - Core reset in mid-capture with groups on, and an access in the first
+       cycle after it (finding 29)
+     - test_top_test_points.py::test_top_core_reset_with_groups_on,
+       test_top_infield_test_points.py::test_infield_tp_reset_mid_capture
+     - ``make test``
+   * - A release 1.2 stream after an LBIST phase whose entry 0 enables
+       groups keeps its responses and golden compare (finding 30)
+     - test_top_test_points.py::test_release_1_2_stream_after_lbist_phase_with_groups_on,
+       test_top_infield_test_points.py::test_infield_tp_release_1_2_stream_after_lbist
+     - ``make test``
+   * - TP_TABLE and TP_CTRL locked in a session, P taken from bits 3:0 with
+       0 as 1 and 9 to 15 as 8, reset values, VERSION 0x00010003
+     - test_top_test_points.py::test_top_table_write_refused_in_session and
+       ::test_top_tp_ctrl_bits_above_the_field, test_regfile.py, test_tap.py,
+       test_top_version.py, test_regs_header.py
+     - ``make test``
+   * - Every group changes the responses, the cloud's three models agree
+       with the enables on, and the responses with every group off are
+       those of the cloud without control points
+     - test_top_cloud.py::test_top_cloud_every_group_changes_responses,
+       ::test_top_cloud_enables_off_keep_the_responses and
+       ::test_top_cloud_narrow_patterns_see_every_group
+     - ``make test``
+   * - scan_out shown 0 to 3 cycles after a pulse, recirculating diagnosis
+       passes included
+     - test_top_cloud.py::test_top_partition_scan_out_delay, and the drawn
+       delay of every top-level case
+     - ``make test``
+   * - Inverting links combined with a chain-length change
+     - test_top_tp_stops.py::test_tester_links_across_chain_length_change and
+       test_top_infield_test_points.py::test_infield_tp_links_across_chain_length_change
+     - ``make test``
+   * - A key-on session through several LBIST phases with its signature and
+       cycle count equal to the model
+     - test_top_infield_test_points.py::test_infield_tp_key_on_session
+     - ``make test``
+
+The bound checker lnl_test_points_chk asserts that tp_enable is 0 whenever
+no session runs, that it changes only in the cycle after an accepted first
+load or to 0 after a flush pulse, a halt, a stop or a core reset, and that an
+LBIST pattern gets the entry of the phase rule. Its cover points take every
+entry by the phase rule and by a header, a phase change, a top-up entry, and
+a halt one cycle before, in and after a first load (the first of these
+only in the unit test, because the sequencer decides nothing while stop is
+high). formal/lnl_test_points.sby proves the same properties on the unit.
+
 Formal properties
 ~~~~~~~~~~~~~~~~~
 
@@ -495,6 +598,13 @@ that the checker picks with an LFSR in simulation.
        raised request held until ARREADY
      - formal/lnl_axi_reader.sby (k-induction), SVA in
        rtl/chk/lnl_axi_reader_chk.sv
+     - ``make formal``
+   * - tp_enable 0 with no session, from the cycle after a halt, while stop
+       is high, after the flush pulse and after reset, changed only after an
+       accepted first load, and the LBIST entry of the phase rule
+     - formal/lnl_test_points.sby (task control unbounded by PDR, task
+       entries by k-induction at depth 6 with the table locked), SVA in
+       rtl/chk/lnl_test_points_chk.sv
      - ``make formal``
 
 Targets, CI and sign-off

@@ -760,10 +760,10 @@ committed before their run.
 
 ## Known issues
 
-- The requirements' later work is built as far as the per-chain diagnosis
-  unload. Test-point control registers, shift-power limiting by toggle-aware
-  fill, several partitions with a tester-channel allocator and the
-  packetized streaming scan network are not built.
+- The requirements' later work is built as far as the test-point control
+  registers. Shift-power limiting by toggle-aware fill, several partitions
+  with a tester-channel allocator and the packetized streaming scan network
+  are not built.
 - The loop blocks are laid out at CODE_BITS 7, not at the full 16, and the
   in-field loop block runs at that length only against the model's data,
   not on a predicted cycle schedule, and through lnl_decode_loop with the
@@ -791,30 +791,49 @@ committed before their run.
   its holding registers in its idle cycles, so both do. An APB master that
   skips the setup phase, or changes paddr between setup and access, reaches
   the register file with the setup phase's fields. The register file's
-  checker asserts the hold in simulation, but the APB checker does not
-  assert that an access phase follows a setup phase. The copy flops have no
+  checker asserts the hold in simulation, and the APB checker asserts that
+  every access phase begins the cycle after a setup phase with the same
+  address and direction. The copy flops have no
   reset, because they load in every cycle, reset included, and an access
   may begin in the first cycle after reset. Nothing reads them without req.
 - The register file's timing relies on synthesis keeping the nets marked
   keep, where req, refuse and the start pin meet the terms known early.
-  Without them ABC put the profile read data six cells deep again. The file
-  is now 669 lines, past the requirements' guide of about 600 lines of
-  logic per file.
+  Without them ABC put the profile read data six cells deep again. Each
+  kept net carries its reason beside it. The configuration registers now
+  sit in lnl_regfile_config, so no register-file source passes about 600
+  lines of logic (381 and 262).
 - A diagnosis pattern with compare needs a 32-bit expect word for every
   shift, two ticks of the 16 tester channels, so in the tester build its
   unload stalls about one tick per shift (13,176 stall ticks for 13,312
   shifts at 200 x 1,024 in the model). This follows from the expect-word
   format and is not counted against the stall target, whose cube sets have
   no diagnosis pattern.
-- The testbench's partition shows the next scan-out bit at once after a
-  shift pulse, so the specification's allowance of three cycles for it is
-  not exercised. A CHAIN_POLARITY bit above the chain count drives ones
+- The testbench's partition shows scan_out 0 to 3 cycles after each pulse,
+  drawn per case, with random bits before it is valid, so a delay of 3 sits
+  exactly at the specification's limit. A CHAIN_POLARITY bit above the chain count drives ones
   into the scan_in of an unused chain in recirculating passes, which the
   specification allows and no test looks at.
 - The reference model simulates a captured X as 0 and recirculates it, like
   any bit. This is safe because the mask or the compare enables hide every
   X-capable chain, as for ordinary patterns, and the model flags a stream
   that breaks the rule.
+- The partition's control points reach chains 0 to 31 for every group, so
+  a pattern of fewer than 32 chains sees only some groups (16 to 31 chains
+  see groups 0 to 7), and the points of domains 1 to 3 sit on nets that are
+  about 1 in 4 or 3 in 4 biased rather than seldom set. The check that the
+  cloud with every group off keeps the old responses is a digest of
+  responses, not a proof.
+- The reference model does not predict a core reset, so tp_enable at 0 in
+  reset is checked by the testbench's own rule. The tester build's model
+  stops with an IndexError when a decode error planted by an early last
+  pattern ends the session with no group overrun. The in-field model takes
+  the same stream, and the stop tests use placements that the model
+  predicts.
+- The stop tests' decode errors in a stream phase are placed by an early
+  last pattern, because the decoder reads a header only after a record pop.
+  Their placements were found by an offline search and are fixed in
+  dv/tests/cases/top_tp_stops.json, and each test checks that its stop
+  lands where it should.
 - Chains at or above the chain count read zero in a diagnosis pass because
   the decode queues add them to the record's mask, as for ordinary
   patterns. The compactor itself does not force them.
@@ -840,11 +859,19 @@ committed before their run.
   gives it), which is fixed. The script is not kept, because home-made timing
   and sign-off tools are outside the requirements' scope. Any change to the
   RTL or to syn/pnr runs every unit again.
-- Formal tasks have a 600 s limit each. On an idle machine every task ends
-  well inside it (lnl_bit_window's word16 in 87 s on two cores), but with
-  layout runs on the same machine word16 ran out of it and word64, the
-  capture clock's count task and the AXI reader's task took 522 to 538 s, so
-  a loaded machine can fail `make formal` and CI without a fault.
+- Formal tasks have a 600 s limit each, counted in wall time. Run two at a
+  time at nice 5 on the 8-core machine at a load average of 2 to 5, every
+  one of the 53 tasks of release 1.2 ended within 63 s (the stream account's
+  block6_2 62 s, the bit window's word16 59 s), about 990 s of CPU in all,
+  and each stays under 240 MB. The whole suite at two jobs and a load
+  average of 14 to 21 passed in 1,010 s with no task above 123 s. With
+  layout runs on the machine, however, word16 ran out of its limit, and
+  tasks of 13 to 24 s ended after 522 to 538 s, a slowdown of 20 to 40
+  times that no smaller proof would win back. The proofs therefore keep
+  their sizes. Cuts of word16 to four 8-bit or two 16-bit lanes (30 s and
+  28 s) were tried and not taken, because they leave out the tester's lane
+  width or its four-lane placement. A loaded machine can still fail `make
+  formal` and CI without a fault. The test-point proof takes about 2 s.
 - A row's whole test list names the unit tests that build its file and the
   two top-level session files (test_top_sessions.py, test_top_infield.py),
   so test_top_diagnosis.py and test_top_infield_diagnosis.py are in no

@@ -121,8 +121,12 @@ clock-gate cell mapping, which `make synth` checks.
   sources and a safety-manager port (in-field build). A write with partial
   strobes reaches the register file with a refuse bit and is answered with
   PSLVERR.
-- Release 1.2, from one constant in lnl_pkg, in a read-only VERSION register
-  (0x03F, 0x00010002) of both builds and in the IDCODE version field, which
+- Test-point control: 16 registered group enables on tp_enable, from a table
+  of eight entries (a start pattern and a group vector each) and an LBIST
+  phase count, with each stream pattern naming its entry in header bits
+  20:18.
+- Release 1.3, from one constant in lnl_pkg, in a read-only VERSION register
+  (0x03F, 0x00010003) of both builds and in the IDCODE version field, which
   holds the major number.
 - A C register header for both builds, checked against the RTL package by a
   test.
@@ -168,7 +172,7 @@ are in the release sections below.
 | `make synth`, `make synth-infield` | Flat ASAP7 synthesis and setup timing at the slow corner |
 | `make synth-hier`, `make synth-hier-infield` | The same with every unit kept, with per-unit cells and slack |
 | `make synth-decoder` | Bit window and decoder alone between registers, for the loop slack |
-| `make gate` | Reset from unknown state in Icarus, then three sessions on the synthesized tester netlist, the second with X chains and compare unloads, the third a diagnosis unload with a planted defect |
+| `make gate` | Reset from unknown state in Icarus, then four sessions on the synthesized tester netlist, the second with X chains and compare unloads, the third a diagnosis unload with a planted defect, the fourth LOS at chain length 1 with test-point entry changes |
 | `make gate-infield` | Reset from unknown state in Icarus with APB register reads, then one session on the synthesized in-field netlist |
 | `make pnr`, `make pnr-infield` | Layout of each build unit by unit with the stock OpenROAD flow (runs in syn/pnr/runs.mk, one config and one SDC template), at most two runs at once, then the sign-off table (syn/signoff.py) |
 

@@ -112,7 +112,7 @@ Units
      - lnl_misr, lnl_session_controller, lnl_response_checker, lnl_fail_log
      - Session phases, MISR, golden compares, expect-word compares
    * - Access
-     - lnl_jtag_tap, lnl_apb_slave, lnl_regfile
+     - lnl_jtag_tap, lnl_apb_slave, lnl_regfile, lnl_regfile_config
      - TAP with a register-access data register (tester), APB4 slave with
        interrupt (in-field), register file
 

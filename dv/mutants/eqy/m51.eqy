@@ -10,7 +10,7 @@
 # would each carry the whole record mux.
 
 [gold]
-read_slang --no-synthesis-define gold/rtl/lnl_pkg.sv gold/rtl/lnl_session_if.sv gold/rtl/lnl_slice_if.sv gold/rtl/lnl_record_if.sv gold/rtl/lnl_expect_if.sv gold/rtl/lnl_capture_if.sv gold/rtl/lnl_unload_if.sv gold/rtl/lnl_clock_gate.sv gold/rtl/lnl_capture_clock.sv gold/rtl/lnl_scan_sequencer.sv eqy/lnl_scan_capture_pair.sv --top lnl_scan_capture_pair --allow-toplevel-iface-ports
+read_slang --no-synthesis-define gold/rtl/lnl_pkg.sv gold/rtl/lnl_session_if.sv gold/rtl/lnl_slice_if.sv gold/rtl/lnl_record_if.sv gold/rtl/lnl_expect_if.sv gold/rtl/lnl_capture_if.sv gold/rtl/lnl_unload_if.sv gold/rtl/lnl_tp_if.sv gold/rtl/lnl_clock_gate.sv gold/rtl/lnl_capture_clock.sv gold/rtl/lnl_scan_sequencer.sv eqy/lnl_scan_capture_pair.sv --top lnl_scan_capture_pair --allow-toplevel-iface-ports
 hierarchy -top lnl_scan_capture_pair
 proc
 opt_clean
@@ -18,7 +18,7 @@ setundef -zero
 sim -clock clk -reset rst -rstlen 2 -n 2 -w
 
 [gate]
-read_slang --no-synthesis-define gate/rtl/lnl_pkg.sv gate/rtl/lnl_session_if.sv gate/rtl/lnl_slice_if.sv gate/rtl/lnl_record_if.sv gate/rtl/lnl_expect_if.sv gate/rtl/lnl_capture_if.sv gate/rtl/lnl_unload_if.sv gate/rtl/lnl_clock_gate.sv gate/rtl/lnl_capture_clock.sv gate/rtl/lnl_scan_sequencer.sv eqy/lnl_scan_capture_pair.sv --top lnl_scan_capture_pair --allow-toplevel-iface-ports
+read_slang --no-synthesis-define gate/rtl/lnl_pkg.sv gate/rtl/lnl_session_if.sv gate/rtl/lnl_slice_if.sv gate/rtl/lnl_record_if.sv gate/rtl/lnl_expect_if.sv gate/rtl/lnl_capture_if.sv gate/rtl/lnl_unload_if.sv gate/rtl/lnl_tp_if.sv gate/rtl/lnl_clock_gate.sv gate/rtl/lnl_capture_clock.sv gate/rtl/lnl_scan_sequencer.sv eqy/lnl_scan_capture_pair.sv --top lnl_scan_capture_pair --allow-toplevel-iface-ports
 hierarchy -top lnl_scan_capture_pair
 proc
 opt_clean

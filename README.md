@@ -753,6 +753,40 @@ changed (m12, m51, m83, m101, m102, m123, m127, m128) were proved again with
 equivalent, 2 that do not build (m73, m124) and 2 gone (m32, m129).
 `mutants.py check` passes.
 
+Release 1.3 moved rows of the sequencer, decode controller, decode loop,
+lnl_core, both tops and the register file, whose configuration registers
+went into lnl_regfile_config with m107, m110 and m111. `mutants.py follow`
+moved every row whose text sits on one line only. m11, m49, m50, m91 and
+m138, whose text now stands on more than one line, were put on the line
+that the inserted lines had pushed their own line to. The new rows were
+drawn with dv/tests/cases/mutants_test_points_draw.seed: m145 and m146 for
+the test-point unit's quota and m147 to m149 for the configuration module's,
+then m150 (register file) and m151 (decode loop) with `--since aecf15c`, and
+m152 (sequencer) with `--since aecf15c` once the sequencer's stop fix had
+come in. The other changed units had no changed line left that takes a
+fault. Every new row was committed before it ran.
+
+m145 to m151 ran against their whole test lists (`mutants.py run --jobs 2
+--nice 10 --record`) on the tree of their draw, before the sequencer's stop
+fix and the top-level test-point cases came in. m146 and m147 were killed by
+test_top_sessions.py::test_top_session[top_c64_l16_capture_modes], m148 and
+m150 by test_regfile.py::test_regfile[tester], and m145 by
+test_test_points.py::test_test_points[core_reset_mid_pattern] after 20
+minutes, the top-level tests having passed it. m149 and m151 survived
+their lists and are proved equivalent by m149.eqy (the configuration read
+mux sets its value in every arm, one partition for the whole unit) and
+m151.eqy (nothing in the decode loop reads halt). m152 ran on the merged
+tree with `--no-base` and was killed by top_c64_l16_capture_modes. The 40
+rows of the changed units that moved (m147 among them) ran in their CI form
+(`mutants.py run --catching-only --no-base --record`), and 38 were killed
+while m73 and m124 still do not build. Every proof reads the package, which
+changed, so all 14 were proved again with `mutants.py prove`. The proofs of
+m123 and m127 now read the test-point unit, its interface and the register
+file's package and configuration module, and m51's wrapper connects the
+sequencer's test-point port. The table holds 139 rows: 121 killed, 14
+proved equivalent, 2 that do not build (m73, m124) and 2 gone (m32, m129).
+`mutants.py check` passes.
+
 The ids m130 and m131 were drawn on four branches at once, for six
 different faults. The merges kept the AXI reader's three rows as m130 to
 m132 and renumbered the others with their text unchanged: the capture

@@ -664,6 +664,8 @@ follows.
 | m123 | lnl_top_infield | proved | m123.eqy, units as black boxes, the session controller reads sync_hit only in the tester build (SAT) |
 | m127 | lnl_core | proved | m127.eqy, units as black boxes, lnl_top_tester never reads decoder_starved (SAT) |
 | m128 | lnl_decode_controller | proved | m128.sby, the decoder flags an invalid row only for a step request (one step, full size), then m128.eqy, the controller alone with such rows (SAT) |
+| m149 | lnl_regfile_config | proved | m149.eqy, every arm of the read mux sets the value, so its default is never read (SAT, the unit in one partition) |
+| m151 | lnl_decode_loop | proved | m151.eqy, nothing in the loop reads the session's halt (SAT) |
 
 CI runs the whole table through `make mutants-ci`, each row in the form
 that its status asks for. A killed row runs against its catching test (the

@@ -62,7 +62,7 @@
 #   first load: record 0.5 (queues), header entry, pattern number and LBIST
 #     flag 0.65 (scan sequencer, through its record mux), load and flush
 #     strobes 0.8 (scan sequencer, from the tick decision like the pops),
-#     halt 0.45 (session controller, from the watchdog compare and the abort
+#     halt 0.55 (session controller, from the watchdog compare and the abort
 #     strobe), captured by the test-point unit. The table and phase count
 #     come from register-file flops and keep the default budget.
 # The stream settings and the session's start, stop and end leave the
@@ -244,7 +244,7 @@ lnl_test_points_MODULE := lnl_test_points
 lnl_test_points_LIST := tester
 lnl_test_points_AREA := 0 0 20 20
 lnl_test_points_PORTS := {tp.load 0.85} {tp.flush 0.85} {tp.entry 0.7} {tp.pattern 0.7} \
-  {tp.lbist 0.7} {session.halt 0.5}
+  {tp.lbist 0.7} {session.halt 0.6}
 
 # The top's reset synchronizer
 lnl_reset_sync_MODULE := lnl_reset_sync
@@ -344,10 +344,13 @@ lnl_regfile_infield_TIED := stream_cfg
 # the reader's draining flag in the cycle. The draining flag is one of the
 # reader's status bits, so it arrives with them. Halt is the error cycle's
 # own term, from the decode and stream errors, the abort strobe and the
-# 32-bit watchdog compare. The configuration it takes grew by the test-point
-# table, and its 1,977 pins need a die of 52 um a side.
+# 32-bit watchdog compare. At 0.45 the compare, which starts from the
+# configuration at 0.3, missed setup by 42 ps, so halt leaves at 0.55. The
+# test-point unit only selects its next state with it. The configuration it
+# takes grew by the test-point table, and its 1,977 pins need a die of 52 um
+# a side.
 LNL_SESSION_PORTS := {sync_hit 0.5} {shift_tick 0.5} {start_allowed 0.55} \
-  {reader_draining 0.4} {busy 0.55} {session.halt 0.45}
+  {reader_draining 0.4} {busy 0.55} {session.halt 0.55}
 LNL_SESSION_FEEDS := {reader_draining busy} {error_valid session.halt} \
   {stream_error_valid session.halt} {abort_req session.halt} {cfg session.halt}
 

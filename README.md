@@ -804,6 +804,13 @@ committed before their run.
   registers. Shift-power limiting by toggle-aware fill, several partitions
   with a tester-channel allocator and the packetized streaming scan network
   are not built.
+- The decode loop blocks were not laid out again for release 1.3, although
+  the record they push grew by the three header bits (see Release 1.3), so
+  their last sign-off is on release 1.2's RTL. Two layout runs started
+  together with `make -k -j2 pnr-run-...` stopped after floorplanning with
+  the flow's make finding no rule for 2_1_floorplan.sdc, while runs started
+  one make each went through. `make pnr` starts its runs the same way and
+  was not run as a whole on this tree, so it may stop there too.
 - The loop blocks are laid out at CODE_BITS 7, not at the full 16, and the
   in-field loop block runs at that length only against the model's data,
   not on a predicted cycle schedule, and through lnl_decode_loop with the

@@ -176,6 +176,111 @@ are in the release sections below.
 | `make gate-infield` | Reset from unknown state in Icarus with APB register reads, then one session on the synthesized in-field netlist |
 | `make pnr`, `make pnr-infield` | Layout of each build unit by unit with the stock OpenROAD flow (runs in syn/pnr/runs.mk, one config and one SDC template), at most two runs at once, then the sign-off table (syn/signoff.py) |
 
+## Release 1.3
+
+Release 1.3 adds test-point control. tp_enable, a new 16-bit registered
+output of both builds, drives one enable per test-point group of the
+partition. TP_TABLE (0x068 to 0x06F) holds eight entries of a start pattern
+and a group vector, and TP_CTRL (0x070) the LBIST phase count P. LBIST
+pattern n takes the highest entry below P whose start is at most n, and a
+stream pattern takes the entry named in header bits 20:18, where 0 turns
+every group off. The port shows a pattern's vector from the cycle after the
+decision of its first load shift and reads 0 from the cycle after the last
+flush pulse or after the error cycle of a stop. TP_STATUS (0x071) reads the
+vector, its entry and whether a header named it. VERSION reads 0x00010003,
+and IDCODE is unchanged. The feature added lnl_test_points and changed the
+decode controller (the header field into the record), the scan sequencer
+(the first-load and flush strobes), the session controller (halt in the
+error cycle), the decode queues (a record 3 bits wider) and the register
+file, which is now split into lnl_regfile and lnl_regfile_config. A
+sequencer fault found on the way is fixed: a stop within Q cycles of the
+start could reopen the gates while the start's scan-enable rise was still
+in the stages. Sessions whose table is zero keep their schedule and
+responses.
+
+The figures below were measured on commit e73dd42, whose RTL is this
+tree's, unless the table says otherwise.
+
+| Target | Required | Measured | Measured by |
+|---|---|---|---|
+| Schedule with test points | tp_enable on the model's value in every cycle, every other port as before | 0 cycles of deviation in the 20 tests of test_top_test_points.py (tester build) and the 12 of test_top_infield_test_points.py, and in the 36 directed stops of both builds and the tester's links case in test_top_tp_stops.py. Every other top-level case also checks tp_enable at 0, and the partition shows scan_out 0 to 3 cycles late | `make test` |
+| Stall overhead, 256 x 1,024, 16 patterns | at most 20% | uniform set 8.4% (1,454 / 17,408 at Q = 0 and 4), cone set 1.5% (267 / 17,408 at Q = 0, 266 at Q = 4), equal to release 1.2 (on c2c977c, whose RTL is this tree's) | `make stall` |
+| Session time, 4,096 LBIST patterns plus 8 top-up patterns, 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles, equal to the model and to release 1.2 (on c2c977c) | `make session-time` |
+| Clock, tester build, flat | 333 MHz at the slow corner | +835 ps worst setup after synthesis, decoder loop +837 ps (window to decode controller +906 ps), 111,371 cells, 10,400 flops, 14,505 um2 | `make synth` |
+| Clock, in-field build, flat | 333 MHz at the slow corner | +830 ps worst setup after synthesis, decoder loop +830 ps (window to decode controller +879 ps), 124,051 cells, 12,636 flops, 16,037 um2 | `make synth-infield` |
+| Gate level, tester netlist | reset from X, one top-level test | reset from X passes with tp_enable known and 0, and top_c1_l8_single_chain (83,568 checks), top_c255_l16_dense_failed_clusters (126,742 checks), diag_c200_l128_defect (283,987 checks) and tp_los_length_one_entry_changes (104,946 checks) pass with 0 errors, on the netlist of e73dd42 with the testbench of e9a2361 | `make gate` |
+| Gate level, in-field netlist | the same | reset from X with APB reads passes with tp_enable known and 0, and infield_c130_l24_stream passes with 32,377 checks and 0 errors | `make gate-infield` |
+| Planted faults of the changed units | every row killed or proved | m145 to m152 drawn (quota of lnl_test_points and lnl_regfile_config, and the changed lines), six killed against their whole test lists and m149 and m151 proved equivalent; 40 moved rows run with their catching tests (38 killed, m73 and m124 still do not build); all 14 proofs proved again | `make mutants` rows, `mutants.py prove` |
+
+Layout runs of the new and changed units (`make pnr` and `make pnr-infield`
+runs, each started on its own with `make pnr-run-<run>` and read by
+syn/signoff.py). The RTL of every run is this tree's. The sequencer ran on
+the run table of 079e2c1, the register files on that of e73dd42, which
+differ from this tree's only in the session controller's budgets and die.
+
+| Run | Cells after CTS | Area um2 | Setup WNS WC | Hold WNS BC | DRC | Antenna | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|
+| lnl_test_points | 1,081 | 120.6 | +104.7 ps | +16.5 ps | 0 | 0 | 3.9 min | 0.9 GB |
+| lnl_scan_sequencer | 10,707 | 1,386.8 | +21.7 ps | +7.0 ps | 0 | 0 | 72.8 min | 5.1 GB |
+| lnl_regfile_tester | 11,218 | 1,514.0 | +70.7 ps | +21.2 ps | 0 | 0 | 74.6 min | 4.1 GB |
+| lnl_regfile_infield | 12,581 | 1,645.6 | +42.8 ps | +18.2 ps | 0 | 0 | 73.3 min | 4.3 GB |
+| lnl_session_controller_tester | 2,304 | 327.8 | +212.3 ps | +14.6 ps | 0 | 0 | 15.5 min | 2.9 GB |
+| lnl_session_controller_infield | 2,302 | 328.5 | +78.9 ps | +19.1 ps | 0 | 0 | 10.0 min | 1.6 GB |
+| lnl_decode_queues | 9,863 | 1,764.1 | +33.3 ps | +12.6 ps | 0 | 0 | 30.9 min | 3.7 GB |
+
+The session controller's first run, with halt due at 0.45 of the period,
+missed setup at WC by 41.8 ps on the watchdog compare from the
+configuration to halt. halt now leaves at 0.55 and the test-point unit takes
+it at 0.6, and the second run signed off. The session controller also needed
+a larger die, because the configuration it takes grew by the test-point
+table. The runs shared the machine with each other, with the syntheses and
+with simulations, so their run times are upper bounds.
+
+The two decode loop blocks were not laid out again. The decode controller
+change only copies header bits 20:18 into the record it pushes, three more
+bits on rec_data with no change to the loop, but it does change the blocks.
+Their first runs, started together with `make -k -j2`, stopped after
+floorplanning, because the flow's own make found no rule for
+2_1_floorplan.sdc. Their second runs were started one make each and reached
+detailed routing, where the kernel's out-of-memory killer ended the tester
+block's route while five routes shared the machine, and the in-field block
+was stopped to save the others. A resumed tester route was stopped after
+its first pass to leave the machine to CI. The loop's own timing is
+unchanged in synthesis (+837 ps and +830 ps above), and the release 1.2
+sign-off of both blocks stands for the loop, not for this RTL.
+
+### What was run on this tree
+
+- `.ci/run` in a fresh clone of commit 9a460f3 (this tree's RTL and tests,
+  and the table of planted faults) with CI=true, started on 4 cores
+  (`taskset -c 4-7`, so `make ci` took 4 jobs) with the pytest workers
+  moved onto all 8 cores halfway, while layout runs, the syntheses and a
+  session-time simulation shared the machine: 3,085 s in all. lint and elab
+  passed. Formal passed 55 of 55 tasks, the longest being the bit window's
+  word16 at 556 s of its 600 s under that load. `make mutants-ci` ran all
+  139 rows: 121 killed, 14 proved, 0 waived, 2 no-build, 2 gone, 0 survived
+  and 0 errors. The tests passed (1,449 passed, 5 opt-in tests skipped) with
+  284 of 284 cover points, but the coverage stage failed on two exclusions
+  of lnl_regfile_config, whose lines had moved up by one with the
+  phase-count change. They now point at their lines, and the coverage report
+  on the same data then passes with 99.3% of lines (1,963 of 1,976) and
+  98.5% of branches (989 of 1,004). `.ci/run` was not run again on this
+  tree, and not on 8 idle cores, so the requirements' half hour on 8 cores
+  is not measured for this release.
+- The unit, model and top-level tests of each branch before it was merged,
+  and the merged test-point, stop, register and version tests again on the
+  merged tree.
+- `make synth`, `make synth-infield`, `make gate`, `make gate-infield`,
+  `make stall` and `make session-time`, with the figures above.
+- The planted-fault rows and proofs in the table above, and `make
+  mutants-check`.
+- The formal tasks, each alone two at a time and as a suite, to look for
+  margin (see the known issues). No task was cut.
+- The layout runs in the table above, read by syn/signoff.py.
+- Not run on this tree: `make mutants` as a whole, `make synth-hier`, the
+  layout of the decode loop blocks and of the units that did not change, and
+  a test-point case on the in-field netlist.
+
 ## Release 1.2
 
 Release 1.2 adds the per-chain diagnosis unload. A stream pattern with

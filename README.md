@@ -274,8 +274,9 @@ sign-off of both blocks stands for the loop, not for this RTL.
   `make stall` and `make session-time`, with the figures above.
 - The planted-fault rows and proofs in the table above, and `make
   mutants-check`.
-- The formal tasks, each alone two at a time and as a suite, to look for
-  margin (see the known issues). No task was cut.
+- The formal tasks of release 1.2, on the tree of 2b9d6c1, each alone two
+  at a time and as a suite, to look for margin (see the known issues). No
+  task was cut.
 - The layout runs in the table above, read by syn/signoff.py.
 - Not run on this tree: `make mutants` as a whole, `make synth-hier`, the
   layout of the decode loop blocks and of the units that did not change, and

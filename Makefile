@@ -233,7 +233,9 @@ PNR_LAUNCH ?=
 PNR_INPUTS := $(wildcard syn/pnr/*) $(sort $(shell cat $(F_TESTER) $(F_INFIELD)))
 
 # The runs go in the order of the run table, and a failed run does not stop
-# the others
+# the others. The flow's own make runs serially (-j1): its floorplan SDC is a
+# side product of the floorplan step with no rule of its own, so a parallel
+# flow make stops with no rule for 2_1_floorplan.sdc.
 pnr:
 	-$(MAKE) -k -j2 --no-print-directory $(addprefix pnr-run-,$(LNL_RUNS_TESTER))
 	$(PY) syn/signoff.py $(addprefix build/pnr/,$(LNL_RUNS_TESTER))
@@ -252,7 +254,7 @@ pnr-run-%:
 build/pnr/%/done: $(PNR_INPUTS)
 	rm -rf build/pnr/$*
 	mkdir -p build/pnr/$*
-	syn/pnr/slot.sh $(PNR_LOCKS) $(PNR_LAUNCH) $(MAKE) -C $(FLOW_HOME) --no-print-directory \
+	syn/pnr/slot.sh $(PNR_LOCKS) $(PNR_LAUNCH) $(MAKE) -j1 -C $(FLOW_HOME) --no-print-directory \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk LNL_RUN=$* WORK_HOME=$(CURDIR)/build/pnr/$* \
 	  NUM_CORES=$(PNR_CORES) finish > build/pnr/$*/flow.log 2>&1 || \
 	  { tail -n 40 build/pnr/$*/flow.log; exit 1; }

@@ -671,6 +671,292 @@ status in the tester build, are constants in the run table. The reset ports
 are left out of timing until placement, because the reset nets have no
 buffers before then, and are timed again from clock-tree synthesis on.
 
+Layout sign-off
+---------------
+
+``make pnr`` and ``make pnr-infield`` lay out every unit of each build in its
+own run from one config (syn/pnr/config.mk), one run table (syn/pnr/runs.mk)
+and one SDC template (syn/pnr/unit.sdc), at most two runs at once with four
+threads each, then syn/signoff.py reads every run's reports and prints the
+sign-off table. lnl_core and the two tops hold wiring only and are in no run;
+their full-size timing comes from ``make synth`` and ``make synth-infield``. The
+decode loop blocks ran at CODE_BITS 12 for release 1.0 (about 50,000 cells at
+the full 16) and now run at 7, both at 35% utilization with a site of padding
+on each side of every cell.
+
+In each subsection below, "this tree" means the tree of the release or
+sign-off that the subsection names, and the run times are those of runs that
+shared the machine, so they are upper bounds.
+
+Release 1.3 runs
+~~~~~~~~~~~~~~~~
+
+Layout runs of the new and changed units (``make pnr`` and ``make pnr-infield``
+runs, each started on its own with ``make pnr-run-<run>`` and read by
+syn/signoff.py). The RTL of every run is this tree's. The sequencer ran on
+the run table of 079e2c1, the register files on that of e73dd42, which
+differ from this tree's only in the session controller's budgets and die.
+
+==============================  ===============  ========  ============  ===========  ===  =======  ========  ===========
+Run                             Cells after CTS  Area um2  Setup WNS WC  Hold WNS BC  DRC  Antenna  Run time  Peak memory
+==============================  ===============  ========  ============  ===========  ===  =======  ========  ===========
+lnl_test_points                 1,081            120.6     +104.7 ps     +16.5 ps     0    0        3.9 min   0.9 GB
+lnl_scan_sequencer              10,707           1,386.8   +21.7 ps      +7.0 ps      0    0        72.8 min  5.1 GB
+lnl_regfile_tester              11,218           1,514.0   +70.7 ps      +21.2 ps     0    0        74.6 min  4.1 GB
+lnl_regfile_infield             12,581           1,645.6   +42.8 ps      +18.2 ps     0    0        73.3 min  4.3 GB
+lnl_session_controller_tester   2,304            327.8     +212.3 ps     +14.6 ps     0    0        15.5 min  2.9 GB
+lnl_session_controller_infield  2,302            328.5     +78.9 ps      +19.1 ps     0    0        10.0 min  1.6 GB
+lnl_decode_queues               9,863            1,764.1   +33.3 ps      +12.6 ps     0    0        30.9 min  3.7 GB
+==============================  ===============  ========  ============  ===========  ===  =======  ========  ===========
+
+
+The session controller's first run, with halt due at 0.45 of the period,
+missed setup at WC by 41.8 ps on the watchdog compare from the
+configuration to halt. halt now leaves at 0.55 and the test-point unit takes
+it at 0.6, and the second run signed off. The session controller also needed
+a larger die, because the configuration it takes grew by the test-point
+table. The runs shared the machine with each other, with the syntheses and
+with simulations, so their run times are upper bounds.
+
+The two decode loop blocks were not laid out again. The decode controller
+change only copies header bits 20:18 into the record it pushes, three more
+bits on rec_data with no change to the loop, but it does change the blocks.
+Their first runs, started together with ``make -k -j2``, stopped after
+floorplanning, because the flow's own make found no rule for
+2_1_floorplan.sdc. Their second runs were started one make each and reached
+detailed routing, where the kernel's out-of-memory killer ended the tester
+block's route while five routes shared the machine, and the in-field block
+was stopped to save the others. A resumed tester route was stopped after
+its first pass to leave the machine to CI. The loop's own timing is
+unchanged in synthesis (+837 ps and +830 ps in the Lunel-LBIST release
+notes, section Release 1.3), and the release 1.2
+sign-off of both blocks stands for the loop, not for this RTL.
+
+Release 1.2 runs
+~~~~~~~~~~~~~~~~
+
+Layout runs of the changed units (``make pnr`` and ``make pnr-infield`` runs,
+read by syn/signoff.py). The loop blocks ran at CODE_BITS 7 as before, on
+the RTL of commit 9538c5a, which differs from this tree's in the loop only
+by the package's order of constants. The other units ran
+on the RTL of commit be3df2c, which differs from this tree's only in
+comments and in the package's order of constants.
+
+====================================  ===============  ========  =========================  ===========  ===  =======  ==========================  ===========
+Run                                   Cells after CTS  Area um2  Setup WNS WC               Hold WNS BC  DRC  Antenna  Run time                    Peak memory
+====================================  ===============  ========  =========================  ===========  ===  =======  ==========================  ===========
+lnl_decode_loop_tester, CODE_BITS 7   23,239           2,815.7   +25.3 ps (loop +188.0 ps)  +9.6 ps      0    0        148.3 min                   8.5 GB
+lnl_decode_loop_infield, CODE_BITS 7  23,598           2,828.2   +23.9 ps (loop +118.6 ps)  +14.6 ps     0    0        165 min from start to end,  9.6 GB
+                                                                                                                       76.4 min in the logs of
+                                                                                                                       the resumed run
+lnl_scan_sequencer                    10,770           1,392.3   +52.4 ps                   +18.3 ps     0    0        35.0 min                    5.2 GB
+lnl_xmask_compactor                   4,442            517.6     +452.0 ps                  +16.1 ps     0    0        17.7 min                    2.4 GB
+lnl_regfile_infield                   10,592           1,395.2   +57.1 ps                   +20.6 ps     0    0        79.9 min                    4.0 GB
+lnl_regfile_tester                    8,996            1,204.2   +65.0 ps                   +17.6 ps     0    0        78.3 min                    3.9 GB
+lnl_fail_log                          4,249            609.7     +153.3 ps                  +15.0 ps     0    0        24.4 min                    5.9 GB
+lnl_response_checker                  370              50.0      +547.0 ps                  +20.1 ps     0    0        2.8 min                     0.9 GB
+====================================  ===============  ========  =========================  ===========  ===  =======  ==========================  ===========
+
+
+The runs shared the machine with each other, with the syntheses and with
+simulations, so their run times are upper bounds. The kernel's out-of-memory
+killer ended the in-field loop block's first detailed-route pass while other
+routes ran beside it, and the run was resumed from its global route. The
+sequencer and the in-field register file were stopped once to leave memory
+to the loop blocks, and run again from the start in two steps (through
+global route, then to the end).
+
+Sign-off after release 1.1
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decode loop blocks are laid out at CODE_BITS 7. At 8 the tester block
+was 25,437 cells after clock-tree synthesis and hold repair, above the
+25,000 at which a loop block's detailed route fits in about 10 GB, so that
+run was stopped after global routing (which had no overflow). A code of 32
+codewords needs 5 bits, so at 7 the row decoder still takes every row shape.
+A block with a reduced CODE_BITS takes only profiles whose codes fit, so it
+serves the layout and its tests, never the product. The full-size loop is
+timed by ``make synth`` and ``make synth-infield``. The reduced length is a
+tested one. test_decode_chain.py::test_reduced_code_length runs the loop
+block cycle by cycle on the model's schedule at CODE_BITS 7 and 16 with the
+tester's word geometry, and with the in-field word geometry (64-bit words,
+one lane) against the model's data only. test_window_decoder.py runs the
+window and decoder at 7 with the in-field words. Their cases reach every row
+shape, raw blocks straddling words, framing errors in every codeword
+position, and profiles whose longest code is exactly 7, which the model's
+encoder makes with ``--code-bits 7``. Utilization and padding stay at 35% and
+one site, as the run table set them.
+
+The register file now copies the bus's write bit, address and data in every
+cycle and decodes the copy, because both hosts hold them from the cycle
+before req (the APB setup phase, and the TAP bridge's copy of its holding
+registers in its idle cycles, one cycle ahead of req). Of the bus only req
+and refuse reach the profile strobes in the cycle, the profile tables get
+the address and data from flops, and their read data joins the read mux at
+its last level. No cycle moved at the register bus, and the register file's
+unit test, the TAP, profile table and version tests, and the register
+access cases of both top-level test files pass on it. Both register files
+and the TAP were laid out again. The profile tables' address and data
+budget moved from 0.55 to 0.15 of the period, because they now come from
+flops. Their signed-off run (4876605, whose RTL is this tree's) assumed the
+later arrival, so it stands.
+
+====================================  =============  ===============  ========  =========================  ===========  ===  =======  =========  ===========
+Run                                   RTL of commit  Cells after CTS  Area um2  Setup WNS WC               Hold WNS BC  DRC  Antenna  Run time   Peak memory
+====================================  =============  ===============  ========  =========================  ===========  ===  =======  =========  ===========
+lnl_decode_loop_tester, CODE_BITS 7   fb196f5        23,491           2,836.2   +38.2 ps (loop +234.0 ps)  +15.8 ps     0    0        85.7 min   9.7 GB
+lnl_decode_loop_infield, CODE_BITS 7  fb196f5        24,079           2,893.7   +47.8 ps (loop +139.7 ps)  +16.7 ps     0    0        116.0 min  10.1 GB
+lnl_regfile_infield                   6858656        8,622            1,135.0   +32.0 ps                   +17.2 ps     0    0        46.6 min   3.7 GB
+lnl_regfile_tester                    6858656        8,144            1,078.2   +59.7 ps                   +22.3 ps     0    0        48.1 min   3.7 GB
+lnl_jtag_tap                          6858656        1,210            200.7     +557.0 ps                  +17.9 ps     0    0        9.9 min    2.9 GB
+====================================  =============  ===============  ========  =========================  ===========  ===  =======  =========  ===========
+
+
+The loop blocks' RTL at fb196f5 is this tree's, and the run table of that
+commit differs from this tree's only in the loop blocks' CODE_BITS (set to 7
+for these runs), the register file's budgets and comments. The RTL of 6858656
+is this tree's. Each figure was read by syn/signoff.py from the run's reports.
+The two loop blocks ran side by side with simulations on the other cores. The
+in-field block's first detailed-route pass was ended by the kernel's
+out-of-memory killer at 7.6 GB, while the tester block's route and
+simulations shared the machine, and the run was resumed from its global route
+once memory allowed, so its run time includes the lost pass. The tester
+block's route went from 17,826 violations after its first pass to 0 after its
+sixth, and the in-field block's from 18,933 to 0 after its eighth. Each run's
+time is an upper bound, because every run shared the machine.
+
+Pipelined scan enable runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pipelined scan enable changed six units, and each was laid out again on
+the RTL of the commit in the table with the run table of this tree. The
+decode queues' hold repair needed 1,983 buffers, so their run raises the
+resizer's buffer limit to 30% of the instances. Four signals now
+cross between units. Each has a budget on both sides in the run table, and
+the routed slack below was read again from each routed database with its
+parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, budget
+     - To, budget
+     - Path in the cycle
+     - Routed setup slack at WC
+   * - cmd.count, cmd.next_cmd
+     - decode queues, 0.25
+     - slice assembler, 0.3
+     - none, both leave the command FIFO's flops
+     - +385.1 ps and +409.2 ps into fill_cycles
+   * - slice.fill_cycles
+     - slice assembler, 0.65
+     - scan sequencer, 0.7
+     - sum of the clusters of the command FIFO's head, next entry and count
+     - +207.9 ps out, +306.8 ps in
+   * - cap.burst_ending
+     - capture clock, 0.7
+     - scan sequencer, 0.75
+     - the burst walker's flops gated by cap.halt and cap.gated, which the
+       sequencer drives at 0.45
+     - +344.0 ps out, +171.0 ps in
+
+
+===================  =======  ===============  ========  ================  ===========  ===  =======  ========  ===========
+Run                  Commit   Cells after CTS  Area um2  Setup WNS WC      Hold WNS BC  DRC  Antenna  Run time  Peak memory
+===================  =======  ===============  ========  ================  ===========  ===  =======  ========  ===========
+lnl_capture_clock    3240524  456              61.2      +344.0 ps         +18.3 ps     0    0        3.9 min   1.6 GB
+lnl_slice_assembler  3240524  5,035            705.7     +173.7 ps         +16.9 ps     0    0        18.2 min  2.9 GB
+lnl_regfile_tester   3240524  7,729            1,013.7   +16.3 ps          +18.8 ps     0    0        20.0 min  3.6 GB
+lnl_regfile_infield  3240524  7,796            1,050.3   -1.8 ps, not met  +19.4 ps     0    0        18.8 min  4.2 GB
+lnl_scan_sequencer   3240524  10,421           1,312.1   +62.7 ps          +16.8 ps     0    0        16.5 min  4.3 GB
+lnl_decode_queues    3240524  10,322           1,796.5   +20.7 ps          +13.9 ps     0    0        19.2 min  4.2 GB
+===================  =======  ===============  ========  ================  ===========  ===  =======  ========  ===========
+
+
+The RTL of commit 3240524 is this tree's but for the register file and the
+TAP bridge. The sequencer's worst path is
+still rec.record to the pops, now through the launch hold as well, at
++62.7 ps against +133.9 ps before the feature. The in-field register file
+missed setup after two attempts, and both register files were laid out
+again on the request copy (see Sign-off after release 1.1).
+
+Release 1.0 runs
+~~~~~~~~~~~~~~~~
+
+These runs signed off on release 1.0's RTL for the units they hold, each with
+the run table and SDC template of its time (the later changes to the
+template touch other runs only). Since the runs at 9841027, the response
+interface lost one signal that the MISR, the response checker and the
+session controllers never read, so their netlists differ only by that
+unconnected input. Setup is read at WC and hold at BC after
+detailed routing, and every run has a setup and hold TNS of 0.
+The in-field register file and session controller later gave the AXI
+reader its settings and the session's start, stop and end at 0.1 of the
+period instead of 0.25, and the register file's bus answer to the APB slave
+a minimum delay of 0.01 instead of 0. Their routed databases were timed
+again against these budgets (OpenROAD with the routed parasitics):
+stream_cfg has +74.7 ps, and start, stop and end have +34.8, +104.5 and
++102.4 ps at WC, and the bus answer has +10.6 ps of hold at BC. The runs
+of the compactor, the APB slave and the AXI reader take their RTL from
+624351e and the run table of release 1.0.
+
+
+==============================  =======  ===============  ========  ============  ===========  ===  =======  ========  ===========
+Run                             Commit   Cells after CTS  Area um2  Setup WNS WC  Hold WNS BC  DRC  Antenna  Run time  Peak memory
+==============================  =======  ===============  ========  ============  ===========  ===  =======  ========  ===========
+lnl_decode_queues               23a854a  10,033           1,777.0   +15.5 ps      +12.8 ps     0    0        29.9 min  4.1 GB
+lnl_profile_tables              4876605  16,102           2,209.2   +85.9 ps      +23.2 ps     0    0        59.6 min  6.0 GB
+lnl_scan_sequencer              0df01bc  9,531            1,240.0   +133.9 ps     +13.6 ps     0    0        42.9 min  4.2 GB
+lnl_slice_assembler             0df01bc  4,816            666.2     +195.1 ps     +17.9 ps     0    0        21.6 min  2.9 GB
+lnl_fail_log                    9841027  3,699            542.6     +106.4 ps     +16.4 ps     0    0        17.2 min  2.4 GB
+lnl_axi_reader                  624351e  15,384           2,180.2   +20.2 ps      +18.1 ps     0    0        35.8 min  5.6 GB
+lnl_regfile_infield             9841027  8,171            1,097.5   +26.3 ps      +17.2 ps     0    0        21.6 min  3.7 GB
+lnl_session_controller_infield  a9a43bd  2,329            325.3     +261.1 ps     +20.3 ps     0    0        4.5 min   2.4 GB
+lnl_regfile_tester              9841027  7,181            973.9     +5.3 ps       +14.2 ps     0    0        19.6 min  3.5 GB
+lnl_command_former              9841027  4,228            426.9     +104.6 ps     +19.5 ps     0    0        7.2 min   2.8 GB
+lnl_tester_ingress              9841027  1,737            460.4     +38.9 ps      +12.3 ps     0    0        4.0 min   2.1 GB
+lnl_xmask_compactor             624351e  3,841            464.8     +451.6 ps     +19.0 ps     0    0        10.1 min  2.3 GB
+lnl_apb_slave                   624351e  52               7.2       +25.5 ps      +24.6 ps     0    0        2.6 min   1.0 GB
+lnl_session_controller_tester   9841027  2,353            327.0     +444.2 ps     +17.8 ps     0    0        4.7 min   2.3 GB
+lnl_jtag_tap                    6644556  1,214            201.6     +556.0 ps     +18.6 ps     0    0        3.8 min   1.8 GB
+lnl_capture_clock               9841027  468              60.9      +554.4 ps     +17.8 ps     0    0        3.8 min   1.6 GB
+lnl_misr                        9841027  418              59.7      +537.0 ps     +22.5 ps     0    0        2.7 min   1.5 GB
+lnl_response_checker            9841027  333              46.0      +549.8 ps     +18.7 ps     0    0        3.1 min   1.5 GB
+lnl_reset_sync                  6644556  14               3.0       +577.8 ps     +22.5 ps     0    0        1.8 min   0.9 GB
+==============================  =======  ===============  ========  ============  ===========  ===  =======  ========  ===========
+
+
+The loop blocks' runs at CODE_BITS 12 did not sign off, and their runs at 7
+replace them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - lnl_decode_loop_tester, CODE_BITS 12
+     - Second attempt, at 35% with padding: 36,130 cells after CTS, +56.0 ps
+       setup (decoder loop +187.2 ps) and +20.0 ps hold after CTS, global
+       routing without overflow (48.6% on M2). The kernel's out-of-memory
+       killer ended its first detailed-routing pass at 12.5 GB while
+       simulations shared the machine. Resumed from global routing, the pass
+       was still unfinished after 40 minutes and was stopped. The first
+       attempt, at 45%, was stopped after three passes and 90 minutes at
+       12,758 violations
+   * - lnl_decode_loop_infield, CODE_BITS 12
+     - Second attempt, at 35% with padding, alone on the machine at first:
+       35,655 cells after CTS, +19.2 ps setup (decoder loop +118.9 ps) and
+       +20.1 ps hold after CTS, global routing without overflow (48.0% on
+       M2). Its first detailed-routing pass ended at 27,736 violations after
+       41 minutes at a peak of 13.9 GB, and the second pass was at 23,759
+       after 13 minutes when it was stopped, because it could not converge in
+       the time left for it. The first attempt, at 45%, gave +16.1 ps and
+       +20.0 ps after CTS and was stopped at global routing
+
+Each run shared the machine with simulations and CI runs, so the run times
+are upper bounds.
+
 Tester session over the TAP
 ---------------------------
 
@@ -1025,3 +1311,95 @@ A program that polls STATUS reads it while the session runs, which is
 allowed. An interrupt-driven one would enable LNL_IRQ_DONE in IRQ_ENABLE and
 wait for irq instead. The clear before the start makes a refused start show
 up as neither running nor done.
+
+Known issues
+------------
+
+The points below concern an integrator: what the block relies on at its
+ports, what its synthesis and layout leave open, and what was not measured.
+
+Ports and test time
+~~~~~~~~~~~~~~~~~~~
+
+- The register file decodes a copy of the write bit, address and data taken
+  in the cycle before req, so it relies on every host holding them there.
+  The APB slave passes the setup phase's fields and the TAP bridge copies
+  its holding registers in its idle cycles, so both do. An APB master that
+  skips the setup phase, or changes paddr between setup and access, reaches
+  the register file with the setup phase's fields. The register file's
+  checker asserts the hold in simulation, and the APB checker asserts that
+  every access phase begins the cycle after a setup phase with the same
+  address and direction. The copy flops have no
+  reset, because they load in every cycle, reset included, and an access
+  may begin in the first cycle after reset. Nothing reads them without req.
+
+- A request waiting for ARREADY outlives the drain limit, as AXI requires, so
+  the next session's first burst waits behind it, and a slave that never
+  accepts it makes that session underrun. The latency bound in the
+  specification is sufficient, not necessary.
+
+- AXI and APB outputs are synchronous-reset flops, so they fall at the first
+  clock edge of a reset, not at the reset edge itself.
+
+
+- A diagnosis pattern with compare needs a 32-bit expect word for every
+  shift, two ticks of the 16 tester channels, so in the tester build its
+  unload stalls about one tick per shift (13,176 stall ticks for 13,312
+  shifts at 200 x 1,024 in the model). This follows from the expect-word
+  format and is not counted against the stall target, whose cube sets have
+  no diagnosis pattern.
+
+Synthesis and layout
+~~~~~~~~~~~~~~~~~~~~
+
+- The loop blocks are laid out at CODE_BITS 7, not at the full 16, and the
+  in-field loop block runs at that length only against the model's data,
+  not on a predicted cycle schedule, and through lnl_decode_loop with the
+  in-field parameters rather than through lnl_decode_loop_infield itself.
+  Committing a profile does not check its codes against a reduced
+  CODE_BITS, so a reduced block given longer codes would not flag them.
+
+- The row decoder is large: window and decoder are 45,219 cells after
+  synthesis against 1,460 for the one-codeword decoder
+  (``make synth-decoder``), almost all of it per-offset length compares and
+  one-hot steps.
+
+- The register file's timing relies on synthesis keeping the nets marked
+  keep, where req, refuse and the start pin meet the terms known early.
+  Without them ABC put the profile read data six cells deep again. Each
+  kept net carries its reason beside it. The configuration registers now
+  sit in lnl_regfile_config, so no register-file source passes about 600
+  lines of logic (381 and 262).
+
+- The compactor's hold repair adds 1,131 buffers (3,841 cells after CTS
+  against 2,090 after synthesis). Every scan_out bit reaches its capture
+  flop through one gate, and the template gives scan_out a minimum delay of
+  0 against a compactor flop, so each path needs the unit's skew plus the
+  20 ps hold margin in buffers. The run raises the resizer's buffer limit
+  from 20% to 40% of the instances to allow them. A minimum delay for
+  scan_out taken from the partition's clock would save most of them.
+
+- The in-field session controller's first run missed setup by 4.4 ps on
+  the draining flag's path to busy, whose budget was then moved from 0.45
+  to 0.55 of the period.
+
+- The per-unit budgets are matched across runs by hand in syn/pnr/runs.mk,
+  and nothing in the repository checks that both sides of a crossing agree.
+  A one-off script that read both builds' nets with Yosys found one slip
+  (the session controller took the reader's draining flag before the reader
+  gives it), which is fixed. The script is not kept, because home-made timing
+  and sign-off tools are outside the requirements' scope. Any change to the
+  RTL or to syn/pnr runs every unit again.
+
+- When simulations, syntheses or CI share a 24 GB machine with a loop
+  block's detailed route, the kernel's out-of-memory killer may end the
+  route, as it ended the in-field loop block's first pass at CODE_BITS 7
+  beside the tester block's route, so layouts need the machine without
+  other large jobs.
+
+- ``make synth-hier`` and ``make synth-hier-infield`` were not run on the
+  tree of release 1.3, so there are no per-unit cell counts of it.
+
+- The write-mask polarity of the register-file macro is not stated in its
+  Liberty view. The model and the FIFOs take a 1 as write-enable, and the
+  gate-level runs use the same model, so they do not check it either.

@@ -698,6 +698,17 @@ Targets, CI and sign-off
      - dv/gate (see Gate level)
      - ``make gate``, ``make gate-infield``
 
+``make ci`` is the test command that CI runs (.ci/run installs what it needs
+first). It runs ``make lint elab``, then ``make formal`` with one proof per
+core, with ``make mutants-ci`` (every row of the planted-fault table) beside
+it at the lowest priority. Once formal is done, the coverage pass, which is
+also the test pass, joins the planted faults at that priority, and their eqy
+proofs start at normal priority. Every stage runs even when an earlier one
+failed, the run fails if any did, and it ends with the results of each
+stage, the planted faults' counts and pytest's summary line. The job counts
+follow ``nproc``, so the same command serves a 2-core machine. The measured
+run times are in the Lunel-LBIST release notes.
+
 Resets
 ~~~~~~
 
@@ -1056,3 +1067,553 @@ file named fakeregfile*) or from ``GATE_MODELS``.
 
 A run fails on a missing netlist or model, on any X that a check sees, on a
 simulator crash, and when TEST PASSED is missing.
+
+Planted faults
+--------------
+
+The table dv/mutants/mutants.tsv holds one-line faults that are deliberately
+put into a copy of the RTL to test the tests. The product RTL never carries
+them. Each row gives the file and line, the old and new text, the tests to
+run (the catching test first, then every unit test that builds the file, then
+the top-level test file of each build that holds the unit), its status and
+its run time.
+
+``make mutants`` first runs every listed test on the unchanged RTL, then plants
+each row in its own copy and runs its tests until one fails. The suite's
+collection hook in dv/tests/conftest.py puts the long modules (the top-level
+tests first) ahead of the rest, so a row with more than one test file does
+not run them in the listed order. A failing test, including a stop by a
+testbench's cycle watchdog or a bound checker's assertion, kills the row. A
+build error or a wall-clock time-out (three times the tests' time on
+the unchanged RTL, at least 10 minutes) is an error, never a kill. Every
+module of the two builds gets one row per 60 lines of its file, rounded up,
+at least one and at most the lines that take a fault. A feature also draws
+rows from the lines it changed, one per 20 changed lines that take a fault
+(``draw.sh SEED --since REV``, from dv/tests/cases/mutants_changed_lines_draw.seed),
+half from control and half from datapath lines like the quota. At most one row in
+twenty, and never more than two, may be waived as equivalent, each with its
+reasoning. Rows are drawn with shuf by dv/mutants/draw.sh from the seeds in
+dv/tests/cases, the table is committed before any of its new rows runs, and a
+row leaves the table only when its line is gone. A row that left the table
+before it ever ran comes back under its own id, with its operator applied to
+the line that now does its line's job (see the table history below). A row
+whose fault does not build stays in the table with that reason, and counts as neither killed nor
+survived.
+
+Equivalent rows
+~~~~~~~~~~~~~~~
+
+A row whose fault no reachable input can show is proved equivalent with eqy
+instead of waived. Its status is ``equivalent``, with the name of its config in
+dv/mutants/eqy, and ``make mutants-eqy`` plants every such row in its own copy
+and proves it against the unchanged RTL. A proof that fails, errs or is
+undecided after 10 minutes fails the target. Every proof runs at full size.
+Where the fault only changes logic that nothing reads, or only logic whose
+inputs the register file limits, eqy matches the registers of the two sides
+and proves each cone between them with SAT. Where the fault sits in a top or
+in lnl_core, which hold wiring, every unit instance is kept as a black box on
+both sides (``read_slang --keep-hierarchy``, then ``blackbox``), because the
+units' files are the same in the two trees. Only the file with the fault and
+the unit that reads its net stay whole, and eqy proves every box input and
+every port equal after the unread cells are removed. Such a config proves
+nothing about a fault inside a boxed unit, so it is only used for a row
+whose file stays whole. Where the fault is hidden only by what a
+neighbouring unit never sends, the proof is split in two. An sby file beside
+the config proves that property of the neighbour on the unchanged RTL at
+full size, and the config's wrapper gives the faulty unit only inputs with
+that property, so the eqy run covers the unit alone. The runner proves the
+sby file first and counts the row proved only when both pass. For example,
+m128 drops the ST_STEP term of the controller's invalid-row flag. m128.sby
+shows that the decoder flags an invalid row only for a step request that
+goes, and m128.eqy then proves the controller alone with its registers
+matched. m83 turns the other way round, because the fault sits in the
+decoder and the controller hides it. m83.sby runs two copies of the
+controller and the former from a common state, one of them with a free log2
+length on every row that completes no group, and proves by induction that
+their registers and outputs stay equal. m83.eqy then proves the decoder
+alone, with its log2 length shown only for a row that completes a group.
+Where the fault is hidden only by the states that reset leaves reachable, both sides start from the state after
+reset (``sim -w`` in the config), the registers on the fault's path stay
+unmatched, and ABC's PDR finds the invariant. The wrappers beside the configs
+connect two units as the builds do, or give an input only the values that
+the register file accepts. The rows that no original test killed stand as
+follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Outcome
+     - Evidence
+   * - m02
+     - lnl_tester_ingress
+     - proved
+     - m02.sby, the tester session controller never gives armed and running
+       together (induction, full size), then m02.eqy, the ingress with armed
+       cleared while running (SAT)
+   * - m12
+     - lnl_decode_controller
+     - proved
+     - m12.eqy, advance_group never reads the default step (SAT)
+   * - m16
+     - lnl_slice_assembler
+     - proved
+     - m16.sby, the command former and the full decode queues give a pattern
+       or literal head a zero count and hold a head until it pops or the
+       queues clear (induction), then m16.eqy, the assembler alone from reset
+       with such heads (PDR)
+   * - m51
+     - lnl_scan_sequencer
+     - proved
+     - m51.eqy, sequencer and capture clock together (PDR from reset)
+   * - m56
+     - lnl_capture_clock
+     - proved
+     - m56.eqy, whole unit from reset, ports matched (PDR)
+   * - m68
+     - lnl_tap_bridge
+     - killed
+     - test_tap.py::test_tap, bus outputs checked in a core reset
+   * - m83
+     - lnl_huffman_decoder
+     - proved
+     - m83.sby, the controller and the former read the log2 length only for a
+       row that completes a group (induction over two copies), then m83.eqy,
+       the decoder alone with the log2 length shown only for such rows (PDR)
+   * - m101
+     - lnl_decode_loop
+     - proved
+     - m101.eqy, nothing in the loop reads lbist_geometry (SAT)
+   * - m102
+     - lnl_command_former
+     - proved
+     - m102.sby, the controller forms a continue entry only after a pushed
+       group command (PDR from reset), then m102.eqy, the former alone from
+       reset with such stage entries (PDR)
+   * - m120
+     - lnl_axi_reader
+     - proved
+     - m120.eqy, burst lengths 1 to 16 (SAT)
+   * - m123
+     - lnl_top_infield
+     - proved
+     - m123.eqy, units as black boxes, the session controller reads sync_hit
+       only in the tester build (SAT)
+   * - m127
+     - lnl_core
+     - proved
+     - m127.eqy, units as black boxes, lnl_top_tester never reads
+       decoder_starved (SAT)
+   * - m128
+     - lnl_decode_controller
+     - proved
+     - m128.sby, the decoder flags an invalid row only for a step request
+       (one step, full size), then m128.eqy, the controller alone with such
+       rows (SAT)
+   * - m149
+     - lnl_regfile_config
+     - proved
+     - m149.eqy, every arm of the read mux sets the value, so its default is
+       never read (SAT, the unit in one partition)
+   * - m151
+     - lnl_decode_loop
+     - proved
+     - m151.eqy, nothing in the loop reads the session's halt (SAT)
+
+Planted faults in CI
+~~~~~~~~~~~~~~~~~~~~
+
+CI runs the whole table through ``make mutants-ci``, each row in the form
+that its status asks for. A killed row runs against its catching test (the
+first entry of its tests column) and must be killed. A waived row runs
+against its catching test too, and counts as waived when it survives. An
+equivalent row runs its proof, the sby file first where there is one and
+then the eqy config, and must be proved. A no-build row (m73 and m124) is
+planted and must fail to build, and one that builds is an error. A gone row
+is counted but not run. The run ends with one summary line that gives the
+total and the count of each outcome (killed, proved, waived, no-build, gone,
+survived and error), and ``make ci`` repeats it. A survived row, an error or a
+problem found by the quota check fails the run. Run this way, the runner
+records kills only, because a row that passes its catching test has not yet
+survived its other tests.
+
+Most of a row's time goes into the Verilator build of its testbench, so the
+rows' builds share a ccache folder (build/ccache, at most 2 GB). A one-line
+fault leaves many of a testbench's C++ files unchanged, and a row whose
+testbench another row has already built compiles only the rest. The rows run
+longest first by their recorded seconds. Each row's line gives its wall time,
+the CPU time of the processes it waited for and the largest resident memory
+of any one of them. The catching test of every killed and waived row is one
+pytest node, which comes ahead of the test files in its tests column.
+
+Within ``make ci`` the rows start beside the formal proofs at the lowest
+priority (nice 19), so they take only the cores that the proofs leave idle,
+and the coverage pass joins them at that priority once formal is done. The
+eqy proofs of the equivalent rows wait until formal is done and then run at
+normal priority, so that each has a core within its 10-minute limit. The
+runner skips its own run of the catching tests on the unchanged RTL, because
+the coverage pass runs the same tests on the same tree.
+
+Table history
+~~~~~~~~~~~~~
+
+The table keeps every id it ever held. Its git history shows no row whose old
+or new text was rewritten. m42's text took the spaces of its reformatted
+line, and m114 and m116 moved from lnl_core into the session controller with
+their lines. The rows that left the table are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault as drawn
+     - Status when it left
+     - Why it left
+     - Now
+   * - m03 to m10
+     - bit window and row decoder
+     - killed
+     - lines gone when the decoder began to take a whole step per cycle
+     - out
+   * - m11
+     - lnl_decode_controller, the session start's ``mask_word <= '0;``
+       removed
+     - drawn, never run
+     - line deleted with the start-time clears that every header repeats
+     - back on the header's clear of mask_word, killed
+   * - m12
+     - lnl_decode_controller, ``step = 2'd0;`` ahead of advance_group's case,
+       flipped to ``2'd1``
+     - drawn, never run
+     - line deleted in the same change as m11's
+     - back on the case's default arm, proved
+   * - m13
+     - lnl_decode_queues, cmd_forward
+     - killed, after it first survived
+     - line gone when the controller moved to whole rows
+     - out
+   * - m22
+     - lnl_session_controller, the pass select
+     - killed
+     - line gone with the in-field session changes
+     - out
+   * - m40
+     - lnl_huffman_decoder, ``dec.index[k] = '0;``
+     - killed
+     - line gone when each slot's index was formed once
+     - out
+   * - m43, m44
+     - lnl_apb_slave
+     - killed
+     - lines gone when APB transfers were answered from the register file's
+       flops
+     - out
+   * - m83
+     - lnl_huffman_decoder, ``dec.length_log2 = '0;`` flipped to ``'1``
+     - drawn, never run
+     - line gone in the same decoder change as m40's
+     - back on the zero that the log2 length reads without a Length codeword,
+       proved
+   * - m116
+     - lnl_core, ``resp.last_shift`` dropped from pattern_end
+     - killed, then marked gone
+     - line gone when patterns began to count in the pulse cycle of the last
+       unload shift
+     - back on the compactor's last_pulse, which now holds the last-shift
+       term, killed
+   * - m32
+     - lnl_scan_sequencer, the two arms of ``scan_in <= do_load ? slice.data
+       : '0;`` swapped
+     - killed
+     - line gone when scan_in began to take the load slice and the
+       recirculated scan_out through one AND-OR level
+     - marked gone, kept
+   * - m129
+     - lnl_scan_sequencer, the two arms of the unload count's wrap swapped
+     - killed
+     - line gone when the unload count began to wrap at the end of each
+       diagnosis pass
+     - marked gone, kept
+
+
+Each returning row keeps its operator on the line that now does its old
+line's job. m11 removes the mask word's clear, which every header now makes,
+and test_decode_controller.py::test_decode_controller[restart_mid_mask] kills
+it. m12 flips step's default, now the case's default arm, which
+advance_group never reads (as on the first line, where the case overwrote
+step on every path). m83 flips the zero arm of the log2 read. On its first
+line the flip forced every log2 length to all ones, while here it only
+reaches rows without a Length codeword, which nothing reads, so it is proved
+equivalent. m116 drops the last-shift term, now in the compactor's
+last_pulse, so every unload shift ends a pattern, and
+test_compactor.py::test_random_masks_latency_context kills it. The four rows
+were committed before they ran and were run against their whole test lists
+(``mutants.py run --jobs 2 --record m11 m12 m83 m116``). m11 was killed after
+61 minutes, m116 after 14 minutes by
+test_top_sessions.py::test_top_session[top_c64_l16_capture_modes] through
+the compactor checker's last-pulse assertion, and m12 (50 minutes) and m83
+(29 minutes) survived before their proofs. The table then held 124 rows: 110
+killed, 12 proved equivalent and 2 that do not build (m73, m124). No row is
+waived, because m02 and m16, the two waived rows until then, are now proved
+with an sby file and an eqy config each. The register file's larger file
+added m137, which its catching test kills.
+
+The diagnosis unload moved rows of the sequencer, compactor, decode
+controller and register file, which were followed onto their lines and run
+again against their catching tests (35 rows, all killed), and rewrote the
+lines of m32 and m129, which are marked gone. The sequencer's quota then drew
+m138 to m140, and the changed lines drew m141 (decode controller), m142
+(sequencer), m143 (compactor) and m144 (register file) with ``--since
+6e05e74``. The seven new rows were committed before they ran and were run
+against their whole test lists (``make mutants MUTANT_ARGS="--record --jobs 2
+m138 ..."``), and all seven were killed. The eight proved rows whose files
+changed (m12, m51, m83, m101, m102, m123, m127, m128) were proved again with
+``mutants.py prove``. The table holds 131 rows: 115 killed, 12 proved
+equivalent, 2 that do not build (m73, m124) and 2 gone (m32, m129).
+``mutants.py check`` passes.
+
+Release 1.3 moved rows of the sequencer, decode controller, decode loop,
+lnl_core, both tops and the register file, whose configuration registers
+went into lnl_regfile_config with m107, m110 and m111. ``mutants.py follow``
+moved every row whose text sits on one line only. m11, m49, m50, m91 and
+m138, whose text now stands on more than one line, were put on the line
+that the inserted lines had pushed their own line to. The new rows were
+drawn with dv/tests/cases/mutants_test_points_draw.seed: m145 and m146 for
+the test-point unit's quota and m147 to m149 for the configuration module's,
+then m150 (register file) and m151 (decode loop) with ``--since aecf15c``, and
+m152 (sequencer) with ``--since aecf15c`` once the sequencer's stop fix had
+come in. The other changed units had no changed line left that takes a
+fault. Every new row was committed before it ran.
+
+m145 to m151 ran against their whole test lists (``mutants.py run --jobs 2
+--nice 10 --record``) on the tree of their draw, before the sequencer's stop
+fix and the top-level test-point cases came in. m146 and m147 were killed by
+test_top_sessions.py::test_top_session[top_c64_l16_capture_modes], m148 and
+m150 by test_regfile.py::test_regfile[tester], and m145 by
+test_test_points.py::test_test_points[core_reset_mid_pattern] after 20
+minutes, the top-level tests having passed it. m149 and m151 survived
+their lists and are proved equivalent by m149.eqy (the configuration read
+mux sets its value in every arm, one partition for the whole unit) and
+m151.eqy (nothing in the decode loop reads halt). m152 ran on the merged
+tree with ``--no-base`` and was killed by top_c64_l16_capture_modes. The 40
+rows of the changed units that moved (m147 among them) ran in their CI form
+(``mutants.py run --catching-only --no-base --record``), and 38 were killed
+while m73 and m124 still do not build. Every proof reads the package, which
+changed, so all 14 were proved again with ``mutants.py prove``. The proofs of
+m123 and m127 now read the test-point unit, its interface and the register
+file's package and configuration module, and m51's wrapper connects the
+sequencer's test-point port. The table holds 139 rows: 121 killed, 14
+proved equivalent, 2 that do not build (m73, m124) and 2 gone (m32, m129).
+``mutants.py check`` passes.
+
+The ids m130 and m131 were drawn on four branches at once, for six
+different faults. The merges kept the AXI reader's three rows as m130 to
+m132 and renumbered the others with their text unchanged: the capture
+clock's row became m133, the slice assembler's two rows m134 and m135, and
+the sequencer's row m136. No id has been reused for another fault after its
+row left. m33 to m46 and m129 entered the table with their outcome already
+recorded, in the commit that drew them, so for those rows the table was not
+committed before their run.
+
+Known issues
+------------
+
+The tests and proofs above have the limits below, each with its reason.
+
+Formal proofs
+~~~~~~~~~~~~~
+
+- Formal proofs are reduced. The row decoder is proved in one step, which is
+  complete because it holds no state: every row shape at codes of up to 4
+  bits, and at up to 6 bits for Cell and Length rows, Length rows, raw reads,
+  Block rows with one to three codewords left and fail-cluster rows with one
+  or two Block codewords left. Block rows with three left and fail-cluster
+  rows with two take more than five minutes as one check, so they are proved
+  slot by slot, each slot taking the slots before it as proved and slot 2
+  split again by which earlier slots carry a raw block. Longer Block and
+  fail-cluster rows are proved at 4 bits only. The decoder's bit account
+  (bits consumed are the taken codewords with their raw blocks, in slot
+  order, or the raw field) is proved for the unsplit tasks, and the window's
+  stream pointer by induction. The decode chain is a bounded proof of depth
+  10 at codes of up to 4 bits and two-slice patterns. Its entry account
+  (commands, literals, records and expect words against the codewords and raw
+  fields) is proved without a bound by k-induction, on the decoder,
+  controller and command former with free queue pops, at the same sizes.
+  Queue order is left to the queue proofs: the register-file FIFO is proved
+  equal to the flop FIFO without a bound at depths 4, 5 and 8, and the decode
+  queues without a bound at a command depth of 4 and to 12 steps at full
+  depth. The PRPG and MISR are proved equal to the package step functions at
+  full width, and ``test_model_galois.py`` compares their RTL maps with the
+  model's GF(2) matrices.
+
+- The decoder's formal properties, including its bit account, are deferred
+  immediate assertions, because the decoder has no clock. The decode entry
+  account and its induction invariants run only in their proof, not in
+  simulation, and the invariants read the controller's and the command
+  former's state.
+
+- The full-depth decode queue proof runs on abc bmc3. When it finds a
+  failure the task ends as an error without a trace, and a trace needs a
+  rerun with smtbmc. Under CI's load several proofs take 340 to 470 s of
+  their 600 s limit.
+
+- The per-slot index is equal to the former per-offset index for every
+  table whose limits rise with the length, which every committed profile
+  and the reset table have (the checker asserts it in simulation). This was
+  shown at codes of up to 6 bits by a one-off miter. At full width it was not
+  decided.
+
+- The slice assembler's proof of the fill forecast covers the stream phase
+  with pattern commands on slice boundaries, as the decoder sends them. The
+  LBIST forecast is checked in simulation only, and the decoder and the
+  assembler are not proved together.
+
+- Formal tasks have a 600 s limit each, counted in wall time. Run two at a
+  time at nice 5 on the 8-core machine at a load average of 2 to 5, every
+  one of the 53 tasks of release 1.2 ended within 63 s (the stream account's
+  block6_2 62 s, the bit window's word16 59 s), about 990 s of CPU in all,
+  and each stays under 240 MB. The whole suite at two jobs and a load
+  average of 14 to 21 passed in 1,010 s with no task above 123 s. With
+  layout runs on the machine, however, word16 ran out of its limit, and
+  tasks of 13 to 24 s ended after 522 to 538 s, a slowdown of 20 to 40
+  times that no smaller proof would win back. The proofs therefore keep
+  their sizes. Cuts of word16 to four 8-bit or two 16-bit lanes (30 s and
+  28 s) were tried and not taken, because they leave out the tester's lane
+  width or its four-lane placement. A loaded machine can still fail ``make
+  formal`` and CI without a fault. The test-point proof takes about 2 s.
+
+Planted-fault runs
+~~~~~~~~~~~~~~~~~~
+
+- A row's whole test list names the unit tests that build its file and the
+  two top-level session files (test_top_sessions.py, test_top_infield.py),
+  so test_top_diagnosis.py and test_top_infield_diagnosis.py are in no
+  row's list, and faults that only a diagnosis pattern shows (m141, m142)
+  are caught by unit tests. ``mutants.py check`` does not check that a killed
+  row's first entry names one existing pytest node. m24 and m28 named a
+  test that had become parametrized, which was found by hand and fixed.
+
+- ``make mutants`` (every row against its whole test list) has not been run
+  as a whole, and CI runs each row against its catching test only, so a
+  row's killed status means that its catching test kills it. The four rows
+  that came back (m11, m12, m83, m116) were run against their whole lists.
+  m123 and m127 are proved with the units as black boxes, and m02, m16, m83,
+  m102 and m128 by an sby proof of the neighbouring unit on the unchanged RTL
+  together with an eqy config whose wrapper relies on it. m16's wrapper also
+  treats a clear of the queues as the session start, which holds because
+  lnl_core connects the queues' clear to the session's start, and m16.sby
+  names signals inside lnl_rf_fifo, so a rename breaks its build (not its
+  result). A black-box config could once miss an input that is tied
+  straight to a constant, because the tie's wire name was removed before
+  the comparison. m02, m101, m123 and m127 now keep the wires into their
+  boxes, and a planted tie into a boxed unit makes m127.eqy fail.
+
+- The suite's collection hook puts the top-level test files ahead of the
+  others, so ``make mutants`` does not run a row's test files in the listed
+  order, and a row whose unit test would kill it may wait for a long
+  top-level case first.
+
+- m73 and m124 flip a top's INFIELD tie, which lnl_core's word-shape check
+  rejects at elaboration, so they never build. They stay in the table with
+  that reason. The in-field top has no other line that takes a fault, so it
+  has no killed row.
+
+Testbench and model
+~~~~~~~~~~~~~~~~~~~
+
+- The testbench's partition shows scan_out 0 to 3 cycles after each pulse,
+  drawn per case, with random bits before it is valid, so a delay of 3 sits
+  exactly at the specification's limit. A CHAIN_POLARITY bit above the chain count drives ones
+  into the scan_in of an unused chain in recirculating passes, which the
+  specification allows and no test looks at.
+
+- The reference model simulates a captured X as 0 and recirculates it, like
+  any bit. This is safe because the mask or the compare enables hide every
+  X-capable chain, as for ordinary patterns, and the model flags a stream
+  that breaks the rule.
+
+- The stop tests' decode errors in a stream phase are placed by an early
+  last pattern, because the decoder reads a header only after a record pop.
+  Their placements were found by an offline search and are fixed in
+  dv/tests/cases/top_tp_stops.json, and each test checks that its stop
+  lands where it should.
+
+- Chains at or above the chain count read zero in a diagnosis pass because
+  the decode queues add them to the record's mask, as for ordinary
+  patterns. The compactor itself does not force them.
+
+- Delivery points are not visible at the in-field ports. The testbench checks
+  them through the shift schedule, the final delivered-word count and the
+  memory model's return times.
+
+- Several checkers (decoder, assembler, sequencer, the loop edge, the
+  register file) and the proofs read internal signal names, so a rename
+  breaks their build (not their result). The decode-chain and decode-account
+  proofs reach the controller and the command former through their shared
+  front end (formal/lnl_decode_front_formal.sv), and the capture clock, bit
+  window, FIFO and decode queue proofs assert the property expressions of
+  their bound checkers by name. The loop block keeps its room
+  counts as output ports only for its checker.
+
+- Ten lines of the decode controller's modulo functions are not counted by
+  Verilator although they run, and they stay in the coverage figure
+  uncovered.
+
+- In cycle d + 1 of a decode error the tester build's window takes no word
+  from the stream FIFO. No port shows this, so only the model's tests and
+  the loop block's checker cover it.
+
+- The in-field framing-error cases place the next delivery point in cycle
+  d or d + 1 with start delays and periods found with the model. A
+  model-only test checks that each case still reaches its corner.
+
+- Under pytest-xdist, a test that rewrites a case folder that other tests
+  read must go through ``sim.shared`` or be listed in dv/tests/conftest.py to
+  run on one worker.
+
+- The fill forecast adds a cycle when a pattern command heads the command
+  FIFO in the commit cycle. On a stream the decoder produces, that pattern
+  command's cluster commands are never there yet in that cycle, so the term
+  cannot decide a commit, and a fault in it shows only in the assembler's
+  unit tests (the two chain-length-1 cases reach the state at the top level).
+
+- The sequencer's checker asserts that an LBIST launch is never held for its
+  commit, not that an LBIST launch tick never stalls. The latter is checked
+  by the top-level LBIST LOS cases at 256 chains.
+
+Long runs and gate level
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The full-size top-level case and the stall measurement are skipped in
+  ``make test`` and run with ``LNL_TOP_FULL=1`` and ``make stall``, because of their
+  run time. The in-field session-time run is ``make session-time`` (about
+  45 minutes).
+
+- The full-size LBIST LOS cases, the whole stop sweep at every Q and the
+  launch corners outside the CI subset run only under ``LNL_TOP_FULL=1`` and
+  were not run. Decode errors cannot be placed at a chosen cycle, so the
+  per-cycle stop sweep uses timeouts and aborts, and framing, bus and
+  underrun errors are run at Q = 4 in the in-field build only.
+
+- The session time at Q = 4 was not simulated. The model's LBIST session
+  tool (lbist_session, 4,096 patterns at 256 x 1,024) gives 16,881,869
+  cycles at Q = 4, four more than at Q = 0, with the same stalls.
+
+- dv/top_infield/session_time.py prints the model's cycle count on its
+  design line. The design's count is checked by the safety-manager monitor
+  in every cycle, and the run fails if it differs, but the count is not
+  read back from the design.
+
+- Diagnosis on the synthesized netlist is run for one case only
+  (diag_c200_l128_defect in ``make gate``), at Q = 0 with no inverting link
+  and CHAIN_POLARITY at zero, and no in-field diagnosis case runs on gates.
+  Inverting links are combined with a chain-length change in no test, and
+  the model's ``--polarity auto`` takes the parity at the first stream
+  pattern's length.
+
+- ``make gate`` and ``make gate-infield`` need ``PY`` to name a Python with the
+  packages of dv/requirements.txt, because dv/gate/run_top_case.py imports
+  the test modules. With the default ``python3`` of a plain machine they fail.
+  The logic cloud's netlist is built in build/cloud of the tree whatever
+  LNL_BUILD_DIR says, so runs side by side share it.

@@ -113,7 +113,8 @@ First review
        command FIFO. The first build missed the 20 % target on both sets with
        a one-codeword decoder, and the decoder change below withdrew the
        expectation of a miss.
-     - make stall (uniform 8.4 %, cone 1.5 %, figures in the README)
+     - make stall (uniform 8.4 %, cone 1.5 %, figures in the Lunel-LBIST
+       release notes)
 
 Second review
 -------------
@@ -477,7 +478,7 @@ targets that some rows name were removed with the block's own SDC.
        tree. The clock pin has no driving cell, and hold keeps 20 ps of
        uncertainty for skew instead of the 50 ps that include jitter.
      - make pnr, second tester run and the first in-field run (see the
-       README's sign-off table)
+       Lunel-LBIST integration guide, section Layout sign-off)
    * - 7
      - The window's starved flag left the tester block with a 1,200 ps
        budget although nothing in the tester top reads it, and it failed
@@ -652,7 +653,7 @@ before the feature was built. Each row names the tests that cover it now.
        tester's pins). ``make synth`` and ``make
        synth-infield`` meet the clock with the loop at +794 ps and +906 ps,
        and both loop blocks sign off in layout at CODE_BITS 7 (see the
-       README's release 1.2 section).
+       Lunel-LBIST release notes, section Release 1.2).
 
 Review of the test-point control registers
 ------------------------------------------

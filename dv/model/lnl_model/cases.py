@@ -676,7 +676,8 @@ def write_top(args):
     events += [f"done {timing.done_cycle}", f"end {end}", f"free {timing.gates_open}"]
     write_lines(out / "events.txt", events)
     for index, rows in enumerate(result.loaded):
-        write_lines(out / f"load_{index}.txt", [slice_hex(row) for row in rows])
+        if result.patterns[index].complete:
+            write_lines(out / f"load_{index}.txt", [slice_hex(row) for row in rows])
     write_partition(out, config)
     status = summary(args, patterns, encoding, result)
     status.update({"fail": not result.passed and not timing.error_code,

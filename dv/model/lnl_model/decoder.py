@@ -122,6 +122,12 @@ class Decoded:
     counts: dict = field(default_factory=dict)
     bits_used: int = 0
     error: object = None
+    # A pattern whose header was read before a decode error in its cube. Its
+    # record is queued and its pattern command reaches the assembler, so the
+    # session still has it. partial_slices are the whole slices of the
+    # clusters pushed before the error.
+    partial: Record = None
+    partial_slices: object = None
 
 
 def mask_above(chain_count):
@@ -149,6 +155,7 @@ class Decoder:
         self.counts = dict(cell=0, length=0, block=0, raw_block=0, failed_cluster=0, group=0)
         self.last_new_mask = 0
         self.leftover, self.leftover_cell = 0, None
+        self.first = 0
 
     def use_profile(self, profile):
         self.profile = profile
@@ -206,7 +213,7 @@ class Decoder:
 
         widths = cluster_widths(profile.chain_count)
         total = profile.chain_length * len(widths)
-        first = len(self.taps)
+        first = self.first = len(self.taps)
         placed = 0
         if self.leftover:
             run = min(self.leftover, total)
@@ -272,22 +279,30 @@ class Decoder:
         self.taps.append(-1)
         self.inverts.append(0)
 
-    def slices(self, stream_seed):
+    def clusters(self, stream_seed):
         total = len(self.taps)
         states = prpg.lfsr_states(stream_seed, total)
         taps = np.array(self.taps, dtype=np.int64)
         clusters = prpg.clusters(states, np.where(taps >= 0, taps, 0), np.array(self.inverts, dtype=np.uint8))
         for position, word in self.literal.items():
             clusters[position] = [(word >> j) & 1 for j in range(CLUSTER_WIDTH)]
+        return clusters
+
+    @staticmethod
+    def rows(clusters, record, begin, end):
+        per_slice = len(cluster_widths(record.chain_count))
+        end = begin + (end - begin) // per_slice * per_slice
+        rows = clusters[begin:end].reshape(-1, per_slice * CLUSTER_WIDTH)
+        full = np.zeros((len(rows), MAX_CHAINS), dtype=np.uint8)
+        full[:, :record.chain_count] = rows[:, :record.chain_count]
+        return full
+
+    def slices(self, clusters):
         slices = []
         for record in self.records:
             if record.clusters is None:
                 break
-            begin, end = record.clusters
-            rows = clusters[begin:end].reshape(record.chain_length, -1)
-            full = np.zeros((record.chain_length, MAX_CHAINS), dtype=np.uint8)
-            full[:, :record.chain_count] = rows[:, :record.chain_count]
-            slices.append(full)
+            slices.append(self.rows(clusters, record, *record.clusters))
         return slices
 
 
@@ -300,6 +315,7 @@ def decode(bits, profiles, stream_seed, static_mask=0, report_errors=False):
     """
     decoder = Decoder(bits, profiles, static_mask)
     error = None
+    partial = None
     try:
         while not decoder.pattern():
             pass
@@ -308,9 +324,15 @@ def decode(bits, profiles, stream_seed, static_mask=0, report_errors=False):
             raise
         decoder.actions.append(fault.action)
         error = (fault.code, str(fault), len(decoder.actions) - 1)
-        decoder.records = [r for r in decoder.records if r.clusters is not None]
+        if decoder.records and decoder.records[-1].clusters is None:
+            # a bad header appends no record, so this one was read
+            partial = decoder.records.pop()
+            partial.clusters = (decoder.first, len(decoder.taps))
         decoder.expect = decoder.expect[:len(decoder.records)]
     counts = dict(decoder.counts)
     counts["codewords"] = counts["cell"] + counts["length"] + counts["block"]
-    return Decoded(records=decoder.records, slices=decoder.slices(stream_seed), expect=decoder.expect,
-                   actions=decoder.actions, counts=counts, bits_used=decoder.reader.pos, error=error)
+    clusters = decoder.clusters(stream_seed)
+    partial_slices = decoder.rows(clusters, partial, *partial.clusters) if partial else None
+    return Decoded(records=decoder.records, slices=decoder.slices(clusters), expect=decoder.expect,
+                   actions=decoder.actions, counts=counts, bits_used=decoder.reader.pos, error=error,
+                   partial=partial, partial_slices=partial_slices)

@@ -37,6 +37,8 @@ class SessionPattern:
     descriptor: object
     passes: int = 1
     diagnose: bool = False
+    # False for a stream pattern cut short by a decode error in its cube
+    complete: bool = True
 
     @property
     def unloads(self):
@@ -475,6 +477,8 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
                 if unload_index == patterns[unload_pattern].unloads:
                     unload_ends.append(pulse)
             if loading and load_index == patterns[load_pattern].length:
+                if not patterns[load_pattern].complete:
+                    raise RuntimeError(f"pattern {load_pattern} loads whole though its cube was cut short")
                 descriptor = patterns[load_pattern].descriptor
                 fall, pulses, last_pulse = capture_schedule(descriptor, pulse, setup, hold)
                 if not (pipe and descriptor.los):

@@ -234,19 +234,24 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
             masks.append(config.static_mask | mask_above(lbist_geometry.chain_count))
             counts.append(lbist_geometry.chain_count)
             compares.append(None)
-    for record, slices, words in zip(decoded.records, decoded.slices, decoded.expect):
+    records = list(zip(decoded.records, decoded.slices, decoded.expect))
+    if decoded.partial is not None:
+        records.append((decoded.partial, decoded.partial_slices, []))
+    for record, slices, words in records:
+        complete = record is not decoded.partial
         descriptor = Descriptor.parse(config.descriptors[record.capture_code])
         patterns.append(SessionPattern(record.chain_length, clusters_per_slice(record.chain_count),
                                        record.compare, record.last, True, descriptor, record.passes,
-                                       record.diagnose))
+                                       record.diagnose, complete))
         stimulus.append(slices)
-        loaded.append(chains.load(slices))
+        # a partial pattern never completes its load, so it holds no cell values
+        loaded.append(chains.load(slices) if complete else slices[:0])
         masks.append(record.mask)
         counts.append(record.chain_count)
         compares.append(words if record.compare else None)
 
     points = pattern_points(config.tp_table, config.tp_phases, config.lbist_patterns,
-                            [record.tp_entry for record in decoded.records])
+                            [record.tp_entry for record, _, _ in records])
     stream_words = -(-decoded.bits_used // 16)
     timing = predict(decoded.actions, patterns, config.setup, config.hold, stream_words,
                      lbist_patterns=config.lbist_patterns, keep_shifts=keep, ingress=ingress,
@@ -271,6 +276,15 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
     misr_state = golden_state = 0
     misr_lbist = golden_lbist = 0
     for index, pattern in enumerate(patterns):
+        if not pattern.complete:
+            assert unloaded[index] == 0
+            empty = np.zeros(0, dtype=np.int64)
+            if keep:
+                captured.append((loaded[index], loaded[index]))
+            unload_words.append(empty)
+            unload_x.append(empty)
+            enables.append(empty)
+            continue
         rows = loaded[index] if loaded[index] is not None else chains.load(next(lbist))
         count = counts[index]
         flips = chains.flips(index, pattern.length, count)

@@ -66,7 +66,7 @@ def test_partial_pattern_kept_after_its_group_runs_past():
 
 # Session of the case file, overrun
 
-def check_overrun(spec, encoding, result):
+def check_overrun(spec, result):
     timing = result.timing
     error = timing.error_cycle
     stream_pattern = spec["error_pattern"]
@@ -114,7 +114,7 @@ def check_overrun(spec, encoding, result):
 def test_tester_overrun():
     spec = CASES["tester"]["overrun"]
     encoding, result = run_tester(spec)
-    check_overrun(spec, encoding, result)
+    check_overrun(spec, result)
 
     # the tester sends the words that hold the bits up to the error codeword
     words = -(-result.decoded.bits_used // 16)
@@ -124,7 +124,7 @@ def test_tester_overrun():
 def test_infield_overrun():
     spec = CASES["infield"]["overrun"]
     encoding, setup, result = run_infield(spec)
-    check_overrun(spec, encoding, result.session)
+    check_overrun(spec, result.session)
     assert result.error_code == decoder.ERROR_FRAMING and not result.passed and not result.failed
     # no word moves in the error cycle or after it
     assert all(cycle < result.error_cycle for cycle in result.ingress_log["word_cycles"])

@@ -987,6 +987,15 @@ codeword or raw field, nothing is pushed into the command FIFO, record queue
 or expect queue, and the window takes no stream word. So no delivery point is
 needed in that cycle, and no stream error can arise in it.
 
+A pattern whose header was read before a decode error runs as any other
+pattern up to cycle e, although its cube was cut short. Its record is popped
+at its first load shift, its test-point vector is shown from then on, and its
+whole slices load, overlapping the unload of the pattern before it. It never
+captures, because its last slice is never filled. For example, a stream
+whose pattern 1 carries the last bit and then overruns it with a group loads
+the slices of pattern 1 that were placed before the error and stops with a
+framing error, with no capture of pattern 1.
+
 The sequencer makes no tick decision and commits no launch from cycle e + 1
 on, so the STALLS and SHIFTS counters hold what was decided up to cycle e (a
 shift decided in cycle e whose pulse would fall after e + 1 is not counted).

@@ -1,11 +1,13 @@
 """Gate-level forms of the partition's capture logic and its good-machine responses."""
 
 import fcntl
+import hashlib
 import json
 import os
 import pathlib
 import subprocess
 import sys
+from fractions import Fraction
 
 import numpy as np
 
@@ -40,6 +42,20 @@ GATES = {
 TABLE_OPS = {"AND": 0, "NAND": 1, "OR": 2, "NOR": 3, "XOR": 4, "XNOR": 5, "ANDNOT": 6,
              "ORNOT": 7, "NOT": 8, "BUF": 9}
 
+OPS = {
+    "AND": lambda a, b: a & b,
+    "NAND": lambda a, b: ~(a & b),
+    "OR": lambda a, b: a | b,
+    "NOR": lambda a, b: ~(a | b),
+    "XOR": lambda a, b: a ^ b,
+    "XNOR": lambda a, b: ~(a ^ b),
+    "NOT": lambda a, b: ~a,
+    "BUF": lambda a, b: a,
+}
+
+# Kept nets of the RTL that name every control point
+POINT_NETS = ("point_net", "point_driven", "point_enable", "point_cell")
+
 
 class Netlist:
     """Gates of the synthesized cloud in topological order over named nets."""
@@ -55,6 +71,13 @@ class Netlist:
         for index, bit in enumerate(ports["tp_enable"]["bits"]):
             self.names[bit] = f"e{index}"
         self.outputs = [self._net(bit) for bit in ports["capture_value"]["bits"]]
+        self.enable_bits = ports["tp_enable"]["bits"]
+        self.cell_bits = ports["cell_value"]["bits"]
+        netnames = module["netnames"]
+        missing = [name for name in POINT_NETS if name not in netnames]
+        if missing:
+            raise ValueError(f"the cloud netlist lacks the kept point nets {missing}")
+        self.point_bits = {name: netnames[name]["bits"] for name in POINT_NETS}
         self.gates = []
         for cell in module["cells"].values():
             kind, invert_b = GATES[cell["type"]]
@@ -97,13 +120,22 @@ class Netlist:
         lines += [f"INPUT(e{i})" for i in range(TP_GROUPS)]
         lines += [f"OUTPUT(o{i})" for i in range(CHAINS)]
         lines += ["k0 = XOR(c0, c0)", "k1 = XNOR(c0, c0)"]
-        for out, kind, ins, invert_b in self.gates:
+        for out, kind, ins, invert_b in self.read_gates():
             if invert_b:
                 lines.append(f"{out}_b = NOT({ins[1]})")
                 ins = [ins[0], f"{out}_b"]
             lines.append(f"{out} = {kind}({', '.join(ins)})")
         lines += [f"o{i} = BUF({net})" for i, net in enumerate(self.outputs)]
         return "\n".join(lines) + "\n"
+
+    def read_gates(self):
+        """Gates whose value reaches an output.
+
+        kyupy 0.0.5 simulates wrong values in a netlist where a gate drives
+        nothing, so the copies that abc keeps for the point nets are left out.
+        """
+        needed = {gate[0] for gate in self.cone(self.outputs)}
+        return [gate for gate in self.gates if gate[0] in needed]
 
     def gate_table(self):
         """Gate table read by the partition model, one [ROWS-1:0] vector per net.
@@ -141,6 +173,107 @@ class Netlist:
     def x_chains(self):
         """Chains whose capture cone contains an X source."""
         return [i for i, names in enumerate(self.support()) if any(n[0] == "x" for n in names)]
+
+    def cone(self, nets):
+        """Gates that drive the nets, in topological order."""
+        driver = {gate[0]: gate for gate in self.gates}
+        needed, stack = set(), [net for net in nets if net in driver]
+        while stack:
+            net = stack.pop()
+            if net in needed:
+                continue
+            needed.add(net)
+            stack += [name for name in driver[net][2] if name in driver and name not in needed]
+        return [gate for gate in self.gates if gate[0] in needed]
+
+    def exhaustive(self, nets, enables=0):
+        """Values of the nets over every assignment of their cell and X-source inputs.
+
+        Returns the input names, in the order of the bits of the row index, and
+        one boolean vector of 2^k rows per net.
+        """
+        gates = self.cone(nets)
+        driven = {gate[0] for gate in gates}
+        names = {name for gate in gates for name in gate[2]} | set(nets)
+        inputs = sorted((name for name in names if name[0] in "cx" and name not in driven),
+                        key=lambda name: (name[0], int(name[1:])))
+        if len(inputs) > 24:
+            raise ValueError(f"{len(inputs)} inputs are too many to enumerate")
+        rows = np.arange(1 << len(inputs), dtype=np.uint32)
+        values = {name: ((rows >> bit) & 1).astype(bool) for bit, name in enumerate(inputs)}
+        values["k0"] = np.zeros(rows.size, dtype=bool)
+        values["k1"] = np.ones(rows.size, dtype=bool)
+        for group in range(TP_GROUPS):
+            values[f"e{group}"] = np.full(rows.size, bool(enables >> group & 1))
+        for out, kind, ins, invert_b in gates:
+            b = values[ins[1]] if len(ins) > 1 else None
+            values[out] = OPS[kind](values[ins[0]], ~b if invert_b else b)
+        return inputs, [values[net] for net in nets]
+
+    def function_digest(self):
+        """Digest of the truth table of every output over its own inputs, every group off."""
+        digest = hashlib.sha256()
+        for chain, net in enumerate(self.outputs):
+            inputs, (values,) = self.exhaustive([net])
+            digest.update(f"{chain}:{','.join(inputs)}:".encode())
+            digest.update(np.packbits(values).tobytes())
+        return digest.hexdigest()
+
+    def points(self):
+        """Every control point with its group, captured chains, rare value and probability.
+
+        The probability is exact: the net is evaluated over every assignment of
+        its inputs with every group off. The rare value is the one that the
+        point drives onto the net while its group is on and its cell is 1, and
+        the point must leave the net alone while its cell is 0. A point
+        captures into the chains that its group changes only in rows where the
+        point forces its net away from its value.
+        """
+        bits = self.point_bits
+        supports = self.support()
+        changed = {}
+        result = []
+        for index in range(len(bits["point_net"])):
+            net = self._net(bits["point_net"][index])
+            driven = self._net(bits["point_driven"][index])
+            group = self.enable_bits.index(bits["point_enable"][index])
+            cell_bit = bits["point_cell"][index]
+            cell = None if cell_bit in ("0", "1") else f"c{self.cell_bits.index(cell_bit)}"
+            watched = [net, driven] + ([cell] if cell else [])
+
+            inputs, values = self.exhaustive(watched, enables=1 << group)
+            on_net, on_driven = values[:2]
+            forcing = values[2] if cell else np.ones(on_net.size, dtype=bool)
+            forced = set(on_driven[forcing].tolist())
+            if len(forced) != 1 or not np.array_equal(on_driven[~forcing], on_net[~forcing]):
+                raise ValueError(f"point {index} does not force its net while its cell is set")
+            rare = forced.pop()
+
+            inputs, (plain,) = self.exhaustive([net])
+            count = int(np.count_nonzero(plain == rare))
+
+            if group not in changed:
+                changed[group] = [chain for chain, out in enumerate(self.outputs)
+                                  if not np.array_equal(self.exhaustive([out])[1][0],
+                                                        self.exhaustive([out], enables=1 << group)[1][0])]
+            chains = []
+            for chain in changed[group]:
+                if not set(inputs) | ({cell} if cell else set()) <= supports[chain]:
+                    continue
+                watched = [self.outputs[chain], net] + ([cell] if cell else [])
+                _, off = self.exhaustive(watched)
+                _, on = self.exhaustive(watched, enables=1 << group)
+                active = (off[1] != rare) & (off[2] if cell else True)
+                if not np.any((off[0] != on[0]) & ~active):
+                    chains.append(chain)
+            if not chains or len({chain // DOMAIN_CHAINS for chain in chains}) != 1:
+                raise ValueError(f"point {index} reaches chains {chains}, not one domain")
+
+            result.append({"point": index, "group": group, "domain": chains[0] // DOMAIN_CHAINS,
+                           "chains": chains, "cell": None if cell is None else int(cell[1:]),
+                           "rare": int(rare), "inputs": len(inputs),
+                           "probability": Fraction(count, 1 << len(inputs))})
+        return result
 
 
 def ensure_built(out=OUT):
@@ -264,12 +397,47 @@ def capture_steps(descriptor):
     return [[d] for d in order if enabled >> d & 1 for _ in range(pulses[d])]
 
 
+def point_report(points):
+    """Text of control_points.txt, one line for each point."""
+    lines = ["# point group domain cell rare probability inputs chains"]
+    for point in points:
+        cell = "forced" if point["cell"] is None else str(point["cell"])
+        probability = point["probability"]
+        lines.append(f"{point['point']} {point['group']} {point['domain']} {cell} {point['rare']} "
+                     f"{probability.numerator}/{probability.denominator} {point['inputs']} "
+                     f"{','.join(map(str, point['chains']))}")
+    return "\n".join(lines) + "\n"
+
+
+def read_point_report(path):
+    """Points of a control_points.txt; a line that does not parse is an error."""
+    points = []
+    for line in pathlib.Path(path).read_text().splitlines():
+        if line.startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) != 8:
+            raise ValueError(f"bad line in {path}: {line}")
+        numerator, denominator = (int(v) for v in fields[5].split("/"))
+        points.append({"point": int(fields[0]), "group": int(fields[1]), "domain": int(fields[2]),
+                       "cell": None if fields[3] == "forced" else int(fields[3]), "rare": int(fields[4]),
+                       "probability": Fraction(numerator, denominator), "inputs": int(fields[6]),
+                       "chains": [int(c) for c in fields[7].split(",")]})
+    return points
+
+
+def control_points():
+    """Control points as the generator reported them beside the netlist."""
+    return read_point_report(ensure_built() / "control_points.txt")
+
+
 def main(out):
     out = pathlib.Path(out)
     netlist = Netlist(out / "cloud_netlist.json")
     (out / "cloud_netlist.bench").write_text(netlist.bench())
     (out / "cloud_gates.txt").write_text(netlist.gate_table())
     (out / "x_chains.txt").write_text("\n".join(map(str, netlist.x_chains())) + "\n")
+    (out / "control_points.txt").write_text(point_report(netlist.points()))
 
 
 if __name__ == "__main__":

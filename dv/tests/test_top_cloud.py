@@ -4,6 +4,7 @@ import hashlib
 import json
 import pathlib
 import sys
+from fractions import Fraction
 
 import numpy as np
 import pytest
@@ -33,6 +34,16 @@ X_CHAINS = {201, 214, 230, 231, 255}
 # seed 7 with the X sources at zero. Cases written before the enables existed
 # must keep them.
 RESPONSES_WITHOUT_ENABLES = "a26a665de5471938129a689ad58fe50b9cf828674e2e6048bbf68b591c003ad1"
+
+# Truth tables of every output over all its inputs, with every group off, of
+# the cloud before it had control points. Unlike the response digest this one
+# covers every input value, so it shows that the function is the same.
+FUNCTION_WITHOUT_ENABLES = "dcd77c6bf7dedec1f0f1e0324bd653d9406a47fe338d1985ea8df1f57d2d904b"
+
+# We read "seldom set" as at most 1 random pattern in 16, the rate of a
+# four-input AND, and four times rarer than the 1 in 4 of a two-input AND
+SELDOM = Fraction(1, 16)
+NARROW_CHAINS = 16
 
 
 def bits(text, width):
@@ -112,6 +123,39 @@ def test_top_cloud_enables_off_keep_the_responses():
     rows = random_rows(7)
     digest = hashlib.sha256(np.packbits(lnl_cloud.responses(rows)).tobytes()).hexdigest()
     assert digest == RESPONSES_WITHOUT_ENABLES
+
+
+def test_top_cloud_enables_off_keep_the_function():
+    netlist = lnl_cloud.Netlist(lnl_cloud.ensure_built() / "cloud_netlist.json")
+    assert netlist.function_digest() == FUNCTION_WITHOUT_ENABLES
+
+
+def test_top_cloud_sixteen_chain_patterns_see_every_group():
+    points = lnl_cloud.control_points()
+    for group in range(GROUPS):
+        narrow = [p for p in points if p["group"] == group and max(p["chains"]) < NARROW_CHAINS
+                  and (p["cell"] is None or p["cell"] < NARROW_CHAINS)]
+        assert narrow, f"group {group} has no point inside chains 0 to {NARROW_CHAINS - 1}"
+
+    rows = random_rows(11)
+    rows[:, NARROW_CHAINS:] = 0
+    plain = lnl_cloud.responses(rows)
+    for group in range(GROUPS):
+        changed = lnl_cloud.responses(rows, enables=1 << group) != plain
+        assert changed[:, :NARROW_CHAINS].any(axis=1).mean() > 0.05, \
+            f"group {group} seldom changes chains 0 to {NARROW_CHAINS - 1}"
+
+
+def test_top_cloud_points_of_domains_1_to_3_sit_on_seldom_set_nets():
+    points = lnl_cloud.control_points()
+    assert sorted(p["point"] for p in points) == list(range(len(points)))
+    assert {p["group"] for p in points} == set(range(GROUPS))
+    outer = [p for p in points if p["domain"] > 0]
+    assert {p["domain"] for p in outer} == {1, 2, 3}
+    for point in outer:
+        assert point["probability"] <= SELDOM, \
+            f"point {point['point']} of domain {point['domain']} sets its net with probability {point['probability']}"
+        assert not set(point["chains"]) & X_CHAINS
 
 
 def test_top_cloud_x_sources_reach_only_listed_chains():

@@ -137,6 +137,8 @@ def test_top_cloud_sixteen_chain_patterns_see_every_group():
                   and (p["cell"] is None or p["cell"] < NARROW_CHAINS)]
         assert narrow, f"group {group} has no point inside chains 0 to {NARROW_CHAINS - 1}"
 
+    # chains at or above the chain count read zero, and each group still
+    # changes far more than the odd row
     rows = random_rows(11)
     rows[:, NARROW_CHAINS:] = 0
     plain = lnl_cloud.responses(rows)

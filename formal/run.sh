@@ -8,6 +8,7 @@ out=build/formal
 # own folder and a 600 s limit
 jobs=${LNL_FORMAL_JOBS:-$(nproc)}
 limit=600
+seconds=formal/seconds.tsv
 mkdir -p "$out"
 rm -f "$out"/results.txt "$out"/summary.txt
 
@@ -51,12 +52,38 @@ for sby_file in formal/*.sby; do
   done
 done
 
+# Longest first by the recorded seconds, so that the long proofs start
+# together and the short ones fill the end. A task not in the table goes
+# ahead of all, because nothing says it is short.
+table=$seconds
+[ -f "$table" ] || table=/dev/null
+awk 'FILENAME == ARGV[1] {
+       if ($0 !~ /^#/ && NF == 2) known[$1] = $2
+       next
+     }
+     {
+       n = split($3, part, "/")
+       printf "%d\t%s\n", (part[n] in known) ? known[part[n]] : 1e6, $0
+     }' "$table" "$list" | sort -t "$(printf '\t')" -k1,1nr -s | cut -f2- >"$list.sorted"
+mv "$list.sorted" "$list"
+
 # "_" stands for a file without tasks
 xargs -P "$jobs" -L 1 bash -c 'run_task "$0" "${1/#_/}" "$2" '"$limit" <"$list" >>"$out"/results.txt
 cat "$out"/results.txt
 
+# LNL_FORMAL_RECORD=1 writes each task's seconds into the table
+if [ "${LNL_FORMAL_RECORD:-0}" = 1 ]; then
+  {
+    echo "# Seconds of each formal task, which formal/run.sh starts longest first."
+    echo "# Written by make formal RECORD=1 on $jobs jobs, not by hand."
+    awk '$3 ~ /^[0-9]+s$/ { sub(/s$/, "", $3); print $2 "\t" $3 }' "$out"/results.txt | sort -k2,2nr -k1,1
+  } >"$seconds"
+fi
+
 passed=$(grep -c '^PASS ' "$out"/results.txt)
 failed=$(grep -vc '^PASS ' "$out"/results.txt)
 expected=$(wc -l <"$list")
-echo "formal: $passed passed, $failed failed" | tee "$out"/summary.txt
+longest=$(sort -k3,3nr "$out"/results.txt | awk 'NR == 1 { print $2 " " $3 }')
+echo "formal: $passed passed, $failed failed, longest $longest of ${limit}s on $jobs jobs" |
+  tee "$out"/summary.txt
 [ "$expected" -gt 0 ] && [ "$failed" -eq 0 ] && [ "$passed" -eq "$expected" ]

@@ -5,6 +5,7 @@ import concurrent.futures
 import csv
 import os
 import pathlib
+import queue
 import re
 import shutil
 import signal
@@ -19,6 +20,7 @@ WORK = pathlib.Path(os.environ.get("LNL_BUILD_DIR", ROOT / "build")).resolve() /
 COLUMNS = ("id", "file", "line", "old", "new", "tests", "status", "seconds")
 OUTCOMES = ("killed", "proved", "waived", "no-build", "gone", "survived", "error")
 PROOFS = ROOT / "dv" / "mutants" / "eqy"
+PROOF_SECONDS = ROOT / "dv" / "mutants" / "proof_seconds.tsv"
 CORES = len(os.sched_getaffinity(0))
 
 # Units, quota and waivers
@@ -39,6 +41,12 @@ PROOF_TIMEOUT = 600
 
 # Object cache of the model builds, shared by every row
 CACHE_SIZE = "2G"
+
+# Scheduler tick, and the CPU seconds under which a worker of the test pass
+# beside the rows counts as idle over the window
+TICK = 2.0
+IDLE_WINDOW = 60.0
+IDLE_CPU = 2.0
 
 SKIP_START = ("module", "endmodule", "import", "parameter", "localparam", "input", "output",
               "inout", "logic", "wire", "typedef", "genvar", "for (", "$", "/*", "*")
@@ -202,6 +210,35 @@ def write_table(rows):
     comments = [line for line in TABLE.read_text().splitlines() if line.startswith("#")]
     body = ["\t".join(COLUMNS)] + ["\t".join(row.get(key) or "" for key in COLUMNS) for row in rows]
     TABLE.write_text("\n".join(comments + body) + "\n")
+
+
+def read_proof_seconds():
+    """Recorded seconds of each equivalent row's proofs, by row id."""
+    if not PROOF_SECONDS.exists():
+        return {}
+    found = {}
+    for line in PROOF_SECONDS.read_text().splitlines():
+        if line and not line.startswith("#"):
+            name, seconds = line.split("\t")
+            found[name] = float(seconds)
+    return found
+
+
+def write_proof_seconds(seconds):
+    merged = {**read_proof_seconds(), **seconds}
+    lines = ["# Seconds of each equivalent row's proofs, lemma and eqy together, by which",
+             "# make mutants-ci starts them longest first.",
+             "# Written by make mutants-eqy RECORD=1 (mutants.py prove --record), not by hand."]
+    lines += [f"{name}\t{value:.0f}"
+              for name, value in sorted(merged.items(), key=lambda item: (-item[1], item[0]))]
+    PROOF_SECONDS.write_text("\n".join(lines) + "\n")
+
+
+def expected_seconds(row, proof_seconds):
+    """The row's recorded run time; a row without one counts as the longest."""
+    if equivalent(row):
+        return proof_seconds.get(row["id"], float("inf"))
+    return float(row.get("seconds") or "inf")
 
 
 def module_lines(name):
@@ -398,22 +435,87 @@ class Usage:
         self.peak_mb = max(self.peak_mb, usage.ru_maxrss / 1024)
 
 
-def descendants(pid):
-    """Every process below pid, found through /proc."""
-    children = {}
+def processes():
+    """The stat fields after the command name of every process, by pid, from /proc."""
+    found = {}
     for entry in pathlib.Path("/proc").iterdir():
         if entry.name.isdigit():
             try:
-                fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+                found[int(entry.name)] = (entry / "stat").read_text().rsplit(")", 1)[1].split()
             except OSError:
                 continue
-            children.setdefault(int(fields[1]), []).append(int(entry.name))
+    return found
+
+
+def children_of(table):
+    children = {}
+    for pid, fields in table.items():
+        children.setdefault(int(fields[1]), []).append(pid)
+    return children
+
+
+def descendants(pid, children=None):
+    """Every process below pid, found through /proc."""
+    children = children_of(processes()) if children is None else children
     found, todo = [], [pid]
     while todo:
         for child in children.get(todo.pop(), []):
             found.append(child)
             todo.append(child)
     return found
+
+
+CLOCK_TICKS = os.sysconf("SC_CLK_TCK")
+
+
+class Beside:
+    """The xdist test pass that shares the cores with the rows (the coverage pass of make ci).
+
+    Each of its workers holds a core until it ends or has sat idle over the
+    window, and the rows take the other cores. Until the pass writes its pid
+    file, all of its workers count as busy, and once the pid is gone or the
+    done file exists, none do."""
+
+    def __init__(self, pid_file, done_file, workers):
+        self.pid_file = pathlib.Path(pid_file)
+        self.done_file = pathlib.Path(done_file)
+        self.workers = workers
+        self.seen = set()
+        self.history = {}
+
+    def pid(self):
+        try:
+            return int(self.pid_file.read_text())
+        except (OSError, ValueError):
+            return None
+
+    def busy(self):
+        if self.done_file.exists():
+            return 0
+        pid = self.pid()
+        if pid is None:
+            return self.workers
+        table = processes()
+        if pid not in table or table[pid][0] == "Z":
+            return 0
+
+        # A worker's CPU time is its own and its children's, reaped or running
+        children = children_of(table)
+        now = time.monotonic()
+        busy = 0
+        workers = children.get(pid, [])
+        self.seen.update(workers)
+        for worker in workers:
+            cpu = sum(sum(int(value) for value in table[one][11:15])
+                      for one in [worker] + descendants(worker, children) if one in table)
+            history = self.history.setdefault(worker, [])
+            history.append((now, cpu / CLOCK_TICKS))
+            while len(history) > 1 and history[1][0] <= now - IDLE_WINDOW:
+                history.pop(0)
+            idle = (history[0][0] <= now - IDLE_WINDOW
+                    and history[-1][1] - history[0][1] < IDLE_CPU)
+            busy += not idle
+        return min(self.workers, busy + max(0, self.workers - len(self.seen)))
 
 
 def kill_tree(pid):
@@ -610,7 +712,7 @@ def cache_counts(env):
     return hits, int(stats.get("cache_miss", 0))
 
 
-def run(ids, jobs, record, catching_only=False, base=True, nice=0, proofs_after=None):
+def run(ids, jobs, record, catching_only=False, base=True, nice=0, beside=None):
     table = read_table()
     problems = check(table)
     unknown = sorted(set(ids) - {row["id"] for row in table})
@@ -653,12 +755,12 @@ def run(ids, jobs, record, catching_only=False, base=True, nice=0, proofs_after=
         print(f"{base_failures} tests fail or do not run on the unchanged RTL")
         return 1
 
-    # Proofs first, because each is one long process with its own time limit,
-    # then the rows longest first to keep the tail short. Proofs held back
-    # until a file appears get their own threads, so that they do not queue
-    # behind the rows.
+    # Rows and proofs longest first to keep the tail short. A slot is a core
+    # that neither a running row nor a busy worker of the test pass beside
+    # (if any) holds, and each row starts when a slot frees.
     results = {row["id"]: ("gone", row["status"], 0.0, Usage()) for row in selected if gone(row)}
-    order = sorted(rows, key=lambda row: (not equivalent(row), -float(row.get("seconds") or 0)))
+    proof_seconds = read_proof_seconds()
+    order = sorted(rows, key=lambda row: -expected_seconds(row, proof_seconds))
     start = time.time()
 
     # Once fewer rows are left than run side by side, each row's model build
@@ -668,8 +770,6 @@ def run(ids, jobs, record, catching_only=False, base=True, nice=0, proofs_after=
 
     def one(row):
         if equivalent(row):
-            while proofs_after and not pathlib.Path(proofs_after).exists():
-                time.sleep(5)
             return run_row(row, base_seconds, catching_only, env, 0)
         with lock:
             share = min(jobs, left[0])
@@ -680,16 +780,33 @@ def run(ids, jobs, record, catching_only=False, base=True, nice=0, proofs_after=
             with lock:
                 left[0] -= 1
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as held:
-        futures = {(held if proofs_after and equivalent(row) else pool).submit(one, row): row
-                   for row in order}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            outcome, detail, seconds, usage = future.result()
-            results[row["id"]] = (outcome, detail, seconds, usage)
-            print(f"{row['id']}\t{outcome}\t{seconds:.0f} s\t{usage.cpu:.0f} s cpu\t"
-                  f"{usage.peak_mb / 1024:.1f} GB\t{detail}", flush=True)
+    finished = queue.Queue()
+
+    # A fault of the runner itself fails the row, not the whole run
+    def thread(row):
+        try:
+            finished.put((row, one(row)))
+        except Exception as error:
+            finished.put((row, ("error", f"runner: {error!r}", 0.0, Usage())))
+
+    pending, running, first_start = list(order), 0, None
+    while pending or running:
+        slots = jobs - running - (beside.busy() if beside else 0)
+        while pending and slots > 0:
+            if first_start is None:
+                first_start = time.time() - start
+                print(f"pool\tfirst row started after {first_start:.0f} s", flush=True)
+            threading.Thread(target=thread, args=(pending.pop(0),), daemon=True).start()
+            running += 1
+            slots -= 1
+        try:
+            row, (outcome, detail, seconds, usage) = finished.get(timeout=TICK)
+        except queue.Empty:
+            continue
+        running -= 1
+        results[row["id"]] = (outcome, detail, seconds, usage)
+        print(f"{row['id']}\t{outcome}\t{seconds:.0f} s\t{usage.cpu:.0f} s cpu\t"
+              f"{usage.peak_mb / 1024:.1f} GB\t{detail}", flush=True)
     rows_total = time.time() - start
 
     # Results file, cache use, summary and the table's record
@@ -707,9 +824,11 @@ def run(ids, jobs, record, catching_only=False, base=True, nice=0, proofs_after=
     for outcome, _, _, _ in results.values():
         counts[outcome] += 1
     cpu = sum(usage.cpu for _, _, _, usage in results.values())
+    proof_times = [results[row["id"]][2] for row in rows if equivalent(row)]
+    longest = f", longest proof {max(proof_times):.0f} s" if proof_times else ""
     print(f"summary\t{len(selected)} rows: " + ", ".join(f"{counts[key]} {key}" for key in OUTCOMES)
           + f"; rows {rows_total / 60:.1f} min ({cpu / 60:.1f} min cpu), "
-          f"base {base_total / 60:.1f} min, {jobs} at a time", flush=True)
+          f"base {base_total / 60:.1f} min, {jobs} at a time{longest}", flush=True)
     if record:
         for row in table:
             if row["id"] in results and not gone(row):
@@ -727,14 +846,16 @@ def run(ids, jobs, record, catching_only=False, base=True, nice=0, proofs_after=
     return 1 if problems or counts["survived"] or counts["error"] else 0
 
 
-def prove_rows(ids, jobs):
-    """Every equivalent row's proof, or the listed rows'; any row not proved fails."""
+def prove_rows(ids, jobs, record=False):
+    """Every equivalent row's proof, or the listed rows', longest first; any row not proved fails."""
     table = read_table()
     rows = [row for row in table if (row["id"] in ids if ids else equivalent(row))]
     unknown = sorted(set(ids) - {row["id"] for row in rows})
     if unknown or not rows:
         print(f"no such rows: {' '.join(unknown)}" if unknown else "no equivalent rows")
         return 1
+    proof_seconds = read_proof_seconds()
+    rows.sort(key=lambda row: -proof_seconds.get(row["id"], float("inf")))
 
     def one(row):
         start = time.time()
@@ -743,13 +864,21 @@ def prove_rows(ids, jobs):
         outcome, detail = ("error", mismatch) if mismatch else prove(copy, row, usage)
         return row["id"], outcome, detail, time.time() - start, usage
 
-    failed = 0
+    failed, seconds = 0, {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for name, outcome, detail, seconds, usage in pool.map(one, rows):
-            print(f"{name}\t{outcome}\t{seconds:.0f} s\t{usage.cpu:.0f} s cpu\t"
+        futures = [pool.submit(one, row) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            name, outcome, detail, took, usage = future.result()
+            print(f"{name}\t{outcome}\t{took:.0f} s\t{usage.cpu:.0f} s cpu\t"
                   f"{usage.peak_mb / 1024:.1f} GB\t{detail}", flush=True)
             failed += outcome != "proved"
-    print(f"summary\t{len(rows)} proofs: {len(rows) - failed} proved, {failed} not proved")
+            if outcome == "proved":
+                seconds[name] = took
+    longest = max(seconds.values(), default=0)
+    print(f"summary\t{len(rows)} proofs: {len(rows) - failed} proved, {failed} not proved, "
+          f"longest {longest:.0f} s of {PROOF_TIMEOUT} s per tool, {jobs} at a time")
+    if record:
+        write_proof_seconds(seconds)
     return 1 if failed else 0
 
 
@@ -780,11 +909,15 @@ def main():
                              "whose test pass runs them on the same tree")
     runner.add_argument("--nice", type=int, default=0,
                         help="niceness added to the rows' tests, not to the proofs")
-    runner.add_argument("--proofs-after", metavar="FILE",
-                        help="hold the proofs until FILE exists (make ci: until formal is done)")
+    runner.add_argument("--beside", nargs=3, metavar=("PID_FILE", "DONE_FILE", "WORKERS"),
+                        help="share the jobs with an xdist run of WORKERS workers whose pid "
+                             "is in PID_FILE and which is over once DONE_FILE exists "
+                             "(make ci: the coverage pass)")
     proofs = sub.add_parser("prove")
     proofs.add_argument("ids", nargs="*")
     proofs.add_argument("--jobs", type=int, default=1, help="proofs run side by side")
+    proofs.add_argument("--record", action="store_true",
+                        help="write each proved row's seconds into proof_seconds.tsv")
     args = parser.parse_args()
 
     if args.command == "candidates":
@@ -800,10 +933,14 @@ def main():
     elif args.command == "follow":
         follow(args.drop_gone)
     elif args.command == "prove":
-        sys.exit(prove_rows(set(args.ids), args.jobs))
+        sys.exit(prove_rows(set(args.ids), args.jobs, args.record))
     else:
+        beside = None
+        if args.beside:
+            pid_file, done_file, workers = args.beside
+            beside = Beside(pid_file, done_file, int(workers))
         sys.exit(run(set(args.ids), args.jobs, args.record, args.catching_only, args.base,
-                     args.nice, args.proofs_after))
+                     args.nice, beside))
 
 
 if __name__ == "__main__":

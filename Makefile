@@ -36,25 +36,27 @@ cloud:
 test: cloud
 	$(PY) -m pytest -q $(PYTEST_JOBS) dv/tests
 
-# CI runs lint and elab, then the formal proofs at normal priority, so that
-# each has a core within its time limit. The planted faults start beside them
-# at the lowest priority and take the cores that the proofs leave idle. Once
-# the formal proofs are done, the coverage pass, which is also the test pass,
-# joins the planted faults at their priority, and the faults' eqy proofs start
-# at normal priority. Each stage runs even when an earlier one failed, and the
-# run fails if any did. Pytest's summary line is repeated last.
-CI_NICE := 19
+# CI runs lint and elab side by side, then the formal proofs alone on every
+# core, longest first, so that each proof has a core of its own. Then the
+# coverage pass, which is also the test pass, and the planted faults share one
+# pool of JOBS cores: the coverage workers start first, and each fault row
+# starts, longest first, on a core that neither another row nor a busy
+# coverage worker holds. Each stage runs even when an earlier one failed, and
+# the run fails if any did. Pytest's summary line is repeated last.
 CI_START ?= $(shell date +%s)
+CI_BESIDE = $(CURDIR)/build/cov/pytest.pid $(CURDIR)/build/ci/coverage.done $(JOBS)
 
 ci:
 	@status=0; start=$$(date +%s); \
-	$(MAKE) lint elab || status=1; \
+	$(MAKE) -k -j3 -Otarget lint elab cloud || status=1; \
 	echo "lint and elab done after $$(($$(date +%s) - start)) s"; \
+	$(MAKE) formal || status=1; \
+	echo "formal done after $$(($$(date +%s) - start)) s"; \
+	rm -rf build/cov; \
 	mkdir -p build/ci; \
-	rm -f build/ci/formal.done; \
-	$(MAKE) cloud || status=1; \
-	$(MAKE) -j2 ci-formal-coverage mutants-ci CI_START=$$start MUTANT_BASE=0 \
-	  MUTANT_NICE=$(CI_NICE) MUTANT_PROOFS_AFTER=$(CURDIR)/build/ci/formal.done || status=1; \
+	rm -f build/ci/coverage.done; \
+	$(MAKE) -j2 ci-coverage mutants-ci CI_START=$$start MUTANT_BASE=0 \
+	  MUTANT_BESIDE="$(CI_BESIDE)" || status=1; \
 	echo "CI results after $$(($$(date +%s) - start)) s on $(JOBS) cores:"; \
 	tail -n 1 build/formal/summary.txt 2>/dev/null || echo "formal: no summary"; \
 	grep -h '^summary' build/mut_ci/mutants/summary.txt 2>/dev/null || echo "mutants-ci: no summary"; \
@@ -62,30 +64,30 @@ ci:
 	tail -n 1 build/cov/pytest.log 2>/dev/null || echo "tests: no pytest summary"; \
 	exit $$status
 
-# The formal proofs, then the coverage pass at the planted faults' priority.
-# The marker file releases the eqy proofs of make mutants-ci.
-.PHONY: ci-formal-coverage
-ci-formal-coverage:
+# The coverage pass of make ci. The marker file hands its cores to the
+# planted faults also when the pass ends early.
+.PHONY: ci-coverage
+ci-coverage:
 	@status=0; \
-	$(MAKE) formal || status=1; \
-	touch build/ci/formal.done; \
-	echo "formal done after $$(($$(date +%s) - $(CI_START))) s"; \
-	nice -n $(CI_NICE) $(MAKE) coverage || status=1; \
+	$(MAKE) coverage || status=1; \
+	touch build/ci/coverage.done; \
 	echo "coverage done after $$(($$(date +%s) - $(CI_START))) s"; \
 	exit $$status
 
 .PHONY: mutants mutants-ci mutants-check mutants-eqy
 
 # MUTANT_JOBS rows run side by side; RECORD=1 writes outcomes and seconds into
-# the table. MUTANT_BASE=0 skips the run of the tests on the unchanged RTL,
-# which only make ci may do, because its own test pass stands for it.
-# MUTANT_NICE lowers the priority of the rows' tests, and MUTANT_PROOFS_AFTER
-# holds the eqy proofs until that file exists. The model builds share one
+# the table (make mutants-eqy: the proofs' seconds into
+# dv/mutants/proof_seconds.tsv). MUTANT_BASE=0 skips the run of the tests on
+# the unchanged RTL, which only make ci may do, because its own test pass
+# stands for it. MUTANT_NICE lowers the priority of the rows' tests.
+# MUTANT_BESIDE names the pid file, done file and worker count of a pytest run
+# whose workers the rows leave their cores to. The model builds share one
 # ccache folder.
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_ARGS = --jobs $(MUTANT_JOBS) $(if $(filter 1,$(RECORD)),--record) \
   $(if $(filter 0,$(MUTANT_BASE)),--no-base) $(if $(MUTANT_NICE),--nice $(MUTANT_NICE)) \
-  $(if $(MUTANT_PROOFS_AFTER),--proofs-after $(MUTANT_PROOFS_AFTER))
+  $(if $(MUTANT_BESIDE),--beside $(MUTANT_BESIDE))
 MUTANT_ENV = CCACHE_DIR=$(CURDIR)/build/ccache
 
 # Every row of the table against every test up to the top level
@@ -103,9 +105,11 @@ mutants-ci: cloud
 mutants-check:
 	$(PY) dv/mutants/mutants.py check
 
-# eqy proofs of the rows recorded as equivalent, each on its own mutated copy
+# eqy proofs of the rows recorded as equivalent, each on its own mutated copy,
+# longest first
 mutants-eqy:
-	LNL_BUILD_DIR=$(CURDIR)/build/mut_eqy $(PY) dv/mutants/mutants.py prove --jobs 2
+	LNL_BUILD_DIR=$(CURDIR)/build/mut_eqy $(PY) dv/mutants/mutants.py prove \
+	  --jobs $(MUTANT_JOBS) $(if $(filter 1,$(RECORD)),--record)
 
 # Synthesis onto ASAP7 and setup timing at the slow corner:
 # $(call synth_run,folder under build,synthesis script,timing script)
@@ -141,8 +145,9 @@ synth-decoder:
 
 .PHONY: formal
 
+# Tasks start longest first by formal/seconds.tsv, which RECORD=1 rewrites
 formal:
-	LNL_FORMAL_JOBS=$(JOBS) formal/run.sh
+	LNL_FORMAL_JOBS=$(JOBS) $(if $(filter 1,$(RECORD)),LNL_FORMAL_RECORD=1) formal/run.sh
 
 .PHONY: stall
 
@@ -212,8 +217,9 @@ gate-infield: $(NETLIST_INFIELD) cloud
 coverage: cloud
 	rm -rf build/cov
 	mkdir -p build/cov/coverage
-	set -o pipefail; LNL_BUILD_DIR=$(CURDIR)/build/cov LNL_COVERAGE=1 \
-	  $(PY) -m pytest -q $(PYTEST_JOBS) dv/tests | tee build/cov/pytest.log
+	set -o pipefail; (echo $$BASHPID > build/cov/pytest.pid; \
+	  exec env LNL_BUILD_DIR=$(CURDIR)/build/cov LNL_COVERAGE=1 \
+	  $(PY) -m pytest -q $(PYTEST_JOBS) dv/tests) | tee build/cov/pytest.log
 	set -o pipefail; $(PY) dv/coverage/report.py --data build/cov/coverage/data \
 	  --out build/cov/coverage | tee build/cov/coverage/report.txt
 

@@ -223,6 +223,14 @@ The interface specification gives the rules under Errors.
        test_top_infield.py::test_infield_stall_in_error_cycle_reaches_its_corner,
        test_top_sessions.py::test_top_watchdog_stop[stall_decision]
      - ``make test``
+   * - Schedule, both builds: a stream pattern whose header carries the
+       last bit and whose group then runs past it stops with a framing
+       error, after the slices of that pattern placed before the error have
+       loaded and with no capture of it, and the same stream without the
+       overrun ends cleanly at that pattern
+     - test_top_early_last.py::test_tester_early_last and
+       ::test_infield_early_last, test_model_early_last.py
+     - ``make test``
    * - Schedule, tester: a profile error from a header that swaps with no
        ready shadow
      - test_top_sessions.py::test_top_session[top_c200_l40_profile_error_after_swap]
@@ -450,7 +458,7 @@ Both testbenches compare tp_enable in every cycle of the session window with
 the case's ``tp`` events, which the model writes from the phase rule, the
 header entries and the change cycles, and check it is 0 outside sessions and
 at every edge that sees the core in reset. Every existing case does this too,
-with its table at zero. The partition's cloud holds 56 control points, each
+with its table at zero. The partition's cloud holds 64 control points, each
 gated by one group enable as it stands at the capture pulse, so a wrong
 vector in any capture also changes the responses and the signature. The
 partition also shows scan_out 0 to 3 cycles after each pulse, a delay drawn
@@ -518,10 +526,19 @@ of the test-point control registers.
      - ``make test``
    * - Every group changes the responses, the cloud's three models agree
        with the enables on, and the responses with every group off are
-       those of the cloud without control points
+       those of the cloud without control points, as a digest and as every
+       output's whole truth table
      - test_top_cloud.py::test_top_cloud_every_group_changes_responses,
-       ::test_top_cloud_enables_off_keep_the_responses and
+       ::test_top_cloud_enables_off_keep_the_responses,
+       ::test_top_cloud_enables_off_keep_the_function and
        ::test_top_cloud_narrow_patterns_see_every_group
+     - ``make test``
+   * - Patterns of 16 chains reach every group, and every point of domains
+       1 to 3 sits on a net set at most 1 pattern in 16, by the exact
+       probabilities that the cloud's generator writes into
+       control_points.txt
+     - test_top_cloud.py::test_top_cloud_sixteen_chain_patterns_see_every_group
+       and ::test_top_cloud_points_of_domains_1_to_3_sit_on_seldom_set_nets
      - ``make test``
    * - scan_out shown 0 to 3 cycles after a pulse, recirculating diagnosis
        passes included

@@ -176,18 +176,8 @@ and the measured run times in the
 - A diagnosis pattern with compare stalls about one tick per shift in the tester build, because every shift needs a 32-bit expect word, and this is not counted against the stall target ([Integration guide, Ports and test time][ig-ports]).
 - The testbench's partition shows scan_out 0 to 3 cycles after each pulse, so a delay of 3 sits exactly at the specification's limit, and no test looks at a CHAIN_POLARITY bit above the chain count ([Test plan, Testbench and model][tp-bench]).
 - The reference model simulates a captured X as 0 and recirculates it, which is safe because the mask or the compare enables hide every X-capable chain ([Test plan, Testbench and model][tp-bench]).
-- The partition's control points reach chains 0 to 31 for every group, so
-  a pattern of fewer than 32 chains sees only some groups (16 to 31 chains
-  see groups 0 to 7), and the points of domains 1 to 3 sit on nets that are
-  about 1 in 4 or 3 in 4 biased rather than seldom set. The check that the
-  cloud with every group off keeps the old responses is a digest of
-  responses, not a proof.
-- The reference model does not predict a core reset, so tp_enable at 0 in
-  reset is checked by the testbench's own rule. The tester build's model
-  stops with an IndexError when a decode error planted by an early last
-  pattern ends the session with no group overrun. The in-field model takes
-  the same stream, and the stop tests use placements that the model
-  predicts.
+- The partition cloud's 64 control points reach every group only in patterns of 16 chains or more, the domain 0 points sit on nets set between 1 in 256 and about 1 in 2, and a domain 1 or 3 point acts like an OR into its captured output, because its rare product exists only in the sum-of-products form of its chain ([Test plan, Testbench and model][tp-bench]).
+- The reference model does not predict a core reset, so tp_enable at 0 in reset is checked by the testbench's own rule ([Test plan, Testbench and model][tp-bench]).
 - The stop tests place their stream-phase decode errors by an early last pattern, at placements found by an offline search, because the decoder reads a header only after a record pop ([Test plan, Testbench and model][tp-bench]).
 - Chains at or above the chain count read zero in a diagnosis pass because the decode queues add them to the record's mask, not because the compactor forces them ([Test plan, Testbench and model][tp-bench]).
 - Diagnosis runs on the synthesized netlist for one tester case only, with no inverting link, and no test combines inverting links with a chain-length change ([Test plan, Long runs and gate level][tp-long]).

@@ -1,6 +1,8 @@
 """Case directories of the in-field testbench, written from the reference model."""
 
 import argparse
+import copy
+import hashlib
 import pathlib
 import sys
 from types import SimpleNamespace
@@ -193,10 +195,44 @@ def write_lines(path, lines):
     path.write_text("".join(line + "\n" for line in lines))
 
 
+# The cases of one sweep share their session and differ only in where it
+# stops or which word is faulted, so we keep the session builds and cloud
+# responses of this process and compute each once. A copy is handed out
+# because the case writer changes the configuration.
+SESSION_MEMO_LIMIT = 64
+RESPONSE_MEMO_LIMIT = 4096
+_sessions = {}
+_responses = {}
+
+
+def memo_capture(capture):
+    def cached(values, unknown, **options):
+        digest = hashlib.blake2b(values.tobytes() + unknown.tobytes(), digest_size=20).digest()
+        key = (id(capture), values.shape, digest, tuple(sorted(options.items())))
+        if key not in _responses:
+            if len(_responses) >= RESPONSE_MEMO_LIMIT:
+                _responses.clear()
+            _responses[key] = capture(values, unknown, **options)
+        out, out_unknown = _responses[key]
+        return out.copy(), out_unknown.copy()
+    return cached
+
+
+def make_session(spec):
+    args = session_args(spec)
+    key = repr(sorted(vars(args).items()))
+    if key not in _sessions:
+        if len(_sessions) >= SESSION_MEMO_LIMIT:
+            _sessions.clear()
+        _, config, encoding, capture = cases.make_session(args)
+        _sessions[key] = (config, encoding, memo_capture(capture))
+    config, encoding, capture = _sessions[key]
+    return copy.deepcopy(config), copy.deepcopy(encoding), capture
+
+
 def predict_case(spec):
     """Model runs of a spec: the clean session and the one the test plants."""
-    args = session_args(spec)
-    _, config, encoding, capture = cases.make_session(args)
+    config, encoding, capture = make_session(spec)
     config.lbist_only = spec.get("lbist_only", False)
     setup = stream_setup(spec, encoding.bits)
     light = spec.get("light", False)

@@ -1,6 +1,5 @@
 """In-field build through its ports against reference-model cases, at zero deviation."""
 
-import concurrent.futures
 import json
 import pathlib
 import sys
@@ -21,7 +20,7 @@ from lnl_model import profile  # noqa: E402
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield.json").read_text())
 READER_CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield_reader.json").read_text())
 CASES.update(READER_CASES)
-CASE_DIR = sim.BUILD_ROOT / "top_infield" / "cases"
+CASE_DIR = lnl_tb_infield_run.CASE_DIR
 
 FAST_MEMORY = ["+arready_percent=95", "+latency_min=1", "+latency_max=3", "+gap_percent=0"]
 SLOW_MEMORY = ["+arready_percent=30", "+latency_min=40", "+latency_max=70", "+gap_percent=40"]
@@ -36,9 +35,9 @@ LONGEST_LATENCY_MEMORY = ["+latency_min=12", "+latency_max=12"]
 BOUND_MEMORY = ["+arready_delay=0", "+latency_min=13", "+latency_max=13", "+gap_percent=0"]
 
 
-def generate(name, spec=None):
+def generate(name, spec):
     """Write one case; return the outcome the tests assert on."""
-    result = lnl_tb_infield_cases.write_case(spec or CASES[name], CASE_DIR / name)
+    result = lnl_tb_infield_cases.write_case(spec, CASE_DIR / name)
     log = result.ingress_log
     return name, SimpleNamespace(error_code=result.error_code, passed=result.passed, failed=result.failed,
                                  cycles=result.cycles, error_cycle=result.timing.error_cycle,
@@ -48,21 +47,7 @@ def generate(name, spec=None):
                                  closed_points=log["closed_points"])
 
 
-# The model's cloud capture keeps one simulator per process, so cases are written in processes
-def generate_all():
-    lnl_tb_infield_run.cloud_table()
-    with concurrent.futures.ProcessPoolExecutor(max_workers=sim.CORES) as pool:
-        return dict(pool.map(generate, CASES))
-
-
-@pytest.fixture(scope="module")
-def cases():
-    return sim.shared("top_infield_cases", generate_all)
-
-
-@pytest.fixture(scope="module")
-def design():
-    return lnl_tb_infield_run.build_design()
+cases, design = lnl_tb_infield_run.module_fixtures("top_infield_cases", CASES, generate, workers=sim.CORES)
 
 
 def run(design, name, **options):
@@ -342,9 +327,7 @@ def place_request_load(design):
              {**CASES[REQUEST_CASE], "abort": rise + offset} for offset in REQUEST_OFFSETS}
     specs[HELD_PAST_DRAIN_CASE] = {**CASES[REQUEST_CASE], "abort": rise + 1,
                                    "stream": {**CASES[REQUEST_CASE]["stream"], "drain": 12}}
-    with concurrent.futures.ProcessPoolExecutor(max_workers=sim.CORES) as pool:
-        results = dict(pool.map(generate, specs, specs.values()))
-    return rise, results
+    return rise, lnl_tb_infield_run.write_cases(specs, generate, workers=sim.CORES)
 
 
 @pytest.mark.parametrize("offset", REQUEST_OFFSETS, ids=lambda offset: f"rise{offset:+d}")
@@ -434,10 +417,16 @@ def error_response_case(name):
     return compare, unloads, result
 
 
+def error_response_cases():
+    """Every case of the table, written together so that the model runs of
+    their shared session are made once."""
+    return {name: error_response_case(name) for name in ERROR_RESPONSES["cases"]}
+
+
 @pytest.mark.parametrize("name", list(ERROR_RESPONSES["cases"]))
 def test_infield_error_responses(design, name):
     spec = ERROR_RESPONSES["cases"][name]
-    compare, clean_unloads, result = sim.shared(f"top_infield_error_{name}", lambda: error_response_case(name))
+    compare, clean_unloads, result = sim.shared("top_infield_error_responses", error_response_cases)[name]
     error = result.timing.error_cycle
     assert result.error_code == {"timeout": 5, "abort": 6, "framing": 1}[spec["error"]]
     assert cases_tool.place_of_stop(clean_unloads, compare, error) == spec["where"], (error, spec)
@@ -529,19 +518,36 @@ STOPS += [(kind, pipe, -pipe - 2, PIPE["short_hold"]) for kind in ("watchdog", "
 # launch, checked against the Errors section and then cycle by cycle. With the
 # hold of 10 the fall after a stop in L - Q - 2 comes from k + H, and with a
 # hold of 4 from e + 2 + Q.
-@pytest.mark.parametrize("kind,pipe,offset,hold", STOPS, ids=[f"{k}_q{p}_L{o:+d}_h{h}" for k, p, o, h in STOPS])
-def test_infield_pipe_stop_near_launch(design, kind, pipe, offset, hold):
+def stop_label(kind, pipe, offset, hold):
+    return f"infield_c64_l8_stop_q{pipe}_h{hold}_{kind}_L{offset:+d}"
+
+
+def stop_cases(pipe, hold):
+    """The base case of a Q and hold, its committed launch and its stop
+    cases, written together so that the model runs of their shared session
+    are made once."""
     spec = {**PIPE["stop_base"], "pipe": pipe, "hold": hold}
     base = f"infield_c64_l8_stop_base_q{pipe}_h{hold}"
-    pipe_case(base, spec)
+    generate(base, spec)
     captures = set(event_cycles(base, "capture"))
     shifts = event_cycles(base, "shift")
     launch = next(k for k in launches(base) if k + 2 in captures and k - 4 in shifts)
+    outcomes = {}
+    for kind, stop_pipe, offset, stop_hold in STOPS:
+        if (stop_pipe, stop_hold) == (pipe, hold):
+            label = stop_label(kind, pipe, offset, hold)
+            outcomes[label] = generate(label, {**spec, kind: launch + offset})[1]
+    return launch, shifts + sorted(captures), outcomes
+
+
+@pytest.mark.parametrize("kind,pipe,offset,hold", STOPS, ids=[f"{k}_q{p}_L{o:+d}_h{h}" for k, p, o, h in STOPS])
+def test_infield_pipe_stop_near_launch(design, kind, pipe, offset, hold):
+    launch, pulses, outcomes = sim.shared(f"top_infield_stops_q{pipe}_h{hold}", lambda: stop_cases(pipe, hold))
     error = launch + offset
-    label = f"infield_c64_l8_stop_q{pipe}_h{hold}_{kind}_L{offset:+d}"
-    outcome = pipe_case(label, {**spec, kind: error})
+    label = stop_label(kind, pipe, offset, hold)
+    outcome = outcomes[label]
     assert outcome.error_code == (5 if kind == "watchdog" else 6) and outcome.error_cycle == error
-    fall, free = lnl_tb_cases.expected_stop(launch, pipe, hold, error, shifts + sorted(captures))
+    fall, free = lnl_tb_cases.expected_stop(launch, pipe, hold, error, pulses)
     se = flops_events(label)
     assert se[-1] == (fall, 0) and all(c < fall for c, _ in se[:-1]), (se[-3:], fall)
     assert event_cycles(label, "free") == [free], (event_cycles(label, "free"), free)

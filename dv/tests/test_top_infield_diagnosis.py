@@ -1,6 +1,5 @@
 """In-field build: diagnosis unload of top-up patterns, at zero deviation against the model."""
 
-import concurrent.futures
 import json
 import pathlib
 import sys
@@ -15,13 +14,12 @@ from dv import sim  # noqa: E402
 from dv.top_infield import lnl_tb_infield_cases, lnl_tb_infield_run  # noqa: E402
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield_diagnosis.json").read_text())
-CASE_DIR = sim.BUILD_ROOT / "top_infield" / "cases"
+CASE_DIR = lnl_tb_infield_run.CASE_DIR
 PASS_CHAINS = 16
 
 
-def generate(name, spec=None):
+def generate(name, spec):
     """Write one case; return what the tests assert on."""
-    spec = spec or CASES[name]
     result = lnl_tb_infield_cases.write_case(spec, CASE_DIR / name)
     session = result.session
     return name, SimpleNamespace(error_code=result.error_code, passed=result.passed, failed=result.failed,
@@ -34,21 +32,7 @@ def generate(name, spec=None):
                                  error_cycle=result.timing.error_cycle)
 
 
-# The model's cloud capture keeps one simulator per process, so cases are written in processes
-def generate_all():
-    lnl_tb_infield_run.cloud_table()
-    with concurrent.futures.ProcessPoolExecutor(max_workers=min(2, sim.CORES)) as pool:
-        return dict(pool.map(generate, CASES))
-
-
-@pytest.fixture(scope="module")
-def cases():
-    return sim.shared("top_infield_diagnosis_cases", generate_all)
-
-
-@pytest.fixture(scope="module")
-def design():
-    return lnl_tb_infield_run.build_design()
+cases, design = lnl_tb_infield_run.module_fixtures("top_infield_diagnosis_cases", CASES, generate)
 
 
 def run(design, name, **options):
@@ -174,19 +158,35 @@ def mid_pass_cycle(name, pass_number):
 # with the MISR, counters and failure log of the shifts that still pulse. The
 # chains are left part-way through a rotation, and the same case run again
 # unloads from pass 0. Pass 12 is the last of 193 chains and shifts zeros in.
-@pytest.mark.parametrize("pass_number", [2, 12])
-@pytest.mark.parametrize("kind", ["abort", "watchdog"])
+MID_PASS_BASE = "infield_c193_l20_diagnose_inverted_defect"
+MID_PASS_KINDS = ["abort", "watchdog"]
+MID_PASS_NUMBERS = [2, 12]
+
+
+def mid_pass_stops():
+    """The stopped cases and the second sessions after them, written together
+    so that the model runs of their shared session are made once."""
+    outcomes = {}
+    for kind in MID_PASS_KINDS:
+        for pass_number in MID_PASS_NUMBERS:
+            label = f"{MID_PASS_BASE}_{kind}_mid_pass_{pass_number}"
+            spec = {**CASES[MID_PASS_BASE], kind: mid_pass_cycle(MID_PASS_BASE, pass_number)}
+            outcomes[label] = generate(label, spec)[1]
+        # the second session writes WATCHDOG back to zero
+        again = f"{MID_PASS_BASE}_after_{kind}"
+        outcomes[again] = generate(again, {**CASES[MID_PASS_BASE], "watchdog": 0})[1]
+    return outcomes
+
+
+@pytest.mark.parametrize("pass_number", MID_PASS_NUMBERS)
+@pytest.mark.parametrize("kind", MID_PASS_KINDS)
 def test_infield_diagnosis_stop_in_mid_pass(design, cases, kind, pass_number):
-    base = "infield_c193_l20_diagnose_inverted_defect"
-    assert pass_number < passes(CASES[base])
-    error = mid_pass_cycle(base, pass_number)
-    label = f"{base}_{kind}_mid_pass_{pass_number}"
-    outcome = derived_case(label, {**CASES[base], kind: error})
+    assert pass_number < passes(CASES[MID_PASS_BASE])
+    error = mid_pass_cycle(MID_PASS_BASE, pass_number)
+    label = f"{MID_PASS_BASE}_{kind}_mid_pass_{pass_number}"
+    outcome = sim.shared("top_infield_diagnosis_mid_pass_stops", mid_pass_stops)[label]
     assert outcome.error_code == (6 if kind == "abort" else 5) and outcome.error_cycle == error
-    # the second session writes WATCHDOG back to zero
-    again = f"{base}_after_{kind}"
-    derived_case(again, {**CASES[base], "watchdog": 0})
-    run(design, label, scenario="two_sessions", second=CASE_DIR / again)
+    run(design, label, scenario="two_sessions", second=CASE_DIR / f"{MID_PASS_BASE}_after_{kind}")
 
 
 # A core reset in mid-pass leaves the chains part-way through a rotation. An

@@ -1,6 +1,5 @@
 """In-field build: the start that would reuse a session tag with forgotten beats."""
 
-import concurrent.futures
 import json
 import pathlib
 import sys
@@ -10,11 +9,10 @@ import pytest
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
 
-from dv import sim  # noqa: E402
 from dv.top_infield import lnl_tb_infield_cases, lnl_tb_infield_run  # noqa: E402
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield_tags.json").read_text())
-CASE_DIR = sim.BUILD_ROOT / "top_infield" / "cases"
+CASE_DIR = lnl_tb_infield_run.CASE_DIR
 SHORT_CASE = "infield_c40_l8_tag_short"
 
 # No rvalid gaps, so the held beats come back one a cycle from their release
@@ -27,26 +25,12 @@ def settings(name):
     return {line.split()[0]: line.split()[1:] for line in lines}
 
 
-def generate(name):
-    result = lnl_tb_infield_cases.write_case(CASES[name], CASE_DIR / name)
+def generate(name, spec):
+    result = lnl_tb_infield_cases.write_case(spec, CASE_DIR / name)
     return name, (result.error_code, result.passed)
 
 
-# The model's cloud capture keeps one simulator per process, so cases are written in processes
-def generate_all():
-    lnl_tb_infield_run.cloud_table()
-    with concurrent.futures.ProcessPoolExecutor(max_workers=2) as pool:
-        return dict(pool.map(generate, CASES))
-
-
-@pytest.fixture(scope="module")
-def cases():
-    return sim.shared("top_infield_tag_cases", generate_all)
-
-
-@pytest.fixture(scope="module")
-def design():
-    return lnl_tb_infield_run.build_design()
+cases, design = lnl_tb_infield_run.module_fixtures("top_infield_tag_cases", CASES, generate)
 
 
 # A session cut at its drain limit with its last beats held by the memory,

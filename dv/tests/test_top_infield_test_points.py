@@ -1,6 +1,5 @@
 """In-field build: test-point group enables through LBIST phases and top-up patterns, against the model."""
 
-import concurrent.futures
 import json
 import pathlib
 import sys
@@ -11,12 +10,11 @@ import pytest
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
 
-from dv import sim  # noqa: E402
 from dv.top_infield import lnl_tb_infield_cases, lnl_tb_infield_run  # noqa: E402
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield_test_points.json").read_text())
 PLAIN_CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield.json").read_text())
-CASE_DIR = sim.BUILD_ROOT / "top_infield" / "cases"
+CASE_DIR = lnl_tb_infield_run.CASE_DIR
 
 
 def table_of(spec):
@@ -38,8 +36,7 @@ def lbist_entry(table, phases, pattern):
     return max(k for k in range(phases) if k == 0 or table[k][0] <= pattern)
 
 
-def generate(name, spec=None):
-    spec = spec or CASES[name]
+def generate(name, spec):
     result = lnl_tb_infield_cases.write_case(spec, CASE_DIR / name)
     session = result.session
     return name, SimpleNamespace(error_code=result.error_code, passed=result.passed, failed=result.failed,
@@ -53,21 +50,7 @@ def generate(name, spec=None):
                                  log=lnl_tb_infield_cases.fail_log_entries(session))
 
 
-# The model's cloud capture keeps one simulator per process, so cases are written in processes
-def generate_all():
-    lnl_tb_infield_run.cloud_table()
-    with concurrent.futures.ProcessPoolExecutor(max_workers=2) as pool:
-        return dict(pool.map(generate, CASES))
-
-
-@pytest.fixture(scope="module")
-def cases():
-    return sim.shared("top_infield_test_point_cases", generate_all)
-
-
-@pytest.fixture(scope="module")
-def design():
-    return lnl_tb_infield_run.build_design()
+cases, design = lnl_tb_infield_run.module_fixtures("top_infield_test_point_cases", CASES, generate)
 
 
 def run(design, name, **options):

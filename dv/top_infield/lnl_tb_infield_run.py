@@ -1,14 +1,19 @@
 """Build and run helpers of the in-field testbench."""
 
+import concurrent.futures
 import pathlib
 import subprocess
 
+import pytest
+
 from dv import sim
+from dv.top_infield import lnl_tb_infield_cases
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 DESIGN_LIST = "rtl/lnl_infield.f"
 CHECKER_LIST = "rtl/chk/lnl_chk_infield.f"
+CASE_DIR = sim.BUILD_ROOT / "top_infield" / "cases"
 
 
 def cloud_table():
@@ -37,3 +42,40 @@ def run_case(binary, case_dir, scenario="session", seed=3, event_offset=None, se
     if third is not None:
         args.append(f"+third_case={third}")
     return sim.run(binary, args, timeout=timeout, seed=seed)
+
+
+def write_group(generate, items):
+    return [generate(name, spec) for name, spec in items]
+
+
+def write_cases(specs, generate, workers=2):
+    """Write cases by generate(name, spec) in processes; return {name: outcome}.
+
+    The model's cloud capture keeps one simulator per process, so cases are
+    written in processes. Cases of one session build go to the same process,
+    where the case writer computes their shared model runs once.
+    """
+    cloud_table()
+    groups = {}
+    for name, spec in specs.items():
+        key = repr(sorted(vars(lnl_tb_infield_cases.session_args(spec)).items()))
+        groups.setdefault(key, []).append((name, spec))
+    # largest groups first, so that they start together
+    batches = sorted(groups.values(), key=len, reverse=True)
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, min(workers, len(batches)))) as pool:
+        written = pool.map(write_group, [generate] * len(batches), batches)
+        return {name: outcome for batch in written for name, outcome in batch}
+
+
+def module_fixtures(stamp, specs, generate, workers=2):
+    """The cases and design fixtures of an in-field test module."""
+
+    @pytest.fixture(scope="module")
+    def cases():
+        return sim.shared(stamp, lambda: write_cases(specs, generate, workers))
+
+    @pytest.fixture(scope="module")
+    def design():
+        return build_design()
+
+    return cases, design

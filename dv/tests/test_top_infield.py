@@ -460,11 +460,20 @@ def test_infield_hold_write_after_done(design, cases):
 # the partition builds the Q stages that the case writes into SE_TIMING.
 PIPE = json.loads((ROOT / "dv" / "tests" / "cases" / "top_se_pipe.json").read_text())["infield"]
 LOS_CODES = (1, 3)
+SESSION_PIPES = [0, 1, 2, 4]
+LOS_PIPES = [0, 1, 2, 3, 4]
 
 
 def pipe_case(label, spec):
     """Write a case once for every worker; return the model's outcome."""
     return sim.shared(f"top_infield_case_{label}", lambda: generate(label, spec)[1])
+
+
+def pipe_cases(name, spec, pipes):
+    """The case at each Q, written once for every worker and together, so
+    that the model runs they share are made once; return the outcomes by Q."""
+    return sim.shared(f"top_infield_pipes_{name}",
+                      lambda: {pipe: generate(f"{name}_q{pipe}", {**spec, "pipe": pipe})[1] for pipe in pipes})
 
 
 def launches(label):
@@ -485,25 +494,26 @@ def lbist_capture_code(label):
     raise AssertionError("the case writes no LBIST register")
 
 
-@pytest.mark.parametrize("pipe", [0, 1, 2, 4])
+@pytest.mark.parametrize("pipe", SESSION_PIPES)
 @pytest.mark.parametrize("name", list(PIPE["sessions"]))
 def test_infield_pipe_session(design, name, pipe):
     label = f"{name}_q{pipe}"
-    pipe_case(label, {**PIPE["sessions"][name], "pipe": pipe})
+    pipe_cases(name, PIPE["sessions"][name], SESSION_PIPES)
     assert launches(label), "the case needs LOS patterns"
     assert flops_events(label)[0] == (1 + pipe, 1)
     run(design, label)
 
 
 # LBIST LOS at 256 chains never stalls at any Q, and only the first shift moves
-@pytest.mark.parametrize("pipe", [0, 1, 2, 3, 4])
+@pytest.mark.parametrize("pipe", LOS_PIPES)
 def test_infield_pipe_lbist_los(design, pipe):
     label = f"infield_c256_l16_lbist_los_q{pipe}"
-    outcome = pipe_case(label, {**PIPE["lbist_los"], "pipe": pipe})
+    outcomes = pipe_cases("infield_c256_l16_lbist_los", PIPE["lbist_los"], LOS_PIPES)
+    outcome = outcomes[pipe]
     assert lbist_capture_code(label) in LOS_CODES
     assert event_cycles(label, "shift")[0] == (7 if pipe <= 2 else 11)
     if pipe:
-        reference = pipe_case("infield_c256_l16_lbist_los_q0", {**PIPE["lbist_los"], "pipe": 0})
+        reference = outcomes[0]
         assert outcome.cycles == reference.cycles + (4 if pipe >= 3 else 0)
     run(design, label)
 
@@ -514,10 +524,6 @@ STOPS = [(kind, pipe, offset, STOP_HOLD) for kind in ("watchdog", "abort") for p
 STOPS += [(kind, pipe, -pipe - 2, PIPE["short_hold"]) for kind in ("watchdog", "abort") for pipe in PIPE["stop_pipes"]]
 
 
-# A timeout or abort in every cycle from L - Q - 2 to L + 1 around a committed
-# launch, checked against the Errors section and then cycle by cycle. With the
-# hold of 10 the fall after a stop in L - Q - 2 comes from k + H, and with a
-# hold of 4 from e + 2 + Q.
 def stop_label(kind, pipe, offset, hold):
     return f"infield_c64_l8_stop_q{pipe}_h{hold}_{kind}_L{offset:+d}"
 
@@ -540,6 +546,10 @@ def stop_cases(pipe, hold):
     return launch, shifts + sorted(captures), outcomes
 
 
+# A timeout or abort in every cycle from L - Q - 2 to L + 1 around a committed
+# launch, checked against the Errors section and then cycle by cycle. With the
+# hold of 10 the fall after a stop in L - Q - 2 comes from k + H, and with a
+# hold of 4 from e + 2 + Q.
 @pytest.mark.parametrize("kind,pipe,offset,hold", STOPS, ids=[f"{k}_q{p}_L{o:+d}_h{h}" for k, p, o, h in STOPS])
 def test_infield_pipe_stop_near_launch(design, kind, pipe, offset, hold):
     launch, pulses, outcomes = sim.shared(f"top_infield_stops_q{pipe}_h{hold}", lambda: stop_cases(pipe, hold))
@@ -558,7 +568,7 @@ def test_infield_pipe_stop_near_launch(design, kind, pipe, offset, hold):
 # stages still hold a 1
 def test_infield_pipe_reset_after_commit(design):
     label = "infield_c130_l24_pipe_q4"
-    pipe_case(label, {**PIPE["sessions"]["infield_c130_l24_pipe"], "pipe": 4})
+    pipe_cases("infield_c130_l24_pipe", PIPE["sessions"]["infield_c130_l24_pipe"], SESSION_PIPES)
     run(design, label, scenario="reset_capture", event_offset=launches(label)[1] - 4)
 
 
@@ -566,8 +576,7 @@ def test_infield_pipe_reset_after_commit(design):
 def test_infield_pipe_changed_between_sessions(design):
     name = "infield_c130_l24_pipe"
     labels = [f"{name}_q{pipe}" for pipe in (4, 0, 2)]
-    for label, pipe in zip(labels, (4, 0, 2)):
-        pipe_case(label, {**PIPE["sessions"][name], "pipe": pipe})
+    pipe_cases(name, PIPE["sessions"][name], SESSION_PIPES)
     run(design, labels[0], scenario="three_sessions", second=CASE_DIR / labels[1], third=CASE_DIR / labels[2])
 
 

@@ -197,12 +197,15 @@ def write_lines(path, lines):
 
 # The cases of one sweep share their session and differ only in where it
 # stops or which word is faulted, so we keep the session builds and cloud
-# responses of this process and compute each once. A copy is handed out
-# because the case writer changes the configuration.
+# responses of this process and compute each once. A copy of the
+# configuration is handed out because the case writer changes it. The
+# responses are bounded in bytes, so that a long run such as the full-size
+# session-time run does not hold all of them.
 SESSION_MEMO_LIMIT = 64
-RESPONSE_MEMO_LIMIT = 4096
+RESPONSE_MEMO_BYTES = 256 << 20
 _sessions = {}
 _responses = {}
+_response_bytes = [0]
 
 
 def memo_capture(capture):
@@ -210,9 +213,13 @@ def memo_capture(capture):
         digest = hashlib.blake2b(values.tobytes() + unknown.tobytes(), digest_size=20).digest()
         key = (id(capture), values.shape, digest, tuple(sorted(options.items())))
         if key not in _responses:
-            if len(_responses) >= RESPONSE_MEMO_LIMIT:
+            out, out_unknown = capture(values, unknown, **options)
+            size = out.nbytes + out_unknown.nbytes
+            if _response_bytes[0] + size > RESPONSE_MEMO_BYTES:
                 _responses.clear()
-            _responses[key] = capture(values, unknown, **options)
+                _response_bytes[0] = 0
+            _responses[key] = out, out_unknown
+            _response_bytes[0] += size
         out, out_unknown = _responses[key]
         return out.copy(), out_unknown.copy()
     return cached

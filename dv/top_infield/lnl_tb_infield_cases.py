@@ -289,7 +289,8 @@ def write_case(spec, directory):
     else:
         events += [line for line in cases.top_events(session) if not line.startswith("out ")]
         for index, rows in enumerate(session.loaded):
-            write_lines(out / f"load_{index}.txt", [cases.slice_hex(row) for row in rows])
+            if session.patterns[index].complete:
+                write_lines(out / f"load_{index}.txt", [cases.slice_hex(row) for row in rows])
     end = max(timing.final_cycle, timing.gates_open, timing.done_cycle) + 4
     events += [f"end {end}", f"free {timing.gates_open}"]
     write_lines(out / "events.txt", events)

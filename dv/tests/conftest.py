@@ -1,6 +1,15 @@
 """Scheduling of the suite over xdist workers."""
 
+import os
+import pathlib
+import sys
+
 import pytest
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT))
+
+from dv import sim  # noqa: E402
 
 # Modules whose model builds or simulations take longest, longest first. Their
 # tests are dealt out in turn ahead of the rest, so that the big builds start
@@ -23,6 +32,32 @@ ONE_WORKER_MODULES = (
     "test_decode_controller.py",
     "test_top_bringup.py",
 )
+
+# kyupy's logic kernel takes numba about 20 s to compile, and a module that
+# imports galois must have it compiled first. The kernel is cached on disk in
+# the build folder and compiled by one process under a lock, so that the other
+# workers and later runs load it instead of compiling it again.
+NUMBA_CACHE = sim.BUILD_ROOT / "numba"
+os.environ.setdefault("NUMBA_CACHE_DIR", str(NUMBA_CACHE))
+
+
+def compile_kyupy_kernel():
+    from kyupy import logic_sim
+    from numba.core import config
+
+    config.CACHE_DIR = os.environ["NUMBA_CACHE_DIR"]
+    logic_sim._prop_cpu.enable_caching()
+    sys.path.insert(0, str(ROOT / "dv" / "model"))
+    from lnl_model.cloud import warm_up_kyupy
+
+    with sim.locked(NUMBA_CACHE / "kyupy.lock"):
+        warm_up_kyupy()
+
+
+def pytest_collect_file(file_path, parent):
+    if file_path.suffix == ".py" and file_path.name.startswith("test_"):
+        if "warm_up_kyupy" in file_path.read_text():
+            compile_kyupy_kernel()
 
 
 # The marks go on before xdist reads them, and the order is set after pytest's own

@@ -135,13 +135,21 @@ def stream_unloads(case_dir):
             if pattern >= status["lbist_patterns"]]
 
 
+# A case with a table, and the same case without test points
+TABLE_CASE = "tp_release_1_2_topup_after_lbist"
+
+
+def plain_case():
+    return sim.shared("top_test_point_plain", lambda: write_case(
+        {k: v for k, v in CASES[TABLE_CASE].items() if k not in TP_OFF}, CASE_DIR / f"{TABLE_CASE}_plain"))
+
+
 def test_release_1_2_stream_after_lbist_phase_with_groups_on(cases):
     """The stream of a case with a table and zero header entries is the
     release 1.2 stream, and its responses and golden are those of the same
     case without the table."""
-    name = "tp_release_1_2_topup_after_lbist"
-    plain = sim.shared("top_test_point_plain", lambda: write_case(
-        {k: v for k, v in CASES[name].items() if k not in TP_OFF}, CASE_DIR / f"{name}_plain"))
+    name = TABLE_CASE
+    plain = plain_case()
     with_table = cases[name]
     assert (plain / "stream.txt").read_text() == (with_table / "stream.txt").read_text()
     assert stream_unloads(plain) == stream_unloads(with_table)
@@ -156,6 +164,19 @@ def test_release_1_2_stream_after_lbist_phase_with_groups_on(cases):
 def test_top_three_sessions_with_their_own_tables(design, cases):
     lnl_tb_run.run_case(design, cases["tp_lbist_start_past_n"], scenario="three_sessions",
                         next_case=cases["tp_topup_own_entries"], third_case=cases["tp_lbist_all_eight_entries"])
+
+
+# The case without test points writes no test-point register itself. Run
+# right after the table case in one simulation, it must still see the reset
+# table and P = 1, so its LBIST responses, golden and tp_enable are the model's.
+def test_top_zero_table_case_after_table_case(design, cases):
+    plain = plain_case()
+    config = (plain / "config.txt").read_text()
+    assert "write 068" not in config and "write 070" not in config
+    status = status_of(plain)
+    assert status["lbist_patterns"] > 0 and not any(status["tp_vectors"])
+    assert any(status_of(cases[TABLE_CASE])["tp_vectors"][:status["lbist_patterns"]])
+    lnl_tb_run.run_case(design, cases[TABLE_CASE], scenario="two_sessions", next_case=plain)
 
 
 # The next session starts in the hold of the first, whose tp_enable is

@@ -359,6 +359,42 @@ package lnl_tb_pkg;
       end
     endfunction
 
+    // A case writes WATCHDOG, CHAIN_POLARITY and the test-point registers only
+    // where they differ from their reset values. The missing writes of those
+    // reset values go in ahead of CTRL.start, so that a case run after another
+    // in one simulation does not inherit its configuration.
+    function void write_whole_config();
+      localparam logic [11:0] CtrlAddr = 12'h001;
+      localparam logic [11:0] WatchdogAddr = 12'h00A;
+      localparam logic [31:0] TpCtrlReset = 32'h1;
+      bit written[logic [11:0]];
+      reg_op_t resets[$];
+      int start;
+      foreach (config_ops[n]) if (config_ops[n].kind == OP_WRITE) written[config_ops[n].addr] = 1'b1;
+      if (!written.exists(WatchdogAddr))
+        resets.push_back('{kind: OP_WRITE, addr: WatchdogAddr, data: 32'h0, mask: '1});
+      for (int word = 0; word < POLARITY_WORDS; word++) begin
+        if (!written.exists(REG_CHAIN_POLARITY + 12'(word)))
+          resets.push_back('{kind: OP_WRITE, addr: REG_CHAIN_POLARITY + 12'(word), data: 32'h0,
+                             mask: '1});
+      end
+      for (int entry = 0; entry < TP_ENTRIES; entry++) begin
+        if (!written.exists(REG_TP_TABLE + 12'(entry)))
+          resets.push_back('{kind: OP_WRITE, addr: REG_TP_TABLE + 12'(entry), data: 32'h0,
+                             mask: '1});
+      end
+      if (!written.exists(REG_TP_CTRL))
+        resets.push_back('{kind: OP_WRITE, addr: REG_TP_CTRL, data: TpCtrlReset, mask: '1});
+
+      start = config_ops.size();
+      foreach (config_ops[n]) begin
+        if (config_ops[n].kind == OP_WRITE && config_ops[n].addr == CtrlAddr &&
+            config_ops[n].data[0] && start == config_ops.size())
+          start = n;
+      end
+      foreach (resets[n]) config_ops.insert(start + n, resets[n]);
+    endfunction
+
     local function void read_polarity();
       int word;
       foreach (config_ops[n]) begin

@@ -395,6 +395,10 @@ package lnl_tb_test_pkg;
           run_session(next_case, -1, "");
         end
         "tap_reset_in_request": run_session(the_case, event_offset, "request");
+        "two_sessions": begin
+          run_session(the_case, -1, "");
+          run_session(next_case, -1, "");
+        end
         // Q may change between sessions, so each case brings its own stage count
         "three_sessions": begin
           if (third_case == null) $fatal(1, "TEST FAILED: three_sessions needs +third_case=DIR");

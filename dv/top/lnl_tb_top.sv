@@ -108,15 +108,18 @@ module lnl_tb_top;
     end
     the_case = new(case_dir);
     the_case.read();
+    the_case.write_whole_config();
     next_case = null;
     if ($value$plusargs("next_case=%s", next_dir)) begin
       next_case = new(next_dir);
       next_case.read();
+      next_case.write_whole_config();
     end
     test = new(pins, the_case, next_case);
     if ($value$plusargs("third_case=%s", third_dir)) begin
       test.third_case = new(third_dir);
       test.third_case.read();
+      test.third_case.write_whole_config();
     end
     test.run(scenario, event_offset);
 

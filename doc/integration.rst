@@ -718,19 +718,28 @@ a larger die, because the configuration it takes grew by the test-point
 table. The runs shared the machine with each other, with the syntheses and
 with simulations, so their run times are upper bounds.
 
-The two decode loop blocks were not laid out again. The decode controller
-change only copies header bits 20:18 into the record it pushes, three more
-bits on rec_data with no change to the loop, but it does change the blocks.
-Their first runs, started together with ``make -k -j2``, stopped after
-floorplanning, because the flow's own make found no rule for
-2_1_floorplan.sdc. Their second runs were started one make each and reached
-detailed routing, where the kernel's out-of-memory killer ended the tester
-block's route while five routes shared the machine, and the in-field block
-was stopped to save the others. A resumed tester route was stopped after
-its first pass to leave the machine to CI. The loop's own timing is
-unchanged in synthesis (+837 ps and +830 ps in the Lunel-LBIST release
-notes, section Release 1.3), and the release 1.2
-sign-off of both blocks stands for the loop, not for this RTL.
+The two decode loop blocks were laid out again on the RTL and run table of
+commit 167553c, which are this tree's, at CODE_BITS 7 as before. Both runs
+were started together by ``make -k -j2 pnr-run-lnl_decode_loop_tester
+pnr-run-lnl_decode_loop_infield PNR_CORES=4``, with simulations and proofs of
+other work beside them throughout, so their run time and memory are upper
+bounds. The record they push grew by
+the three header bits of the test-point entry, and the loop itself did not
+change.
+
+=====================================  ===============  ========  =========================  ===========  ===  =======  ========  ===========
+Run                                    Cells after CTS  Area um2  Setup WNS WC               Hold WNS BC  DRC  Antenna  Run time  Peak memory
+=====================================  ===============  ========  =========================  ===========  ===  =======  ========  ===========
+lnl_decode_loop_tester, CODE_BITS 7    24,102           2,912.8   +29.9 ps (loop +190.4 ps)  +15.3 ps     0    0        88.9 min  10.0 GB
+lnl_decode_loop_infield, CODE_BITS 7   23,445           2,819.9   +20.2 ps (loop +111.3 ps)  +16.7 ps     0    0        86.4 min  9.5 GB
+=====================================  ===============  ========  =========================  ===========  ===  =======  ========  ===========
+
+The earlier release 1.3 attempts did not get this far. Started together with
+``make -k -j2``, they stopped after floorplanning, because the flow's own
+make, which inherited the parallel jobs, found no rule for
+2_1_floorplan.sdc: that SDC is a side product of the floorplan step with no
+rule of its own. The layout targets now run the flow's make with -j1, and
+the outer make still keeps two runs going at once.
 
 Release 1.2 runs
 ~~~~~~~~~~~~~~~~

@@ -113,6 +113,7 @@ the table says otherwise.
 | Clock, in-field build, flat | 333 MHz at the slow corner | +830 ps worst setup after synthesis, decoder loop +830 ps (window to decode controller +879 ps), 124,051 cells, 12,636 flops, 16,037 um2 | `make synth-infield` |
 | Gate level, tester netlist | reset from X, one top-level test | reset from X passes with tp_enable known and 0, and top_c1_l8_single_chain (83,568 checks), top_c255_l16_dense_failed_clusters (126,742 checks), diag_c200_l128_defect (283,987 checks) and tp_los_length_one_entry_changes (104,946 checks) pass with 0 errors, on the netlist of e73dd42 with the testbench of e9a2361 | `make gate` |
 | Gate level, in-field netlist | the same | reset from X with APB reads passes with tp_enable known and 0, and infield_c130_l24_stream passes with 32,377 checks and 0 errors | `make gate-infield` |
+| Layout of the decode loop blocks at CODE_BITS 7 | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | tester block 24,102 cells, setup +29.9 ps (loop +190.4 ps), hold +15.3 ps; in-field block 23,445 cells, setup +20.2 ps (loop +111.3 ps), hold +16.7 ps; 0 DRC and 0 antenna in both, on the RTL of 167553c, which is this tree's | `make pnr-run-lnl_decode_loop_tester`, `make pnr-run-lnl_decode_loop_infield` |
 | Planted faults of the changed units | every row killed or proved | m145 to m152 drawn (quota of lnl_test_points and lnl_regfile_config, and the changed lines), six killed against their whole test lists and m149 and m151 proved equivalent; 40 moved rows run with their catching tests (38 killed, m73 and m124 still do not build); all 14 proofs proved again | `make mutants` rows, `mutants.py prove` |
 
 Its layout runs, its CI run and what was not run are in the
@@ -160,13 +161,6 @@ and the measured run times in the
 ## Known issues
 
 - The requirements' later work is built as far as the test-point control registers, and shift-power limiting by toggle-aware fill, several partitions with a tester-channel allocator and the packetized streaming scan network are not built.
-- The decode loop blocks were not laid out again for release 1.3, although
-  the record they push grew by the three header bits (see the Lunel-LBIST
-  release notes, Release 1.3), so their last sign-off is on release 1.2's RTL. Two layout runs started
-  together with `make -k -j2 pnr-run-...` stopped after floorplanning with
-  the flow's make finding no rule for 2_1_floorplan.sdc, while runs started
-  one make each went through. `make pnr` starts its runs the same way and
-  was not run as a whole on this tree, so it may stop there too.
 - The loop blocks are laid out at CODE_BITS 7, not 16, because a full-size block's route does not fit the machine, and at that length the in-field block is tested against the model's data only and longer codes are not flagged ([Integration guide, Synthesis and layout][ig-layout]).
 - The compactor's hold repair adds 1,131 buffers, because scan_out has a minimum delay of 0 against a compactor flop and reaches it through one gate ([Integration guide, Synthesis and layout][ig-layout]).
 - The in-field session controller's first run missed setup by 4.4 ps on the draining flag's path to busy, so that budget moved from 0.45 to 0.55 of the period ([Integration guide, Synthesis and layout][ig-layout]).

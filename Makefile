@@ -83,7 +83,8 @@ ci-coverage:
 # stands for it. MUTANT_NICE lowers the priority of the rows' tests.
 # MUTANT_BESIDE names the pid file, done file and worker count of a pytest run
 # whose workers the rows leave their cores to. The model builds share one
-# ccache folder.
+# ccache folder. In their CI form they compile at -O0, which halves a unit
+# bench's build and costs little in the short catching tests.
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_ARGS = --jobs $(MUTANT_JOBS) $(if $(filter 1,$(RECORD)),--record) \
   $(if $(filter 0,$(MUTANT_BASE)),--no-base) $(if $(MUTANT_NICE),--nice $(MUTANT_NICE)) \
@@ -99,7 +100,7 @@ mutants: cloud
 mutants-ci: cloud
 	rm -rf build/mut_ci
 	mkdir -p build/mut_ci/mutants
-	set -o pipefail; $(MUTANT_ENV) LNL_BUILD_DIR=$(CURDIR)/build/mut_ci $(PY) \
+	set -o pipefail; $(MUTANT_ENV) LNL_CXX_OPT=-O0 LNL_BUILD_DIR=$(CURDIR)/build/mut_ci $(PY) \
 	  dv/mutants/mutants.py run --catching-only $(MUTANT_ARGS) | tee build/mut_ci/mutants/summary.txt
 
 mutants-check:

@@ -31,11 +31,6 @@ def infield_design():
     return lnl_tb_infield_run.build_design()
 
 
-def tp_lines(case_dir):
-    lines = (case_dir / "events.txt").read_text().splitlines()
-    return [(int(line.split()[1]), int(line.split()[2], 16)) for line in lines if line.startswith("tp ")]
-
-
 def check_plant(name, spec, patterns, error_code, error_cycle, first_loads, tp):
     """The planted header ends the session where the case is named."""
     planted = spec["lbist"] + spec["error_pattern"]
@@ -58,7 +53,7 @@ def test_tester_early_last(tester_design, name):
     status = json.loads((case_dir / "status.json").read_text())
     first_loads = [(cycle - 1, pattern) for pattern, (cycle, _, _) in enumerate(status["tp_changes"][:-1])]
     check_plant(name, spec, status["tp_vectors"], status["error_code"], status["error_cycle"], first_loads,
-                tp_lines(case_dir))
+                lnl_tb_cases.tp_lines(case_dir))
     lnl_tb_run.run_case(tester_design, case_dir)
 
 
@@ -74,5 +69,5 @@ def test_infield_early_last(infield_design, name):
     lnl_tb_infield_run.cloud_table()
     outcome = sim.shared(f"top_infield_early_last_{name}", write)
     check_plant(name, spec, range(outcome["patterns"]), outcome["error_code"], outcome["error_cycle"],
-                outcome["first_loads"], tp_lines(case_dir))
+                outcome["first_loads"], lnl_tb_cases.tp_lines(case_dir))
     lnl_tb_infield_run.run_case(infield_design, case_dir)

@@ -32,11 +32,6 @@ def label(offset):
     return {-1: "n_minus_1", 0: "n", 1: "n_plus_1"}[offset]
 
 
-def tp_lines(case_dir):
-    lines = (case_dir / "events.txt").read_text().splitlines()
-    return [(int(line.split()[1]), int(line.split()[2], 16)) for line in lines if line.startswith("tp ")]
-
-
 def stopped_tp(clean, error):
     """tp_enable edges after a stop in cycle error, by the rule of the
     specification: the clean session's edges up to error, then 0 from
@@ -140,7 +135,8 @@ def test_tester_tp_stop(tester_design, phase, kind, offset):
     status = status_of(case_dir)
     assert status["error_code"] == CODES[kind] and status["error_cycle"] == error, (status["error_code"],
                                                                                    status["error_cycle"], error)
-    check_stop(name, tp_lines(clean_dir), tp_lines(case_dir), error, pattern, clean["tp_changes"], spec["lbist"])
+    check_stop(name, lnl_tb_cases.tp_lines(clean_dir), lnl_tb_cases.tp_lines(case_dir), error, pattern,
+               clean["tp_changes"], spec["lbist"])
     lnl_tb_run.run_case(tester_design, case_dir)
 
 
@@ -164,7 +160,8 @@ def test_infield_tp_stop(infield_design, phase, kind, offset):
         spec["abort"] = error
     case_dir, outcome = infield_case(name, spec)
     assert outcome["error_code"] == CODES[kind] and outcome["error_cycle"] == error, (outcome, error)
-    check_stop(name, tp_lines(clean_dir), tp_lines(case_dir), error, pattern, clean["tp_changes"], spec["lbist"])
+    check_stop(name, lnl_tb_cases.tp_lines(clean_dir), lnl_tb_cases.tp_lines(case_dir), error, pattern,
+               clean["tp_changes"], spec["lbist"])
     lnl_tb_infield_run.run_case(infield_design, case_dir)
 
 

@@ -115,6 +115,12 @@ class TopCase:
         return path
 
 
+def tp_lines(case_dir):
+    """The (cycle, vector) pairs of a case's tp events."""
+    lines = (pathlib.Path(case_dir) / "events.txt").read_text().splitlines()
+    return [(int(line.split()[1]), int(line.split()[2], 16)) for line in lines if line.startswith("tp ")]
+
+
 def expected_stop(launch, pipe, hold, error, pulses):
     """Scan-enable fall at the flops (a) and the first cycle with domain_clk
     following clk (m + 1) for a stop in cycle error near a committed LOS launch,

@@ -13,6 +13,56 @@ The releases are listed newest first. In a release's section, "this tree"
 means the tree of that release, and each figure names the make target that
 measured it.
 
+Release 1.3, test and CI update
+-------------------------------
+
+This update leaves the RTL of release 1.3 unchanged, and VERSION still reads
+0x00010003. It changes how the block is tested and laid out.
+
+* ``make ci`` runs the formal proofs alone, one per core and longest first,
+  then the coverage pass and the planted-fault rows in one pool of cores.
+  The rows start longest first as cores free up, build at -O0, and eleven
+  of them have a cheaper catching test. pytest's workers load kyupy's
+  compiled kernel from a disk cache instead of compiling it each.
+* The layout targets run the flow's own make serially, which a parallel
+  make had stopped at the floorplan SDC, and both decode loop blocks were
+  laid out again on release 1.3's RTL.
+* The tester model predicts a session in which a group runs past an early
+  last bit (it raised an IndexError before), and the specification now says
+  what becomes of a pattern whose header was read before a decode error.
+* Every tester case writes its whole configuration, so a case that follows
+  another in one simulation inherits nothing.
+* The partition cloud has 64 control points. Patterns of 16 chains reach
+  every group, and the points of domains 1 to 3 sit on nets set 1 time in
+  16, which the cloud's generator reports for every point.
+* The in-field tests write each clean session once and share it among the
+  stop cases built on it, and their fixtures come from one helper.
+
+=====================================  =================================================  =====================================
+Measurement                            Result                                             Make target
+=====================================  =================================================  =====================================
+CI on a clean clone, 8 idle cores      1,589 s and RUN3 in all, every stage passed        ``.ci/run`` (``make ci``)
+Longest formal task within CI          73 s of 600 s (lnl_huffman_decoder rows4)          ``make ci``
+Longest eqy proof within CI            88 s (m149)                                        ``make ci``
+Tester loop block layout, CODE_BITS 7  setup +29.9 ps (loop +190.4 ps), hold +15.3 ps     ``make pnr-run-lnl_decode_loop_tester``
+In-field loop block layout             setup +20.2 ps (loop +111.3 ps), hold +16.7 ps     ``make pnr-run-lnl_decode_loop_infield``
+=====================================  =================================================  =====================================
+
+What was run on this update:
+
+* ``.ci/run`` three times in fresh clones with an empty HOME and CI=true on
+  the idle 8-core machine. The first, on 4eaec65, passed in 1,812 s, over
+  the half hour, and the second, on 3714c9c with the rows at -O0, in 1,589 s.
+  The third ran on the final tree. The per-stage times and every proof's
+  time are in the Test plan, section Targets, CI and sign-off.
+* The layout runs of the two decode loop blocks, read by syn/signoff.py
+  (Lunel-LBIST integration guide, section Release 1.3 runs).
+* The planted-fault rows with new catching tests, against those tests.
+* Not run on this update: ``make synth``, ``make synth-infield``, ``make
+  gate``, ``make gate-infield``, ``make stall`` and ``make session-time``,
+  whose figures stand from release 1.3 because the RTL is unchanged, and
+  ``make mutants`` as a whole.
+
 Release 1.3
 -----------
 
@@ -134,8 +184,9 @@ What was run on release 1.3
 - The layout runs of the Lunel-LBIST integration guide, section Release 1.3
   runs, read by syn/signoff.py.
 - Not run on this tree: ``make mutants`` as a whole, ``make synth-hier``, the
-  layout of the decode loop blocks and of the units that did not change, and
-  a test-point case on the in-field netlist.
+  layout of the decode loop blocks (run later, in the test and CI update
+  above) and of the units that did not change, and a test-point case on the
+  in-field netlist.
 
 Release 1.2
 -----------

@@ -716,15 +716,123 @@ Targets, CI and sign-off
      - ``make gate``, ``make gate-infield``
 
 ``make ci`` is the test command that CI runs (.ci/run installs what it needs
-first). It runs ``make lint elab``, then ``make formal`` with one proof per
-core, with ``make mutants-ci`` (every row of the planted-fault table) beside
-it at the lowest priority. Once formal is done, the coverage pass, which is
-also the test pass, joins the planted faults at that priority, and their eqy
-proofs start at normal priority. Every stage runs even when an earlier one
-failed, the run fails if any did, and it ends with the results of each
-stage, the planted faults' counts and pytest's summary line. The job counts
-follow ``nproc``, so the same command serves a 2-core machine. The measured
-run times are in the Lunel-LBIST release notes.
+first). It runs lint, elab and the cloud build side by side, then the formal
+proofs alone, one task per core, longest first by the seconds in
+formal/seconds.tsv, so that every proof has a core of its own. Then the
+coverage pass, which is also the test pass, and the planted-fault rows
+share one pool of ``nproc`` cores. The coverage pass starts with one xdist
+worker per core, and each planted-fault row or eqy proof starts, longest
+first, on a core that no other row and no busy coverage worker holds (a
+worker that has exited or used under 2 s of CPU in the last minute counts as
+free). So the rows fill the coverage pass's tail and take every core once it
+ends. The rows build their models at -O0 and share one ccache folder.
+Every stage runs even when an earlier one failed, the run fails if any did,
+and it ends with each stage's results, the planted faults' counts and
+pytest's summary line. ``make formal RECORD=1`` and ``make mutants-eqy
+RECORD=1`` rewrite the two time tables (formal/seconds.tsv and
+dv/mutants/proof_seconds.tsv), which only set the order.
+
+Two runs of ``.ci/run`` in fresh clones on the idle 8-core machine, with
+an empty HOME and CI=true, give the times below. Run 1 was on commit 4eaec65
+and run 2 on 3714c9c, which differs from it only in building the
+planted-fault rows at -O0. Both passed every stage.
+
+==========================================  ==========  ==========
+Stage                                       Run 1       Run 2
+==========================================  ==========  ==========
+``.ci/run`` in all                          1,812 s     1,589 s
+lint, elab and cloud done                   14 s        11 s
+formal done (55 of 55)                      168 s       161 s
+coverage pass done (pytest 864 s, 816 s)    1,048 s     991 s
+planted-fault rows (CPU)                    113.5 min   83.4 min
+``make ci`` in all                          1,792 s     1,576 s
+==========================================  ==========  ==========
+
+Run 1 missed the half hour by 12 s, and the -O0 build of the rows was added
+for run 2. Every formal task ran within CI's schedule as follows, against
+its 600 s limit. The longest, the decoder's rows4, took 74 s.
+
+==============================================  ============  ============
+Task                                            Run 1 (s)     Run 2 (s)
+==============================================  ============  ============
+lnl_huffman_decoder_rows4                       74            73
+lnl_stream_account_block6_2                     72            72
+lnl_stream_account_rows4                        71            70
+lnl_bit_window_word16                           71            70
+lnl_huffman_decoder_fail_cluster6_2_slot2_raw0  62            59
+lnl_decode_queues_depth4                        49            56
+lnl_huffman_decoder_block6_3_slot2_raw0         50            48
+lnl_decode_chain_prove                          46            46
+lnl_stream_account_fail_cluster6_1              38            42
+lnl_huffman_decoder_block6_2                    42            39
+lnl_decode_chain_cover                          35            36
+lnl_huffman_decoder_fail_cluster6_2_slot2_raw2  33            33
+lnl_huffman_decoder_fail_cluster6_1             36            33
+lnl_huffman_decoder_block6_3_slot2_raw2         29            32
+lnl_huffman_decoder_block6_3_slot1              30            31
+lnl_huffman_decoder_fail_cluster6_2_slot1       27            28
+lnl_bit_window_word64                           24            27
+lnl_axi_reader                                  23            24
+lnl_decode_account_prove                        28            23
+lnl_stream_account_cell_length6                 21            22
+lnl_huffman_decoder_block6_3_slot2_raw1         20            22
+lnl_huffman_decoder_cover6                      22            20
+lnl_capture_clock_count                         17            19
+lnl_huffman_decoder_cell_length6                17            18
+lnl_capture_clock_ending                        16            18
+lnl_rf_fifo_depth8                              44            17
+lnl_huffman_decoder_block6_3_slot2_raw3         15            16
+lnl_decode_queues_depth64                       14            16
+lnl_huffman_decoder_fail_cluster6_2_row         17            15
+lnl_stream_account_block6_1                     12            13
+lnl_huffman_decoder_block6_3_row                12            13
+lnl_huffman_decoder_block6_1                    12            13
+lnl_huffman_decoder_length6                     10            10
+lnl_huffman_decoder_block6_3_slot4              8             10
+lnl_huffman_decoder_block6_3_slot0              10            10
+lnl_stream_account_length6                      9             9
+lnl_huffman_decoder_fail_cluster6_2_slot0       7             9
+lnl_stream_account_raw6                         8             8
+lnl_huffman_decoder_raw6                        7             8
+lnl_huffman_decoder_fail_cluster6_2_slot4       8             8
+lnl_huffman_decoder_fail_cluster6_2_slot3       7             8
+lnl_decode_account_cover                        8             8
+lnl_rf_fifo_depth5                              10            7
+lnl_huffman_decoder_block6_3_slot3              8             7
+lnl_rf_fifo_depth4                              3             3
+lnl_capture_clock_progress                      4             3
+lnl_test_points_control                         1             1
+lnl_prpg                                        0             1
+lnl_misr                                        0             1
+lnl_fifo_depth4                                 1             1
+lnl_fifo_depth3                                 0             1
+lnl_test_points_entries                         1             0
+lnl_slice_assembler                             1             0
+lnl_clock_gate                                  1             0
+lnl_capture_clock_requests                      1             0
+==============================================  ============  ============
+
+The eqy proofs of the equivalent rows, each with a 600 s limit per tool,
+took these times within the same runs.
+
+=====  ============  ============
+Row    Run 1 (s)     Run 2 (s)
+=====  ============  ============
+m149   112           88
+m51    88            76
+m83    64            55
+m101   54            44
+m151   54            42
+m128   36            34
+m12    51            31
+m16    33            26
+m102   18            17
+m120   18            13
+m123   14            12
+m127   7             11
+m02    9             9
+m56    7             7
+=====  ============  ============
 
 Resets
 ~~~~~~
@@ -1497,8 +1605,10 @@ Formal proofs
   times that no smaller proof would win back. The proofs therefore keep
   their sizes. Cuts of word16 to four 8-bit or two 16-bit lanes (30 s and
   28 s) were tried and not taken, because they leave out the tester's lane
-  width or its four-lane placement. A loaded machine can still fail ``make
-  formal`` and CI without a fault. The test-point proof takes about 2 s.
+  width or its four-lane placement. A machine loaded by other work can
+  still fail ``make formal`` and CI without a fault. Within CI's own
+  schedule every proof has a core, and the longest took 74 s (see Targets,
+  CI and sign-off). The test-point proof takes about 2 s.
 
 Planted-fault runs
 ~~~~~~~~~~~~~~~~~~
@@ -1538,6 +1648,15 @@ Planted-fault runs
 
 Testbench and model
 ~~~~~~~~~~~~~~~~~~~
+
+- Every tester case writes its whole configuration before its start, with
+  the reset values of WATCHDOG, CHAIN_POLARITY, TP_TABLE and TP_CTRL where
+  the case leaves them out, so nothing carries over from the case before it
+  in the same simulation (test_top_test_points.py::test_top_zero_table_case_after_table_case).
+  The in-field case writer writes the test-point registers in every case,
+  but WATCHDOG and CHAIN_POLARITY only when the case sets them, and the
+  in-field tests that run two or three sessions in one simulation were not
+  checked for a value carried over.
 
 - The testbench's partition shows scan_out 0 to 3 cycles after each pulse,
   drawn per case, with random bits before it is valid, so a delay of 3 sits

@@ -113,6 +113,7 @@ the table says otherwise.
 | Clock, in-field build, flat | 333 MHz at the slow corner | +830 ps worst setup after synthesis, decoder loop +830 ps (window to decode controller +879 ps), 124,051 cells, 12,636 flops, 16,037 um2 | `make synth-infield` |
 | Gate level, tester netlist | reset from X, one top-level test | reset from X passes with tp_enable known and 0, and top_c1_l8_single_chain (83,568 checks), top_c255_l16_dense_failed_clusters (126,742 checks), diag_c200_l128_defect (283,987 checks) and tp_los_length_one_entry_changes (104,946 checks) pass with 0 errors, on the netlist of e73dd42 with the testbench of e9a2361 | `make gate` |
 | Gate level, in-field netlist | the same | reset from X with APB reads passes with tp_enable known and 0, and infield_c130_l24_stream passes with 32,377 checks and 0 errors | `make gate-infield` |
+| CI on a clean clone | at most 30 minutes on 8 cores, every proof under half its 600 s limit | 1,589 s (26.5 min) and RUN3 in all on 8 idle cores, every stage passed, the longest proof 73 s and the longest eqy proof 88 s (the runs are in the test plan) | `.ci/run` (`make ci`) |
 | Layout of the decode loop blocks at CODE_BITS 7 | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | tester block 24,102 cells, setup +29.9 ps (loop +190.4 ps), hold +15.3 ps; in-field block 23,445 cells, setup +20.2 ps (loop +111.3 ps), hold +16.7 ps; 0 DRC and 0 antenna in both, on the RTL of 167553c, which is this tree's | `make pnr-run-lnl_decode_loop_tester`, `make pnr-run-lnl_decode_loop_infield` |
 | Planted faults of the changed units | every row killed or proved | m145 to m152 drawn (quota of lnl_test_points and lnl_regfile_config, and the changed lines), six killed against their whole test lists and m149 and m151 proved equivalent; 40 moved rows run with their catching tests (38 killed, m73 and m124 still do not build); all 14 proofs proved again | `make mutants` rows, `mutants.py prove` |
 
@@ -172,13 +173,14 @@ and the measured run times in the
 - The reference model simulates a captured X as 0 and recirculates it, which is safe because the mask or the compare enables hide every X-capable chain ([Test plan, Testbench and model][tp-bench]).
 - The partition cloud's 64 control points reach every group only in patterns of 16 chains or more, the domain 0 points sit on nets set between 1 in 256 and about 1 in 2, and a domain 1 or 3 point acts like an OR into its captured output, because its rare product exists only in the sum-of-products form of its chain ([Test plan, Testbench and model][tp-bench]).
 - The reference model does not predict a core reset, so tp_enable at 0 in reset is checked by the testbench's own rule ([Test plan, Testbench and model][tp-bench]).
+- In-field cases write WATCHDOG and CHAIN_POLARITY only when they set them, so an in-field case that follows another in one simulation inherits them, and the in-field tests that run two or three sessions in one simulation were not checked for this. The tester bench writes every register of a case ([Test plan, Testbench and model][tp-bench]).
 - The stop tests place their stream-phase decode errors by an early last pattern, at placements found by an offline search, because the decoder reads a header only after a record pop ([Test plan, Testbench and model][tp-bench]).
 - Chains at or above the chain count read zero in a diagnosis pass because the decode queues add them to the record's mask, not because the compactor forces them ([Test plan, Testbench and model][tp-bench]).
 - Diagnosis runs on the synthesized netlist for one tester case only, with no inverting link, and no test combines inverting links with a chain-length change ([Test plan, Long runs and gate level][tp-long]).
 - `make gate` and `make gate-infield` fail with a plain `python3`, because dv/gate/run_top_case.py imports the test modules, so `PY` must name a Python with dv/requirements.txt ([Test plan, Long runs and gate level][tp-long]).
 - dv/top_infield/session_time.py prints the model's cycle count, and the design's count is checked in every cycle by the safety-manager monitor but not read back ([Test plan, Long runs and gate level][tp-long]).
 - The per-unit budgets are matched across runs by hand in syn/pnr/runs.mk, and nothing checks both sides of a crossing, because home-made timing tools are outside the requirements' scope ([Integration guide, Synthesis and layout][ig-layout]).
-- A loaded machine can fail `make formal` and CI without a fault, because the 600 s limit is wall time and layout runs slow the proofs 20 to 40 times ([Test plan, Formal proofs][tp-formal]).
+- Work beside CI, such as a layout run, can fail `make formal` and CI without a fault, because the 600 s limit is wall time and layout runs slowed the proofs 20 to 40 times, although within CI's own schedule every proof has a core and the longest took 74 s ([Test plan, Formal proofs][tp-formal]).
 - The diagnosis top-level files are in no planted-fault row's test list, so faults that only a diagnosis pattern shows are caught by unit tests ([Test plan, Planted-fault runs][tp-faults]).
 - `make mutants` has not been run as a whole and CI runs each row against its catching test only, so a killed row is killed by its catching test ([Test plan, Planted-fault runs][tp-faults]).
 - `make mutants` does not run a row's test files in the listed order, because the collection hook puts the top-level files first ([Test plan, Planted-fault runs][tp-faults]).

@@ -41,9 +41,9 @@ This update leaves the RTL of release 1.3 unchanged, and VERSION still reads
 =====================================  =================================================  =====================================
 Measurement                            Result                                             Make target
 =====================================  =================================================  =====================================
-CI on a clean clone, 8 idle cores      1,589 s and RUN3 in all, every stage passed        ``.ci/run`` (``make ci``)
-Longest formal task within CI          73 s of 600 s (lnl_huffman_decoder rows4)          ``make ci``
-Longest eqy proof within CI            88 s (m149)                                        ``make ci``
+CI on a clean clone, 8 idle cores      1,589 s and 1,543 s in all, every stage passed     ``.ci/run`` (``make ci``)
+Longest formal task within CI          74 s of 600 s in three runs                        ``make ci``
+Longest eqy proof within CI            121 s (m149)                                       ``make ci``
 Tester loop block layout, CODE_BITS 7  setup +29.9 ps (loop +190.4 ps), hold +15.3 ps     ``make pnr-run-lnl_decode_loop_tester``
 In-field loop block layout             setup +20.2 ps (loop +111.3 ps), hold +16.7 ps     ``make pnr-run-lnl_decode_loop_infield``
 =====================================  =================================================  =====================================
@@ -53,7 +53,7 @@ What was run on this update:
 * ``.ci/run`` three times in fresh clones with an empty HOME and CI=true on
   the idle 8-core machine. The first, on 4eaec65, passed in 1,812 s, over
   the half hour, and the second, on 3714c9c with the rows at -O0, in 1,589 s.
-  The third ran on the final tree. The per-stage times and every proof's
+  The third, on 234afd4, passed in 1,543 s. The per-stage times and every proof's
   time are in the Test plan, section Targets, CI and sign-off.
 * The layout runs of the two decode loop blocks, read by syn/signoff.py
   (Lunel-LBIST integration guide, section Release 1.3 runs).

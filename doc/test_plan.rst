@@ -732,107 +732,110 @@ pytest's summary line. ``make formal RECORD=1`` and ``make mutants-eqy
 RECORD=1`` rewrite the two time tables (formal/seconds.tsv and
 dv/mutants/proof_seconds.tsv), which only set the order.
 
-Two runs of ``.ci/run`` in fresh clones on the idle 8-core machine, with
-an empty HOME and CI=true, give the times below. Run 1 was on commit 4eaec65
-and run 2 on 3714c9c, which differs from it only in building the
-planted-fault rows at -O0. Both passed every stage.
+Three runs of ``.ci/run`` in fresh clones on the idle 8-core machine, with
+an empty HOME and CI=true, give the times below. Run 1 was on commit 4eaec65,
+run 2 on 3714c9c, which differs from it only in building the planted-fault
+rows at -O0, and run 3 on 234afd4, which differs from run 2's tree only in
+documents and in one test helper shared by two test files. All three passed
+every stage.
 
-==========================================  ==========  ==========
-Stage                                       Run 1       Run 2
-==========================================  ==========  ==========
-``.ci/run`` in all                          1,812 s     1,589 s
-lint, elab and cloud done                   14 s        11 s
-formal done (55 of 55)                      168 s       161 s
-coverage pass done (pytest 864 s, 816 s)    1,048 s     991 s
-planted-fault rows (CPU)                    113.5 min   83.4 min
-``make ci`` in all                          1,792 s     1,576 s
-==========================================  ==========  ==========
+==========================================  ==========  ==========  ==========
+Stage                                       Run 1       Run 2       Run 3
+==========================================  ==========  ==========  ==========
+``.ci/run`` in all                          1,812 s     1,589 s     1,543 s
+lint, elab and cloud done                   14 s        11 s        11 s
+formal done (55 of 55)                      168 s       161 s       159 s
+coverage pass done                          1,048 s     991 s       998 s
+pytest within the coverage pass             864 s       816 s       823 s
+planted-fault rows (CPU)                    113.5 min   83.4 min    76.5 min
+``make ci`` in all                          1,792 s     1,576 s     1,531 s
+==========================================  ==========  ==========  ==========
 
 Run 1 missed the half hour by 12 s, and the -O0 build of the rows was added
 for run 2. Every formal task ran within CI's schedule as follows, against
-its 600 s limit. The longest, the decoder's rows4, took 74 s.
+its 600 s limit. The longest took 74 s.
 
-==============================================  ============  ============
-Task                                            Run 1 (s)     Run 2 (s)
-==============================================  ============  ============
-lnl_huffman_decoder_rows4                       74            73
-lnl_stream_account_block6_2                     72            72
-lnl_stream_account_rows4                        71            70
-lnl_bit_window_word16                           71            70
-lnl_huffman_decoder_fail_cluster6_2_slot2_raw0  62            59
-lnl_decode_queues_depth4                        49            56
-lnl_huffman_decoder_block6_3_slot2_raw0         50            48
-lnl_decode_chain_prove                          46            46
-lnl_stream_account_fail_cluster6_1              38            42
-lnl_huffman_decoder_block6_2                    42            39
-lnl_decode_chain_cover                          35            36
-lnl_huffman_decoder_fail_cluster6_2_slot2_raw2  33            33
-lnl_huffman_decoder_fail_cluster6_1             36            33
-lnl_huffman_decoder_block6_3_slot2_raw2         29            32
-lnl_huffman_decoder_block6_3_slot1              30            31
-lnl_huffman_decoder_fail_cluster6_2_slot1       27            28
-lnl_bit_window_word64                           24            27
-lnl_axi_reader                                  23            24
-lnl_decode_account_prove                        28            23
-lnl_stream_account_cell_length6                 21            22
-lnl_huffman_decoder_block6_3_slot2_raw1         20            22
-lnl_huffman_decoder_cover6                      22            20
-lnl_capture_clock_count                         17            19
-lnl_huffman_decoder_cell_length6                17            18
-lnl_capture_clock_ending                        16            18
-lnl_rf_fifo_depth8                              44            17
-lnl_huffman_decoder_block6_3_slot2_raw3         15            16
-lnl_decode_queues_depth64                       14            16
-lnl_huffman_decoder_fail_cluster6_2_row         17            15
-lnl_stream_account_block6_1                     12            13
-lnl_huffman_decoder_block6_3_row                12            13
-lnl_huffman_decoder_block6_1                    12            13
-lnl_huffman_decoder_length6                     10            10
-lnl_huffman_decoder_block6_3_slot4              8             10
-lnl_huffman_decoder_block6_3_slot0              10            10
-lnl_stream_account_length6                      9             9
-lnl_huffman_decoder_fail_cluster6_2_slot0       7             9
-lnl_stream_account_raw6                         8             8
-lnl_huffman_decoder_raw6                        7             8
-lnl_huffman_decoder_fail_cluster6_2_slot4       8             8
-lnl_huffman_decoder_fail_cluster6_2_slot3       7             8
-lnl_decode_account_cover                        8             8
-lnl_rf_fifo_depth5                              10            7
-lnl_huffman_decoder_block6_3_slot3              8             7
-lnl_rf_fifo_depth4                              3             3
-lnl_capture_clock_progress                      4             3
-lnl_test_points_control                         1             1
-lnl_prpg                                        0             1
-lnl_misr                                        0             1
-lnl_fifo_depth4                                 1             1
-lnl_fifo_depth3                                 0             1
-lnl_test_points_entries                         1             0
-lnl_slice_assembler                             1             0
-lnl_clock_gate                                  1             0
-lnl_capture_clock_requests                      1             0
-==============================================  ============  ============
+==============================================  ============  ============  ============
+Task                                            Run 1 (s)     Run 2 (s)     Run 3 (s)
+==============================================  ============  ============  ============
+lnl_huffman_decoder_rows4                       74            73            66
+lnl_stream_account_block6_2                     72            72            70
+lnl_stream_account_rows4                        71            70            64
+lnl_bit_window_word16                           71            70            73
+lnl_huffman_decoder_fail_cluster6_2_slot2_raw0  62            59            53
+lnl_decode_queues_depth4                        49            56            49
+lnl_huffman_decoder_block6_3_slot2_raw0         50            48            50
+lnl_decode_chain_prove                          46            46            37
+lnl_stream_account_fail_cluster6_1              38            42            42
+lnl_huffman_decoder_block6_2                    42            39            41
+lnl_decode_chain_cover                          35            36            27
+lnl_huffman_decoder_fail_cluster6_2_slot2_raw2  33            33            28
+lnl_huffman_decoder_fail_cluster6_1             36            33            34
+lnl_huffman_decoder_block6_3_slot2_raw2         29            32            33
+lnl_huffman_decoder_block6_3_slot1              30            31            31
+lnl_huffman_decoder_fail_cluster6_2_slot1       27            28            23
+lnl_bit_window_word64                           24            27            25
+lnl_axi_reader                                  23            24            24
+lnl_decode_account_prove                        28            23            28
+lnl_stream_account_cell_length6                 21            22            23
+lnl_huffman_decoder_block6_3_slot2_raw1         20            22            20
+lnl_huffman_decoder_cover6                      22            20            22
+lnl_capture_clock_count                         17            19            13
+lnl_huffman_decoder_cell_length6                17            18            15
+lnl_capture_clock_ending                        16            18            21
+lnl_rf_fifo_depth8                              44            17            23
+lnl_huffman_decoder_block6_3_slot2_raw3         15            16            18
+lnl_decode_queues_depth64                       14            16            15
+lnl_huffman_decoder_fail_cluster6_2_row         17            15            16
+lnl_stream_account_block6_1                     12            13            14
+lnl_huffman_decoder_block6_3_row                12            13            11
+lnl_huffman_decoder_block6_1                    12            13            12
+lnl_huffman_decoder_length6                     10            10            8
+lnl_huffman_decoder_block6_3_slot4              8             10            8
+lnl_huffman_decoder_block6_3_slot0              10            10            12
+lnl_stream_account_length6                      9             9             10
+lnl_huffman_decoder_fail_cluster6_2_slot0       7             9             11
+lnl_stream_account_raw6                         8             8             9
+lnl_huffman_decoder_raw6                        7             8             9
+lnl_huffman_decoder_fail_cluster6_2_slot4       8             8             7
+lnl_huffman_decoder_fail_cluster6_2_slot3       7             8             7
+lnl_decode_account_cover                        8             8             11
+lnl_rf_fifo_depth5                              10            7             12
+lnl_huffman_decoder_block6_3_slot3              8             7             9
+lnl_rf_fifo_depth4                              3             3             3
+lnl_capture_clock_progress                      4             3             4
+lnl_test_points_control                         1             1             2
+lnl_prpg                                        0             1             2
+lnl_misr                                        0             1             1
+lnl_fifo_depth4                                 1             1             1
+lnl_fifo_depth3                                 0             1             0
+lnl_test_points_entries                         1             0             1
+lnl_slice_assembler                             1             0             1
+lnl_clock_gate                                  1             0             1
+lnl_capture_clock_requests                      1             0             0
+==============================================  ============  ============  ============
 
 The eqy proofs of the equivalent rows, each with a 600 s limit per tool,
 took these times within the same runs.
 
-=====  ============  ============
-Row    Run 1 (s)     Run 2 (s)
-=====  ============  ============
-m149   112           88
-m51    88            76
-m83    64            55
-m101   54            44
-m151   54            42
-m128   36            34
-m12    51            31
-m16    33            26
-m102   18            17
-m120   18            13
-m123   14            12
-m127   7             11
-m02    9             9
-m56    7             7
-=====  ============  ============
+=====  ============  ============  ============
+Row    Run 1 (s)     Run 2 (s)     Run 3 (s)
+=====  ============  ============  ============
+m149   112           88            121
+m51    88            76            98
+m83    64            55            59
+m101   54            44            51
+m151   54            42            46
+m128   36            34            30
+m12    51            31            40
+m16    33            26            27
+m102   18            17            16
+m120   18            13            11
+m123   14            12            11
+m127   7             11            6
+m02    9             9             6
+m56    7             7             5
+=====  ============  ============  ============
 
 Resets
 ~~~~~~

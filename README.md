@@ -113,7 +113,7 @@ the table says otherwise.
 | Clock, in-field build, flat | 333 MHz at the slow corner | +830 ps worst setup after synthesis, decoder loop +830 ps (window to decode controller +879 ps), 124,051 cells, 12,636 flops, 16,037 um2 | `make synth-infield` |
 | Gate level, tester netlist | reset from X, one top-level test | reset from X passes with tp_enable known and 0, and top_c1_l8_single_chain (83,568 checks), top_c255_l16_dense_failed_clusters (126,742 checks), diag_c200_l128_defect (283,987 checks) and tp_los_length_one_entry_changes (104,946 checks) pass with 0 errors, on the netlist of e73dd42 with the testbench of e9a2361 | `make gate` |
 | Gate level, in-field netlist | the same | reset from X with APB reads passes with tp_enable known and 0, and infield_c130_l24_stream passes with 32,377 checks and 0 errors | `make gate-infield` |
-| CI on a clean clone | at most 30 minutes on 8 cores, every proof under half its 600 s limit | 1,589 s (26.5 min) and RUN3 in all on 8 idle cores, every stage passed, the longest proof 73 s and the longest eqy proof 88 s (the runs are in the test plan) | `.ci/run` (`make ci`) |
+| CI on a clean clone | at most 30 minutes on 8 cores, every proof under half its 600 s limit | 1,589 s and 1,543 s (25.7 min) in all on 8 idle cores, on 3714c9c and 234afd4, every stage passed, the longest formal task 73 s and the longest eqy proof 121 s (the runs are in the test plan) | `.ci/run` (`make ci`) |
 | Layout of the decode loop blocks at CODE_BITS 7 | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | tester block 24,102 cells, setup +29.9 ps (loop +190.4 ps), hold +15.3 ps; in-field block 23,445 cells, setup +20.2 ps (loop +111.3 ps), hold +16.7 ps; 0 DRC and 0 antenna in both, on the RTL of 167553c, which is this tree's | `make pnr-run-lnl_decode_loop_tester`, `make pnr-run-lnl_decode_loop_infield` |
 | Planted faults of the changed units | every row killed or proved | m145 to m152 drawn (quota of lnl_test_points and lnl_regfile_config, and the changed lines), six killed against their whole test lists and m149 and m151 proved equivalent; 40 moved rows run with their catching tests (38 killed, m73 and m124 still do not build); all 14 proofs proved again | `make mutants` rows, `mutants.py prove` |
 

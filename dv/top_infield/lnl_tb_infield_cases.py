@@ -208,10 +208,16 @@ _responses = {}
 _response_bytes = [0]
 
 
-def memo_capture(capture):
+def session_key(spec):
+    """The session build a spec asks for, as a key shared by the cases that build it alike."""
+    return repr(sorted(vars(session_args(spec)).items()))
+
+
+def memo_capture(capture, session):
+    # keyed by the session, not the capture's id, which a cleared memo may hand to another
     def cached(values, unknown, **options):
         digest = hashlib.blake2b(values.tobytes() + unknown.tobytes(), digest_size=20).digest()
-        key = (id(capture), values.shape, digest, tuple(sorted(options.items())))
+        key = (session, values.shape, digest, tuple(sorted(options.items())))
         if key not in _responses:
             out, out_unknown = capture(values, unknown, **options)
             size = out.nbytes + out_unknown.nbytes
@@ -226,13 +232,12 @@ def memo_capture(capture):
 
 
 def make_session(spec):
-    args = session_args(spec)
-    key = repr(sorted(vars(args).items()))
+    key = session_key(spec)
     if key not in _sessions:
         if len(_sessions) >= SESSION_MEMO_LIMIT:
             _sessions.clear()
-        _, config, encoding, capture = cases.make_session(args)
-        _sessions[key] = (config, encoding, memo_capture(capture))
+        _, config, encoding, capture = cases.make_session(session_args(spec))
+        _sessions[key] = (config, encoding, memo_capture(capture, key))
     config, encoding, capture = _sessions[key]
     return copy.deepcopy(config), copy.deepcopy(encoding), capture
 

@@ -58,8 +58,7 @@ def write_cases(specs, generate, workers=2):
     cloud_table()
     groups = {}
     for name, spec in specs.items():
-        key = repr(sorted(vars(lnl_tb_infield_cases.session_args(spec)).items()))
-        groups.setdefault(key, []).append((name, spec))
+        groups.setdefault(lnl_tb_infield_cases.session_key(spec), []).append((name, spec))
     # largest groups first, so that they start together
     batches = sorted(groups.values(), key=len, reverse=True)
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, min(workers, len(batches)))) as pool:

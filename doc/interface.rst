@@ -246,8 +246,8 @@ A profile holds:
      - 0 to 32
      - Number of codewords of length l
    * - cell[i], i = 0 to 31
-     - tap 0 to 63, inverted 0 or 1
-     - LFSR cell selected by Cell codeword index i
+     - tap 0 to 63, inverted 0 or 1, hold 0 or 1
+     - LFSR cell selected by Cell codeword index i, or a hold entry
    * - fail_cluster
      - 0 to 31
      - Cell index that marks a failed cluster
@@ -260,6 +260,9 @@ A profile holds:
    * - fail_block
      - 0 to 31
      - Block index that marks a raw block
+   * - hold_block, hold_block_enable
+     - 0 to 31, 0 or 1
+     - Block index that stands for the held byte, when enabled
    * - chain_count
      - 1 to 256
      - Number of chains used
@@ -285,8 +288,8 @@ first cycle in which that is seen with the zero padding.
 A commit accepts the shadow profile only if the Kraft sum of len_count
 times 2^(16 - l) is at most 2^16, the symbol count (sum of len_count) is 1 to
 32, every log2_len below the symbol count is at most 12, both fail indices are
-below the symbol count, and the geometry is in range. A commit takes at most
-24 cycles.
+below the symbol count, the geometry is in range, and hold_block differs from
+fail_block when hold_block_enable is set. A commit takes at most 24 cycles.
 
 The pseudorandom generator
 --------------------------
@@ -339,6 +342,79 @@ geometry from the new active bank, and its first codeword decodes with it.
 If the shadow is not ready, or is still committing, the swap is a profile
 error.
 
+Holds
+-----
+
+A hold keeps a chain's previous bit in place of a generated one, so that a
+load carries fewer transitions and the partition draws less current while it
+shifts. We keep a 256-bit last-slice register R in the assembler, holding for
+every chain the last bit the assembler placed for it. Every placement goes
+through one merge. With an 8-bit block mask M, one bit per block of 8 chains,
+the placed cluster at slice position k (chains 64k to 64k + 63) is::
+
+   placed[j] = M[j / 8] ? R[64k + j] : generated[j]      (j = 0 to 63)
+
+where generated is the phase shifter output of a generated cluster, or the
+literal of a failed cluster. Bits at or above the width of a short last
+cluster are zero in the slice, as before. The placement then writes its bits
+below the width into R, and chains at or above the chain count keep what R
+held. At a chain count of 64 or less a slice is one cluster, so a held cluster
+repeats the cluster placed just before it.
+
+R is cleared at the end of cycle S and again at the end of the cycle that
+places the last LBIST cluster, which is the cycle of the reseed, so that
+cluster is not kept. The stream phase therefore starts from zeros whatever the
+LBIST phase did, exactly as with N = 0. Nothing else writes R. The flush, the
+diagnosis recirculation and a profile swap leave it as it is, so after a swap
+that raises the chain count the chains above the old count hold what they last
+held (zero if never placed since S). A stop leaves R as it is until the next
+session start clears it.
+
+In the stream phase M comes from the command. A Cell codeword whose entry has
+hold set starts a hold group. Its tap and inverted bits are ignored, a Length
+codeword follows as for any cell, and every cluster of the group is held whole
+(M = 0xFF). A hold group that runs past the end of its pattern continues as a
+hold group in the next one. In a failed cluster, a Block codeword whose index
+is hold_block, with hold_block_enable set, stands for the held byte of its
+block, and no raw bits follow it. M of a failed cluster has a one for each
+such block. Every other placement has M = 0. The hold entry at index
+fail_cluster is never read, because that index marks a failed cluster.
+
+Holds do not change the decoding, the LFSR or the timing. The LFSR steps once
+for every cluster placed, held ones included, and a hold group or hold block
+costs the decoder and the assembler exactly what a group or dictionary block
+costs, so every timing rule of this specification holds unchanged. A stream
+whose profiles have no hold entry and no enabled hold block is placed exactly
+as in release 1.3.
+
+In the LBIST phase, M comes from the LFSR. LBIST.hold sets k, 0 to 3. Block b
+of an LBIST cluster is placed from the generator when LFSR cells 40 + b,
+48 + b and 56 + b, the first k of them, are all 1 in the state that generates
+the cluster, and is held otherwise. It refreshes with probability 2^-k. At
+k = 0 no block is held and the LBIST phase is exactly that of release 1.3. An
+LBIST phase, its responses and its signatures depend only on the seed, N, k
+and the other LBIST settings.
+
+Shift power
+~~~~~~~~~~~
+
+Two figures describe shift power. Neither is seen at a port, and the core does
+not limit either one. Keeping a stream within a power budget is the encoder's
+job, and the core only carries out the holds that the stream chooses.
+
+* The load toggle rate of a pattern is the fraction of its neighbouring load
+  pairs that differ. A pair is two consecutive slices of one chain below the
+  chain count, so a pattern of L slices and C chains has (L - 1)C pairs.
+* The shift toggle count of a shift pulse is the number of scan cells that
+  change at that pulse, over every chain and cell of the partition, load and
+  response together. Cell 0 changes when its scan input differs from it, and
+  cell i when cell i - 1 differs from it. A pair in which either cell holds
+  an unknown value (an X from the capture logic, or a cell whose capture read
+  one) is left out, because its value is not known to the model.
+
+Both figures leave out the capture, the clock tree, the decompressor itself
+and the X cells named above.
+
 Sessions
 --------
 
@@ -356,7 +432,7 @@ A session has N LBIST patterns (LBIST.patterns, may be 0), then the stream
 patterns until a header with the last bit. The stream has at least one
 pattern. At the end of cycle S the LBIST
 geometry is latched from the active profile. LBIST patterns use the LBIST
-cell, the LBIST capture code, the static mask and that geometry. They have no
+cell, the LBIST hold rate, the LBIST capture code, the static mask and that geometry. They have no
 entry in the record queue: the sequencer builds their records itself. Their clusters
 come from the PRPG alone. After the last cluster of the N-th LBIST pattern the
 assembler loads the LFSR with the stream seed in place of the step. The
@@ -1179,7 +1255,7 @@ reset value is not given resets to zero.
      - LBIST
      - RW
      - 15:0 pattern count N, 21:16 cell tap, 22 inverted, 27:24 capture code,
-       31 only (see LBIST only)
+       29:28 hold rate k (see Holds), 31 only (see LBIST only)
    * - 0x009
      - SE_TIMING
      - RW
@@ -1241,7 +1317,7 @@ reset value is not given resets to zero.
    * - 0x03F
      - VERSION
      - RO
-     - 31:16 major, 15:0 minor release number, 0x00010003 for release 1.3
+     - 31:16 major, 15:0 minor release number, 0x00010004 for release 1.4
    * - 0x040
      - PROFILE_CTRL
      - WO
@@ -1251,8 +1327,8 @@ reset value is not given resets to zero.
      - RO
      - 1:0 shadow state (0 empty, 1 committing, 2 ready), 4 active bank,
        8 last commit refused, 15:12 refusal reason (1 symbol count, 2 Kraft
-       sum, 3 log2_len, 4 fail index, 5 chain_count, 6 chain_length, the
-       first that fails in this order)
+       sum, 3 log2_len, 4 fail index, 5 chain_count, 6 chain_length, 7 hold
+       block, the first that fails in this order)
    * - 0x060 to 0x067
      - CHAIN_POLARITY
      - RW
@@ -1280,11 +1356,13 @@ reset value is not given resets to zero.
    * - 0x088 to 0x08F
      - PROF_CELL
      - RW
-     - cell[4i + b] in bits 8b + 6:8b at 0x088 + i (tap 5:0, inverted 6)
+     - cell[4i + b] in bits 8b + 7:8b at 0x088 + i (tap 5:0, inverted 6,
+       hold 7)
    * - 0x090
      - PROF_FAIL
      - RW
-     - 4:0 fail_cluster, 12:8 fail_block
+     - 4:0 fail_cluster, 12:8 fail_block, 20:16 hold_block, 24
+       hold_block_enable
    * - 0x091
      - PROF_GEOMETRY
      - RW

@@ -107,6 +107,26 @@ package lnl_pkg;
   localparam logic [63:0] LNL_LFSR_POLY = 64'h0000_0000_0000_001B;
   localparam logic [63:0] LNL_MISR_POLY = 64'h0000_0000_0000_001B;
 
+  // LBIST hold rate k: block b refreshes when cells LNL_HOLD_CELL_BASE + b + 8i,
+  // i below k, of the state that generates its cluster are all 1
+  localparam int unsigned LNL_LBIST_HOLD_W = 2;
+  localparam int unsigned LNL_LBIST_HOLD_MAX = 3;
+  localparam int unsigned LNL_HOLD_CELL_BASE = 40;
+
+  function automatic logic [LNL_BLOCKS_PER_CLUSTER-1:0] lnl_lbist_refresh(
+      logic [LNL_LFSR_W-1:0] state, logic [LNL_LBIST_HOLD_W-1:0] hold);
+    logic [LNL_BLOCKS_PER_CLUSTER-1:0] refresh;
+    for (int b = 0; b < LNL_BLOCKS_PER_CLUSTER; b++) begin
+      refresh[b] = 1'b1;
+      for (int i = 0; i < LNL_LBIST_HOLD_MAX; i++) begin
+        if (LNL_LBIST_HOLD_W'(i) < hold) begin
+          refresh[b] &= state[LNL_HOLD_CELL_BASE+LNL_BLOCKS_PER_CLUSTER*i+b];
+        end
+      end
+    end
+    return refresh;
+  endfunction
+
   // Header layout
   localparam logic [3:0] LNL_HEADER_CHECK_SEED = 4'hA;
 
@@ -158,7 +178,7 @@ package lnl_pkg;
     logic [15:0] minor;
   } lnl_version_t;
 
-  localparam lnl_version_t LNL_VERSION = '{major: 16'd1, minor: 16'd3};
+  localparam lnl_version_t LNL_VERSION = '{major: 16'd1, minor: 16'd4};
   localparam logic [31:0] LNL_IDCODE = {
     LNL_VERSION.major[3:0], LNL_IDCODE_PART, LNL_IDCODE_MANUFACTURER, 1'b1
   };
@@ -201,7 +221,8 @@ package lnl_pkg;
     LNL_COMMIT_LOG2_LEN     = 4'd3,
     LNL_COMMIT_FAIL_INDEX   = 4'd4,
     LNL_COMMIT_CHAIN_COUNT  = 4'd5,
-    LNL_COMMIT_CHAIN_LENGTH = 4'd6
+    LNL_COMMIT_CHAIN_LENGTH = 4'd6,
+    LNL_COMMIT_HOLD_BLOCK   = 4'd7
   } lnl_commit_reason_e;
 
   typedef enum logic [1:0] {
@@ -243,6 +264,12 @@ package lnl_pkg;
     logic [LNL_TAP_W-1:0] tap;
   } lnl_cell_t;
 
+  // Cell table entry. A hold entry ignores its cell.
+  typedef struct packed {
+    logic      hold;
+    lnl_cell_t cell;
+  } lnl_cell_entry_t;
+
   typedef struct packed {
     logic [LNL_CHAIN_COUNT_W-1:0] chain_count;
     logic [LNL_CHAIN_LEN_W-1:0]   chain_length;
@@ -251,11 +278,13 @@ package lnl_pkg;
   // Profile bank as written by software
   typedef struct packed {
     logic [LNL_MAX_CODE_LEN-1:0][LNL_LEN_COUNT_W-1:0] len_count;
-    lnl_cell_t [LNL_CODES-1:0]                        cells;
+    lnl_cell_entry_t [LNL_CODES-1:0]                  cells;
     logic [LNL_INDEX_W-1:0]                           fail_cluster;
     logic [LNL_CODES-1:0][LNL_LOG2_W-1:0]             log2_len;
     logic [LNL_CODES-1:0][LNL_BLOCK_BITS-1:0]         dict;
     logic [LNL_INDEX_W-1:0]                           fail_block;
+    logic                                             hold_block_enable;
+    logic [LNL_INDEX_W-1:0]                           hold_block;
     lnl_geometry_t                                    geometry;
   } lnl_profile_t;
 
@@ -271,11 +300,15 @@ package lnl_pkg;
     logic [LNL_CODE_LEN_W-1:0]                    fail_block_len;
   } lnl_dec_table_t;
 
+  // block_mask holds the held blocks of a placement: every block of a hold
+  // group, the hold blocks of a literal
   typedef struct packed {
-    lnl_cmd_kind_e          kind;
-    logic [LNL_GROUP_W-1:0] count;
-    lnl_cell_t              cell_sel;
-    lnl_geometry_t          geometry;
+    lnl_cmd_kind_e                     kind;
+    logic [LNL_GROUP_W-1:0]            count;
+    lnl_cell_t                         cell_sel;
+    logic                              hold;
+    logic [LNL_BLOCKS_PER_CLUSTER-1:0] block_mask;
+    lnl_geometry_t                     geometry;
   } lnl_cmd_t;
 
   // Active decode state the pointer loop holds, reloaded at each swap
@@ -370,6 +403,7 @@ package lnl_pkg;
     logic                                lbist_only;
     logic [15:0]                         lbist_patterns;
     lnl_cell_t                           lbist_cell;
+    logic [LNL_LBIST_HOLD_W-1:0]         lbist_hold;
     logic [LNL_CAPTURE_CODE_W-1:0]       lbist_capture_code;
     logic [LNL_LFSR_W-1:0]               lbist_seed;
     logic [LNL_LFSR_W-1:0]               stream_seed;

@@ -175,8 +175,8 @@ def package_release():
 
 def test_version_matches_package(tmp_path):
     major, minor, idcode = package_release()
-    # release 1.3, whose IDCODE carries the major number only and so is that of 1.0
-    assert (major, minor) == (1, 3)
+    # release 1.4, whose IDCODE carries the major number only and so is that of 1.0
+    assert (major, minor) == (1, 4)
     assert idcode == 0x1A4E1C01
     values = header_values(["LNL_VERSION_VALUE", "LNL_VERSION_MAJOR(LNL_VERSION_VALUE)",
                             "LNL_VERSION_MINOR(LNL_VERSION_VALUE)", "LNL_IDCODE_VALUE",
@@ -236,7 +236,8 @@ def spec_fields(name):
     text = text.split(": ", 1)[-1]
     fields = {}
     for item in text.split(", "):
-        match = re.fullmatch(r"(\d+)(?::(\d+))? ([a-z ]+)", item)
+        item = re.sub(r" \(see [^)]*\)$", "", item)
+        match = re.fullmatch(r"(\d+)(?::(\d+))? ([A-Za-z0-9_ ]+)", item)
         assert match, f"field {item!r} of {name} not understood"
         high = int(match.group(1))
         low = int(match.group(2)) if match.group(2) else high
@@ -284,9 +285,11 @@ def test_fail_log_fields_match_specification(tmp_path):
 def test_version_matches_specification(tmp_path):
     text = next(fields for _a, name, _x, fields in spec_registers() if name == "VERSION")
     value, major, minor = re.search(r"0x([0-9A-F]{8}) for release (\d+)\.(\d+)", text).groups()
-    assert (int(major), int(minor)) == (1, 3)
+    assert (int(major), int(minor)) == (1, 4)
     values = header_values(["LNL_VERSION_VALUE", "LNL_IDCODE_VALUE"], tmp_path)
     assert values == [int(value, 16), 0x1A4E1C01]
+    # IDCODE's version field holds the major number of VERSION
+    assert values[1] >> 28 == int(value, 16) >> 16
 
 
 def test_chain_and_diagnosis_macros(tmp_path):
@@ -357,3 +360,137 @@ def test_tp_status_matches_specification():
     fields = spec_fields("TP_STATUS")
     _sizes, _entry, status = package_tp()
     assert list(fields.values()) == [status["enables"], status["entry"], status["stream"]]
+
+
+def field_mask(high, low):
+    return ((1 << (high - low + 1)) - 1) << low
+
+
+def package_text():
+    return (ROOT / "rtl" / "lnl_pkg.sv").read_text()
+
+
+def package_int(name):
+    return int(re.search(rf"localparam int unsigned {name} = (\d+);", package_text()).group(1))
+
+
+def test_lbist_fields_match_specification(tmp_path):
+    fields = spec_fields("LBIST")
+    assert fields == {"pattern count N": (15, 0), "cell tap": (21, 16), "inverted": (22, 22),
+                      "capture code": (27, 24), "hold rate k": (29, 28), "only": (31, 31)}
+    hold_w, hold_max = package_int("LNL_LBIST_HOLD_W"), package_int("LNL_LBIST_HOLD_MAX")
+    assert (hold_w, hold_max) == (2, 3)
+    values = header_values([
+        "LNL_LBIST(0xFFFFFFFFu, 0, 0, 0)", "LNL_LBIST(0, 0xFFFFFFFFu, 0, 0)",
+        "LNL_LBIST(0, 0, 0xFFFFFFFFu, 0)", "LNL_LBIST(0, 0, 0, 0xFFFFFFFFu)",
+        "LNL_LBIST_HOLD(0xFFFFFFFFu)", "LNL_LBIST_ONLY", "LNL_LBIST_HOLD_MAX",
+        "LNL_LBIST(100, 5, 1, 2) | LNL_LBIST_HOLD(2) | LNL_LBIST_ONLY",
+    ] + [f"LNL_LBIST_HOLD_OF(LNL_LBIST(0xFFFF, 63, 1, 15) | LNL_LBIST_HOLD({k}))" for k in range(4)]
+      + [f"LNL_LBIST_HOLD_OF(~LNL_LBIST_HOLD(3) | LNL_LBIST_HOLD({k}))" for k in range(4)],
+        tmp_path)
+    order = ["pattern count N", "cell tap", "inverted", "capture code", "hold rate k", "only"]
+    assert values[:6] == [field_mask(*fields[name]) for name in order]
+    assert values[6] == hold_max and hold_max == (1 << hold_w) - 1
+    assert values[7] == 100 | 5 << 16 | 1 << 22 | 2 << 24 | 2 << 28 | 1 << 31
+    # the hold rate reads back from any LBIST word, and no other field reaches it
+    assert values[8:12] == [0, 1, 2, 3] and values[12:] == [0, 1, 2, 3]
+    # bits 23 and 30 are held by no field
+    used = 0
+    for mask in values[:6]:
+        assert used & mask == 0
+        used |= mask
+    assert ~used & 0xFFFFFFFF == 1 << 23 | 1 << 30
+
+
+def spec_cell_fields():
+    """Fields of one PROF_CELL byte, from the parenthesis of its row."""
+    text = next(fields for _a, name, _x, fields in spec_registers() if name == "PROF_CELL")
+    inner = re.search(r"\(([^)]*)\)$", text).group(1)
+    fields = {}
+    for item in inner.split(", "):
+        name, bits = item.split(" ")
+        high, _, low = bits.partition(":")
+        fields[name] = (int(high), int(low or high))
+    return fields
+
+
+def package_cell_entry():
+    """Bit positions of the package's cell table entry, hold at the top."""
+    text = package_text()
+    entry = re.search(r"typedef struct packed \{([^}]*)\} lnl_cell_entry_t;", text).group(1)
+    cell = re.search(r"typedef struct packed \{([^}]*)\} lnl_cell_t;", text).group(1)
+    assert re.findall(r"(\w+)\s+(\w+);", entry) == [("logic", "hold"), ("lnl_cell_t", "cell")]
+    assert re.findall(r"logic\s*(\[[^\]]+\])?\s*(\w+);", cell) == [
+        ("", "inverted"), ("[LNL_TAP_W-1:0]", "tap")]
+    tap_w = package_int("LNL_TAP_W")
+    return {"tap": (tap_w - 1, 0), "inverted": (tap_w, tap_w), "hold": (tap_w + 1, tap_w + 1)}
+
+
+def test_cell_fields_match_specification(tmp_path):
+    fields = spec_cell_fields()
+    assert fields == {"tap": (5, 0), "inverted": (6, 6), "hold": (7, 7)}
+    assert package_cell_entry() == fields
+    values = header_values([
+        "LNL_CELL(0xFFFFFFFFu, 0)", "LNL_CELL(0, 0xFFFFFFFFu)", "LNL_CELL_HOLD",
+        "LNL_CELL(37, 1) | LNL_CELL_HOLD",
+        "LNL_CELL_SHIFT(0u)", "LNL_CELL_SHIFT(5u)", "LNL_CELL_SHIFT(30u)", "LNL_CELL_SHIFT(31u)",
+        "LNL_REG_PROF_CELL(31u >> 2)",
+        "(LNL_CELL(12, 0) | LNL_CELL_HOLD) << LNL_CELL_SHIFT(6u)",
+    ], tmp_path)
+    assert values[:3] == [field_mask(*fields[name]) for name in ("tap", "inverted", "hold")]
+    assert values[3] == 0xE5
+    assert values[4:8] == [0, 8, 16, 24]
+    # cell 31 is the top byte of the last PROF_CELL word, and cell 6 byte 2 of the second
+    assert values[8] == 0x08F
+    assert values[9] == 0x8C << 16
+
+
+def test_prof_fail_fields_match_specification(tmp_path):
+    fields = spec_fields("PROF_FAIL")
+    assert fields == {"fail_cluster": (4, 0), "fail_block": (12, 8), "hold_block": (20, 16),
+                      "hold_block_enable": (24, 24)}
+    index_w = package_int("LNL_INDEX_W")
+    for name in ("fail_cluster", "fail_block", "hold_block"):
+        high, low = fields[name]
+        assert high - low + 1 == index_w
+    values = header_values([
+        "LNL_PROF_FAIL(0xFFFFFFFFu, 0)", "LNL_PROF_FAIL(0, 0xFFFFFFFFu)",
+        "LNL_PROF_HOLD_BLOCK(0xFFFFFFFFu) & ~LNL_PROF_HOLD_BLOCK_ENABLE",
+        "LNL_PROF_HOLD_BLOCK_ENABLE", "LNL_PROF_HOLD_BLOCK(0u)",
+        "LNL_PROF_FAIL(31, 30) | LNL_PROF_HOLD_BLOCK(29)",
+    ], tmp_path)
+    assert values[:4] == [field_mask(*fields[name]) for name in
+                          ("fail_cluster", "fail_block", "hold_block", "hold_block_enable")]
+    # hold block 0 is a real index, told apart from no hold block by the enable
+    assert values[4] == 1 << 24
+    assert values[5] == 31 | 30 << 8 | 29 << 16 | 1 << 24
+
+
+def spec_refusal_reasons():
+    """Refusal reasons of PROFILE_STATUS as {number: name}."""
+    text = next(fields for _a, name, _x, fields in spec_registers() if name == "PROFILE_STATUS")
+    inner = re.search(r"refusal reason \(([^)]*)\)", text).group(1)
+    reasons = {}
+    for item in inner.split(", "):
+        match = re.fullmatch(r"(\d+) ([A-Za-z0-9_ ]+)", item)
+        if match:
+            reasons[int(match.group(1))] = match.group(2)
+        else:
+            assert item == "the first that fails in this order", f"reason {item!r} not understood"
+    return reasons
+
+
+def test_refusal_reasons_match_package(tmp_path):
+    spec = spec_refusal_reasons()
+    assert spec == {1: "symbol count", 2: "Kraft sum", 3: "log2_len", 4: "fail index",
+                    5: "chain_count", 6: "chain_length", 7: "hold block"}
+    package = {name: int(value) for name, value in
+               re.findall(r"LNL_COMMIT_(\w+)\s*= 4'd(\d+)", package_text()) if name != "OK"}
+    names = {1: "SYMBOLS", 2: "KRAFT", 3: "LOG2_LEN", 4: "FAIL_INDEX", 5: "CHAIN_COUNT",
+             6: "CHAIN_LENGTH", 7: "HOLD_BLOCK"}
+    assert package == {name: number for number, name in names.items()}
+    values = header_values([f"LNL_REASON_{names[n]}" for n in sorted(names)]
+                           + ["LNL_PROFILE_REASON(0x0000F100u)", "LNL_PROFILE_REASON(0x00007102u)"],
+                           tmp_path)
+    assert values[:-2] == sorted(names)
+    assert values[-2:] == [15, 7]

@@ -70,10 +70,11 @@
 #define LNL_ID_VALUE 0x4C4E4C31u
 #define LNL_IDCODE_VALUE 0x1A4E1C01u
 
-/* VERSION, release 1.3; the IDCODE version field (bits 31:28) holds the major number */
+/* VERSION, release 1.4. The IDCODE version field (bits 31:28) holds the major
+   number only, so IDCODE is that of release 1.0 */
 #define LNL_VERSION_MAJOR(v) (((v) >> 16) & 0xFFFFu)
 #define LNL_VERSION_MINOR(v) ((v) & 0xFFFFu)
-#define LNL_VERSION_VALUE 0x00010003u
+#define LNL_VERSION_VALUE 0x00010004u
 
 /* CTRL */
 #define LNL_CTRL_START (1u << 0)
@@ -100,10 +101,14 @@
 #define LNL_ERROR_TIMEOUT 5u
 #define LNL_ERROR_ABORT 6u
 
-/* LBIST; OR in LNL_LBIST_ONLY for a session without a stream phase */
+/* LBIST. OR in LNL_LBIST_HOLD for a hold rate k above 0 and LNL_LBIST_ONLY for
+   a session without a stream phase. Bits 23 and 30 are unused */
 #define LNL_LBIST(patterns, tap, inverted, capture_code)                    \
   (((patterns) & 0xFFFFu) | (((tap) & 0x3Fu) << 16) | (((inverted) & 1u) << 22) | \
    (((capture_code) & 0xFu) << 24))
+#define LNL_LBIST_HOLD(k) (((k) & 0x3u) << 28)
+#define LNL_LBIST_HOLD_OF(v) (((v) >> 28) & 0x3u)
+#define LNL_LBIST_HOLD_MAX 3u
 #define LNL_LBIST_ONLY (1u << 31)
 
 /* SE_TIMING, setup and hold 4 to 64 cycles. OR in LNL_SE_TIMING_PIPE for the
@@ -157,10 +162,20 @@
 #define LNL_REASON_FAIL_INDEX 4u
 #define LNL_REASON_CHAIN_COUNT 5u
 #define LNL_REASON_CHAIN_LENGTH 6u
+#define LNL_REASON_HOLD_BLOCK 7u
 
-/* PROF_FAIL and PROF_GEOMETRY */
+/* PROF_CELL: cell c is byte c & 3 of word LNL_REG_PROF_CELL(c >> 2). A hold
+   entry ignores its tap and inverted bits */
+#define LNL_CELL(tap, inverted) (((tap) & 0x3Fu) | (((inverted) & 1u) << 6))
+#define LNL_CELL_HOLD (1u << 7)
+#define LNL_CELL_SHIFT(c) (((c) & 3u) * 8u)
+
+/* PROF_FAIL and PROF_GEOMETRY. OR LNL_PROF_HOLD_BLOCK into PROF_FAIL to make a
+   block index stand for the held byte; it must differ from fail_block */
 #define LNL_PROF_FAIL(fail_cluster, fail_block) \
   (((fail_cluster) & 0x1Fu) | (((fail_block) & 0x1Fu) << 8))
+#define LNL_PROF_HOLD_BLOCK_ENABLE (1u << 24)
+#define LNL_PROF_HOLD_BLOCK(index) ((((index) & 0x1Fu) << 16) | LNL_PROF_HOLD_BLOCK_ENABLE)
 #define LNL_PROF_GEOMETRY(chain_count, chain_length) \
   (((chain_count) & 0x1FFu) | (((chain_length) & 0x7FFu) << 16))
 

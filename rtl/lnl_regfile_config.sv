@@ -41,7 +41,8 @@ module lnl_regfile_config
   // Register layouts
   typedef struct packed {
     logic                          only;
-    logic [2:0]                    reserved_high;
+    logic                          reserved_high;
+    logic [LNL_LBIST_HOLD_W-1:0]   hold;
     logic [LNL_CAPTURE_CODE_W-1:0] capture_code;
     logic                          reserved_low;
     lnl_cell_t                     lbist_cell;
@@ -165,6 +166,7 @@ module lnl_regfile_config
               cfg_q.lbist_patterns <= new_lbist.patterns;
               cfg_q.lbist_cell <= new_lbist.lbist_cell;
               cfg_q.lbist_capture_code <= new_lbist.capture_code;
+              cfg_q.lbist_hold <= new_lbist.hold;
               cfg_q.lbist_only <= new_lbist.only;
             end
             LNL_REG_SE_TIMING: begin
@@ -239,6 +241,7 @@ module lnl_regfile_config
     lbist_reg.patterns = cfg_q.lbist_patterns;
     lbist_reg.lbist_cell = cfg_q.lbist_cell;
     lbist_reg.capture_code = cfg_q.lbist_capture_code;
+    lbist_reg.hold = cfg_q.lbist_hold;
     lbist_reg.only = cfg_q.lbist_only;
 
     se_timing_reg = '0;

@@ -24,6 +24,8 @@ module lnl_regfile_chk
     input logic                                  polarity_request,
     input logic                                  polarity_write,
     input logic                                  tp_request,
+    input logic                                  lbist_request,
+    input logic                                  lbist_write,
     input lnl_stream_cfg_t                       stream_cfg,
     input logic                                  start_pin,
     input logic                                  start_allowed,
@@ -158,6 +160,22 @@ module lnl_regfile_chk
       polarity_next
   ));
 
+  // LBIST hold rate: reset to 0, taken from bits 29:28 of an accepted LBIST
+  // write and otherwise held
+  localparam int unsigned LBIST_HOLD_LSB = 28;
+
+  logic [LNL_LBIST_HOLD_W-1:0] written_hold;
+  assign written_hold = wdata[LBIST_HOLD_LSB+:LNL_LBIST_HOLD_W];
+
+  a_lbist_hold_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen) reset_q |-> (cfg.lbist_hold == '0));
+  a_lbist_hold_unlocked :
+  assert property (@(posedge clk) disable iff (inactive) lbist_write |-> !session_locked);
+  a_lbist_hold_next :
+  assert property (@(posedge clk) disable iff (inactive) cfg.lbist_hold == $past(
+      lbist_write ? written_hold : cfg.lbist_hold
+  ));
+
   // Test-point table and phase count: reset to an empty table and P = 1, and
   // P always 1 to 8, because a write outside that range is clamped
   a_tp_reset :
@@ -241,6 +259,12 @@ module lnl_regfile_chk
   cover property (@(posedge clk) disable iff (inactive) polarity_write);
   c_polarity_write_locked :
   cover property (@(posedge clk) disable iff (inactive) polarity_request && session_locked);
+  c_lbist_hold_written :
+  cover property (@(posedge clk) disable iff (inactive)
+      lbist_write && (written_hold == LNL_LBIST_HOLD_W'(LNL_LBIST_HOLD_MAX)));
+  c_lbist_write_locked :
+  cover property (@(posedge clk) disable iff (inactive)
+      lbist_request && session_locked && (written_hold != cfg.lbist_hold));
   c_tp_write_locked :
   cover property (@(posedge clk) disable iff (inactive) tp_request && session_locked);
   c_tp_phases_clamped :
@@ -310,6 +334,8 @@ bind lnl_regfile lnl_regfile_chk #(
     .polarity_request(write_req && (area == AREA_CHAIN_POLARITY)),
     .polarity_write  (accepted_write && (area == AREA_CHAIN_POLARITY)),
     .tp_request      (write_req && (area == AREA_TP)),
+    .lbist_request   (write_req && (area == AREA_CONFIG) && (addr == LNL_REG_LBIST)),
+    .lbist_write     (accepted_write && (area == AREA_CONFIG) && (addr == LNL_REG_LBIST)),
     .stream_cfg      (stream_cfg),
     .start_pin       (start_pin),
     .start_allowed   (start_allowed),

@@ -221,7 +221,7 @@ module tb_apb;
 
     // Reads, writes and back to back transfers
     read_expect(LNL_REG_ID, 32'h4C4E_4C31, 1'b0);
-    read_expect(LNL_REG_VERSION, 32'h0001_0003, 1'b0);
+    read_expect(LNL_REG_VERSION, 32'h0001_0004, 1'b0);
     write_expect(LNL_REG_WATCHDOG, 32'h1234_5678, 4'hF, 1'b0);
     read_expect(LNL_REG_WATCHDOG, 32'h1234_5678, 1'b0);
     for (int n = 0; n < 50; n++) begin
@@ -261,7 +261,23 @@ module tb_apb;
     write_expect(12'h003, 32'h1, 4'hF, 1'b1);
     write_expect(LNL_REG_ID, 32'h0, 4'hF, 1'b1);
     write_expect(LNL_REG_VERSION, 32'h0002_0001, 4'hF, 1'b1);
-    read_expect(LNL_REG_VERSION, 32'h0001_0003, 1'b0);
+    read_expect(LNL_REG_VERSION, 32'h0001_0004, 1'b0);
+    // This build has no TAP, but both builds take IDCODE from one package constant
+    check("IDCODE of release 1.4", LNL_IDCODE, 32'h1A4E_1C01);
+
+    // LBIST hold rate in bits 29:28, with bits 23 and 30 unused
+    read_expect(LNL_REG_LBIST, 32'h0, 1'b0);
+    write_expect(LNL_REG_LBIST, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    read_expect(LNL_REG_LBIST, 32'hBF7F_FFFF, 1'b0);
+    check("cfg lbist hold of all ones", cfg.lbist_hold, 3);
+    for (int k = 0; k < 4; k++) begin
+      write_expect(LNL_REG_LBIST, 32'h4580_0010 | (k << 28), 4'hF, 1'b0);
+      read_expect(LNL_REG_LBIST, 32'h0500_0010 | (k << 28), 1'b0);
+      check($sformatf("cfg lbist hold %0d", k), cfg.lbist_hold, k);
+    end
+    write_expect(LNL_REG_LBIST, 32'h0000_0010, 4'h7, 1'b1);
+    read_expect(LNL_REG_LBIST, 32'h3500_0010, 1'b0);
+    write_expect(LNL_REG_LBIST, 32'h0000_0000, 4'hF, 1'b0);
     write_expect(LNL_REG_SE_TIMING, 32'h0000_0403, 4'hF, 1'b1);
     read_expect(LNL_REG_SE_TIMING, 32'h0000_0404, 1'b0);
     write_expect(LNL_REG_SE_TIMING, 32'h0005_0808, 4'hF, 1'b1);

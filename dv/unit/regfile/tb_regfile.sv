@@ -8,8 +8,12 @@ module tb_regfile #(
 
   localparam time CLK_HALF = 1.5ns;
 
-  // VERSION of release 1.3 in the register map
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
+  // VERSION of release 1.4 in the register map
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0004;
+
+  // LBIST fields: the hold rate k in 29:28, and bits 23 and 30 unused
+  localparam logic [31:0] LBIST_MASK = 32'hBF7F_FFFF;
+  localparam logic [31:0] LBIST_UNUSED = 32'h4080_0000;
 
   // Test-point registers in the register map
   localparam logic [11:0] TP_TABLE = 12'h068;
@@ -454,7 +458,7 @@ module tb_regfile #(
 
     values[LNL_REG_LBIST] = '0;
     start_pin = 1'b0;
-    rw_regs.push_back('{LNL_REG_LBIST, 32'h8F7F_FFFF, 32'h0});
+    rw_regs.push_back('{LNL_REG_LBIST, LBIST_MASK, 32'h0});
     rw_regs.push_back('{LNL_REG_SE_TIMING, 32'h0007_7F7F, 32'h0000_0404});
     rw_regs.push_back('{LNL_REG_WATCHDOG, 32'hFFFF_FFFF, 32'h0});
     for (int a = 'h00C; a <= 'h013; a++) rw_regs.push_back('{12'(a), 32'hFFFF_FFFF, 32'h0});
@@ -551,6 +555,7 @@ module tb_regfile #(
     foreach (rw_regs[i]) read_expect(rw_regs[i].addr, rw_regs[i].reset);
     read_expect(LNL_REG_CTRL, 32'h0);
     read_expect(LNL_REG_PROFILE_CTRL, 32'h0);
+    check("cfg lbist hold reset", cfg.lbist_hold, 0);
     check("cfg se_setup reset", cfg.se_setup, 4);
     check("cfg se_hold reset", cfg.se_hold, 4);
     check("cfg se_pipe reset", cfg.se_pipe, 0);
@@ -576,6 +581,7 @@ module tb_regfile #(
     check("cfg lbist tap", cfg.lbist_cell.tap, values[LNL_REG_LBIST][21:16]);
     check("cfg lbist inverted", cfg.lbist_cell.inverted, values[LNL_REG_LBIST][22]);
     check("cfg lbist code", cfg.lbist_capture_code, values[LNL_REG_LBIST][27:24]);
+    check("cfg lbist hold", cfg.lbist_hold, values[LNL_REG_LBIST][29:28]);
     check("cfg lbist only", cfg.lbist_only, values[LNL_REG_LBIST][31]);
     if (INFIELD) begin
       check("stream base", stream_cfg.base, {
@@ -768,6 +774,52 @@ module tb_regfile #(
     status.running = 1'b1;
     read_expect(LNL_REG_STATUS, 32'h0000_361F);
     set_status_idle();
+
+    // LBIST hold rate: each k read back with the other fields, the unused bits
+    // dropped, and a write in a session refused as a whole
+    begin
+      logic [31:0] word;
+      logic [31:0] locked_word;
+      lnl_cfg_t    cfg_before;
+      for (int k = 0; k < 4; k++) begin
+        word = ($urandom & LBIST_MASK & ~32'h3000_0000) | (32'(k) << 28);
+        write_ok(LNL_REG_LBIST, word | LBIST_UNUSED);
+        read_expect(LNL_REG_LBIST, word);
+        check($sformatf("cfg lbist hold %0d", k), cfg.lbist_hold, k);
+        check($sformatf("cfg lbist patterns with hold %0d", k), cfg.lbist_patterns, word[15:0]);
+        check($sformatf("cfg lbist tap with hold %0d", k), cfg.lbist_cell.tap, word[21:16]);
+        check($sformatf("cfg lbist inverted with hold %0d", k), cfg.lbist_cell.inverted, word[22]);
+        check($sformatf("cfg lbist code with hold %0d", k), cfg.lbist_capture_code, word[27:24]);
+        check($sformatf("cfg lbist only with hold %0d", k), cfg.lbist_only, word[31]);
+      end
+      write_ok(LNL_REG_LBIST, 32'hFFFF_FFFF);
+      read_expect(LNL_REG_LBIST, LBIST_MASK);
+      check("cfg lbist hold from all ones", cfg.lbist_hold, 3);
+      write_ok(LNL_REG_LBIST, LBIST_UNUSED);
+      read_expect(LNL_REG_LBIST, 32'h0);
+      check("cfg lbist hold from the unused bits", cfg.lbist_hold, 0);
+
+      word = 32'h2A15_0040;
+      write_ok(LNL_REG_LBIST, word);
+      for (int phase = 0; phase < 2; phase++) begin
+        status.armed = (phase == 0);
+        status.running = (phase == 1);
+        cfg_before = cfg;
+        for (int k = 0; k < 4; k++) begin
+          locked_word = (word & ~32'h3000_0000) | (32'(k) << 28);
+          write_refused(LNL_REG_LBIST, locked_word);
+          write_refused(LNL_REG_LBIST, locked_word ^ 32'h0000_0001);
+        end
+        read_expect(LNL_REG_LBIST, word);
+        check("configuration kept after refused LBIST writes", 64'(cfg == cfg_before), 64'(1));
+      end
+      status.running = 1'b0;
+      status.done = 1'b1;
+      write_ok(LNL_REG_LBIST, 32'h1A15_0040);
+      read_expect(LNL_REG_LBIST, 32'h1A15_0040);
+      check("cfg lbist hold after done", cfg.lbist_hold, 1);
+      set_status_idle();
+    end
 
     // CTRL strobes
     write_ok(LNL_REG_LBIST, 32'h0000_0001);

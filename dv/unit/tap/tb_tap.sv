@@ -369,9 +369,17 @@ module tb_tap;
     reg_expect(LNL_REG_WATCHDOG, 32'h1357_2468);
     reg_expect(LNL_REG_SE_TIMING, 32'h0000_0404);
     reg_write(LNL_REG_ID, 32'h0, 1'b1);
-    reg_expect(LNL_REG_VERSION, 32'h0001_0003);
+    reg_expect(LNL_REG_VERSION, 32'h0001_0004);
     reg_write(LNL_REG_VERSION, 32'h0002_0001, 1'b1);
-    reg_expect(LNL_REG_VERSION, 32'h0001_0003);
+    reg_expect(LNL_REG_VERSION, 32'h0001_0004);
+    reg_expect(LNL_REG_LBIST, 32'h0);
+    reg_write(LNL_REG_LBIST, 32'hFFFF_FFFF, 1'b0);
+    reg_expect(LNL_REG_LBIST, 32'hBF7F_FFFF);
+    for (int k = 0; k < 4; k++) begin
+      reg_write(LNL_REG_LBIST, 32'h4580_0010 | (k << 28), 1'b0);
+      reg_expect(LNL_REG_LBIST, 32'h0500_0010 | (k << 28));
+    end
+    reg_write(LNL_REG_LBIST, 32'h0, 1'b0);
     reg_access(1'b0, 12'h003, '0, error, rdata);
     check("unmapped read error", error, 1'b1);
     for (int i = 0; i < 8; i++) begin
@@ -488,6 +496,8 @@ module tb_tap;
     reg_write(LNL_REG_WATCHDOG, 32'h0000_0100, 1'b1);
     reg_write(LNL_REG_DESC + 12'h5, 32'h001C_801E, 1'b1);
     reg_write(LNL_REG_SE_TIMING, 32'h0000_0808, 1'b1);
+    reg_write(LNL_REG_LBIST, 32'h3500_0010, 1'b1);
+    reg_expect(LNL_REG_LBIST, 32'h0);
     reg_write(LNL_REG_CTRL, 32'h1, 1'b1);
     reg_write(LNL_REG_PROFILE_CTRL, 32'h2, 1'b1);
     reg_write(LNL_REG_PROF_DICT, 32'h0403_0201, 1'b0);

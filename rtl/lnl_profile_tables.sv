@@ -29,6 +29,7 @@ module lnl_profile_tables
   localparam logic [3:0] REASON_FAIL_INDEX = 4'd4;
   localparam logic [3:0] REASON_CHAIN_COUNT = 4'd5;
   localparam logic [3:0] REASON_CHAIN_LENGTH = 4'd6;
+  localparam logic [3:0] REASON_HOLD_BLOCK = 4'd7;
 
   lnl_profile_t                      active_profile;
   lnl_profile_t                      shadow_profile;
@@ -102,7 +103,7 @@ module lnl_profile_tables
         cfg.rdata[8*b+:LNL_LEN_COUNT_W] = shadow_profile.len_count[4*word[1:0]+b];
       end
       if (hit_cell) begin
-        cfg.rdata[8*b+:$bits(lnl_cell_t)] = shadow_profile.cells[4*word+b];
+        cfg.rdata[8*b+:$bits(lnl_cell_entry_t)] = shadow_profile.cells[4*word+b];
       end
       if (hit_dict) begin
         cfg.rdata[8*b+:LNL_BLOCK_BITS] = shadow_profile.dict[4*word+b];
@@ -114,8 +115,10 @@ module lnl_profile_tables
       end
     end
     if (hit_fail) begin
-      cfg.rdata[4:0]  = shadow_profile.fail_cluster;
+      cfg.rdata[4:0] = shadow_profile.fail_cluster;
       cfg.rdata[12:8] = shadow_profile.fail_block;
+      cfg.rdata[20:16] = shadow_profile.hold_block;
+      cfg.rdata[24] = shadow_profile.hold_block_enable;
     end
     if (hit_geometry) begin
       cfg.rdata[8:0]   = shadow_profile.geometry.chain_count;
@@ -133,7 +136,7 @@ module lnl_profile_tables
         written_profile.len_count[4*word[1:0]+b] = cfg.wdata[8*b+:LNL_LEN_COUNT_W];
       end
       if (hit_cell) begin
-        written_profile.cells[4*word+b] = cfg.wdata[8*b+:$bits(lnl_cell_t)];
+        written_profile.cells[4*word+b] = cfg.wdata[8*b+:$bits(lnl_cell_entry_t)];
       end
       if (hit_dict) begin
         written_profile.dict[4*word+b] = cfg.wdata[8*b+:LNL_BLOCK_BITS];
@@ -146,7 +149,9 @@ module lnl_profile_tables
     end
     if (hit_fail) begin
       written_profile.fail_cluster = cfg.wdata[4:0];
-      written_profile.fail_block   = cfg.wdata[12:8];
+      written_profile.fail_block = cfg.wdata[12:8];
+      written_profile.hold_block = cfg.wdata[20:16];
+      written_profile.hold_block_enable = cfg.wdata[24];
     end
     if (hit_geometry) begin
       written_profile.geometry.chain_count  = cfg.wdata[8:0];
@@ -220,6 +225,9 @@ module lnl_profile_tables
     end else if ((shadow_profile.geometry.chain_length == '0)
         || (shadow_profile.geometry.chain_length > LNL_CHAIN_LEN_W'(LNL_CHAIN_LEN_MAX))) begin
       reason = REASON_CHAIN_LENGTH;
+    end else if (shadow_profile.hold_block_enable
+        && (shadow_profile.hold_block == shadow_profile.fail_block)) begin
+      reason = REASON_HOLD_BLOCK;
     end else begin
       reason = REASON_NONE;
     end

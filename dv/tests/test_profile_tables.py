@@ -18,12 +18,13 @@ SOURCES = [
 WRITE, READ, COMMIT, ACTIVATE, WAIT_COMMIT, SWAP_REQ, SESSION, STATUS = range(1, 9)
 TABLE, FAIL_CODES, ACTIVE_FIELD, IDLE, RESET, DOUBLE = range(9, 15)
 (F_LEN_COUNT, F_CELL, F_LOG2_LEN, F_DICT, F_FAIL_CLUSTER, F_FAIL_BLOCK, F_CHAIN_COUNT,
- F_CHAIN_LENGTH) = range(8)
+ F_CHAIN_LENGTH, F_HOLD_BLOCK, F_HOLD_BLOCK_ENABLE) = range(10)
 
 EMPTY, COMMITTING, READY = 0, 1, 2
 
 # Refusal reasons reported in PROFILE_STATUS
-R_NONE, R_SYMBOLS, R_KRAFT, R_LOG2_LEN, R_FAIL_INDEX, R_CHAIN_COUNT, R_CHAIN_LENGTH = range(7)
+(R_NONE, R_SYMBOLS, R_KRAFT, R_LOG2_LEN, R_FAIL_INDEX, R_CHAIN_COUNT, R_CHAIN_LENGTH,
+ R_HOLD_BLOCK) = range(8)
 
 REG_LEN_COUNT = 0x080
 REG_CELL = 0x088
@@ -81,9 +82,14 @@ def complete_lengths(rng, symbols):
     return counts
 
 
+# Hold fields come from their own generator, so the other fields of every
+# profile stay those drawn before holds existed
+HOLD_RNG = random.Random(1404)
+
+
 def random_profile(rng, counts):
     symbols = sum(counts)
-    return {
+    p = {
         "len_count": counts,
         "cells": [(rng.randrange(64), rng.randrange(2)) for _ in range(32)],
         "log2_len": [rng.randint(0, 12) if i < symbols else rng.randint(0, 15)
@@ -94,6 +100,22 @@ def random_profile(rng, counts):
         "chain_count": rng.randint(1, 256),
         "chain_length": rng.randint(1, 1024),
     }
+    p["cells"] = [(tap, inverted, int(HOLD_RNG.random() < 0.25)) for tap, inverted in p["cells"]]
+    p["hold_block_enable"] = HOLD_RNG.randrange(2)
+    p["hold_block"] = HOLD_RNG.randrange(32)
+    if p["hold_block_enable"] and p["hold_block"] == p["fail_block"]:
+        p["hold_block"] = (p["fail_block"] + 1) % 32
+    return p
+
+
+def cell_byte(cell):
+    tap, inverted, hold = cell
+    return tap | inverted << 6 | hold << 7
+
+
+def fail_word(p):
+    return (p["fail_cluster"] | p["fail_block"] << 8 | p["hold_block"] << 16
+            | p["hold_block_enable"] << 24)
 
 
 def registers(p):
@@ -103,9 +125,9 @@ def registers(p):
         regs.append((REG_LEN_COUNT + i, sum(p["len_count"][4 * i + b] << (8 * b)
                                             for b in range(4))))
     for i in range(8):
-        regs.append((REG_CELL + i, sum((p["cells"][4 * i + b][0] | p["cells"][4 * i + b][1] << 6)
-                                       << (8 * b) for b in range(4))))
-    regs.append((REG_FAIL, p["fail_cluster"] | p["fail_block"] << 8))
+        regs.append((REG_CELL + i, sum(cell_byte(p["cells"][4 * i + b]) << (8 * b)
+                                       for b in range(4))))
+    regs.append((REG_FAIL, fail_word(p)))
     regs.append((REG_GEOMETRY, p["chain_count"] | p["chain_length"] << 16))
     for i in range(4):
         regs.append((REG_LOG2_LEN + i, sum(p["log2_len"][8 * i + b] << (4 * b)
@@ -116,11 +138,9 @@ def registers(p):
 
 
 # Bits of each register that hold no field, filled with junk on some writes
-UNUSED = {REG_FAIL: 0xFFFFE0E0, REG_GEOMETRY: 0xF800FE00}
+UNUSED = {REG_FAIL: 0xFEE0E0E0, REG_GEOMETRY: 0xF800FE00}
 for _i in range(4):
     UNUSED[REG_LEN_COUNT + _i] = 0xC0C0C0C0
-for _i in range(8):
-    UNUSED[REG_CELL + _i] = 0x80808080
 
 
 class Script:
@@ -177,22 +197,24 @@ class Script:
         for i in range(16):
             self.op(ACTIVE_FIELD, F_LEN_COUNT, i, p["len_count"][i])
         for i in range(32):
-            self.op(ACTIVE_FIELD, F_CELL, i, p["cells"][i][0] | p["cells"][i][1] << 6)
+            self.op(ACTIVE_FIELD, F_CELL, i, cell_byte(p["cells"][i]))
             self.op(ACTIVE_FIELD, F_LOG2_LEN, i, p["log2_len"][i])
             self.op(ACTIVE_FIELD, F_DICT, i, p["dict"][i])
         self.op(ACTIVE_FIELD, F_FAIL_CLUSTER, 0, p["fail_cluster"])
         self.op(ACTIVE_FIELD, F_FAIL_BLOCK, 0, p["fail_block"])
         self.op(ACTIVE_FIELD, F_CHAIN_COUNT, 0, p["chain_count"])
         self.op(ACTIVE_FIELD, F_CHAIN_LENGTH, 0, p["chain_length"])
+        self.op(ACTIVE_FIELD, F_HOLD_BLOCK, 0, p["hold_block"])
+        self.op(ACTIVE_FIELD, F_HOLD_BLOCK_ENABLE, 0, p["hold_block_enable"])
 
     def text(self):
         return "".join(" ".join(f"{v:x}" for v in o) + "\n" for o in self.ops)
 
 
 def zero_profile():
-    return {"len_count": [0] * 16, "cells": [(0, 0)] * 32, "log2_len": [0] * 32,
+    return {"len_count": [0] * 16, "cells": [(0, 0, 0)] * 32, "log2_len": [0] * 32,
             "dict": [0] * 32, "fail_cluster": 0, "fail_block": 0, "chain_count": 0,
-            "chain_length": 0}
+            "chain_length": 0, "hold_block": 0, "hold_block_enable": 0}
 
 
 def invalid_profiles(rng):
@@ -240,6 +262,36 @@ def invalid_profiles(rng):
         p = random_profile(rng, random_lengths(rng, 12))
         p["chain_count"], p["chain_length"] = count, length
         cases.append((p, reason))
+
+    # Hold block equal to fail_block, alone and behind each earlier fault
+    for symbols in (1, 2, 17, 32):
+        p = random_profile(rng, random_lengths(rng, symbols))
+        p["hold_block"], p["hold_block_enable"] = p["fail_block"], 1
+        cases.append((p, R_HOLD_BLOCK))
+    conflicts = []
+    p = random_profile(rng, random_lengths(rng, 4))
+    p["len_count"] = [0] * 16
+    p["fail_cluster"] = p["fail_block"] = 0
+    conflicts.append((p, R_SYMBOLS))
+    p = random_profile(rng, random_lengths(rng, 3))
+    p["len_count"] = [3] + [0] * 15
+    p["fail_cluster"], p["fail_block"] = 0, 2
+    conflicts.append((p, R_KRAFT))
+    p = random_profile(rng, random_lengths(rng, 9))
+    p["log2_len"][3] = 14
+    conflicts.append((p, R_LOG2_LEN))
+    p = random_profile(rng, random_lengths(rng, 7))
+    p["fail_block"] = 9
+    conflicts.append((p, R_FAIL_INDEX))
+    p = random_profile(rng, random_lengths(rng, 12))
+    p["chain_count"] = 300
+    conflicts.append((p, R_CHAIN_COUNT))
+    p = random_profile(rng, random_lengths(rng, 12))
+    p["chain_length"] = 0
+    conflicts.append((p, R_CHAIN_LENGTH))
+    for p, reason in conflicts:
+        p["hold_block"], p["hold_block_enable"] = p["fail_block"], 1
+        cases.append((p, reason))
     return cases
 
 
@@ -253,7 +305,7 @@ def valid_profiles(rng):
     profiles.append(p)
     p = random_profile(rng, complete_lengths(rng, 32))
     p["log2_len"][31] = 12
-    p["cells"][31] = (63, 1)
+    p["cells"][31] = (63, 1, 0)  # the last selectable, inverted cell
     p["fail_cluster"], p["fail_block"] = 31, 0
     profiles.append(p)
     p = random_profile(rng, random_lengths(rng, 5))
@@ -266,6 +318,19 @@ def valid_profiles(rng):
         symbols = rng.randint(1, 32)
         lengths = rng.choice([random_lengths, complete_lengths]) if symbols > 1 else random_lengths
         profiles.append(random_profile(rng, lengths(rng, symbols)))
+
+    # Hold fields that commit accepts: a disabled hold block on fail_block, a
+    # hold block past the symbol count, and every cell a hold entry
+    p = random_profile(rng, random_lengths(rng, 6))
+    p["hold_block"], p["hold_block_enable"] = p["fail_block"], 0
+    profiles.append(p)
+    p = random_profile(rng, random_lengths(rng, 6))
+    p["fail_block"], p["hold_block"], p["hold_block_enable"] = 5, 31, 1
+    profiles.append(p)
+    p = random_profile(rng, complete_lengths(rng, 32))
+    p["cells"] = [(tap, inverted, 1) for tap, inverted, _ in p["cells"]]
+    p["fail_block"], p["hold_block"], p["hold_block_enable"] = 31, 30, 1
+    profiles.append(p)
     return profiles
 
 

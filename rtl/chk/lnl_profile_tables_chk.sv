@@ -2,17 +2,20 @@
 module lnl_profile_tables_chk
   import lnl_pkg::*;
 (
-    input logic              clk,
-    input logic              rst,
-    input lnl_shadow_state_e shadow_state,
-    input logic              active_bank,
-    input logic              swap_req,
-    input logic              swap_ok,
-    input logic              write_fire,
-    input logic              commit_fire,
-    input logic              activate_fire,
-    input logic              armed,
-    input logic              running
+    input logic                                clk,
+    input logic                                rst,
+    input lnl_shadow_state_e                   shadow_state,
+    input logic                                active_bank,
+    input logic                                swap_req,
+    input logic                                swap_ok,
+    input logic                                write_fire,
+    input logic                                commit_fire,
+    input logic                                activate_fire,
+    input logic                                armed,
+    input logic                                running,
+    input logic                                hold_block_enable,
+    input logic              [LNL_INDEX_W-1:0] hold_block,
+    input logic              [LNL_INDEX_W-1:0] fail_block
 );
 
   // Commit state
@@ -32,6 +35,11 @@ module lnl_profile_tables_chk
   a_write_empty :
   assert property (@(posedge clk) disable iff (rst)
       write_fire |-> (shadow_state == LNL_SHADOW_EMPTY));
+
+  // A ready shadow never has its hold block on fail_block
+  a_ready_hold_block :
+  assert property (@(posedge clk) disable iff (rst)
+      (shadow_state == LNL_SHADOW_READY) |-> !(hold_block_enable && (hold_block == fail_block)));
 
   // Swaps
   a_swap_ready :
@@ -69,15 +77,18 @@ module lnl_profile_tables_chk
 endmodule
 
 bind lnl_profile_tables lnl_profile_tables_chk u_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .shadow_state (shadow_state),
-    .active_bank  (active_bank),
-    .swap_req     (prof.swap_req),
-    .swap_ok      (prof.swap_ok),
-    .write_fire   (write_fire),
-    .commit_fire  (commit_fire),
-    .activate_fire(activate_fire),
-    .armed        (session.armed),
-    .running      (session.running)
+    .clk              (clk),
+    .rst              (rst),
+    .shadow_state     (shadow_state),
+    .active_bank      (active_bank),
+    .swap_req         (prof.swap_req),
+    .swap_ok          (prof.swap_ok),
+    .write_fire       (write_fire),
+    .commit_fire      (commit_fire),
+    .activate_fire    (activate_fire),
+    .armed            (session.armed),
+    .running          (session.running),
+    .hold_block_enable(shadow_profile.hold_block_enable),
+    .hold_block       (shadow_profile.hold_block),
+    .fail_block       (shadow_profile.fail_block)
 );

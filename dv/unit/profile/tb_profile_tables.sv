@@ -27,6 +27,8 @@ module tb_profile_tables;
   localparam int FIELD_FAIL_BLOCK = 5;
   localparam int FIELD_CHAIN_COUNT = 6;
   localparam int FIELD_CHAIN_LENGTH = 7;
+  localparam int FIELD_HOLD_BLOCK = 8;
+  localparam int FIELD_HOLD_BLOCK_ENABLE = 9;
 
   logic clk;
   logic rst;
@@ -89,6 +91,8 @@ module tb_profile_tables;
       FIELD_FAIL_CLUSTER: return 32'(prof.active.fail_cluster);
       FIELD_FAIL_BLOCK: return 32'(prof.active.fail_block);
       FIELD_CHAIN_COUNT: return 32'(prof.active.geometry.chain_count);
+      FIELD_HOLD_BLOCK: return 32'(prof.active.hold_block);
+      FIELD_HOLD_BLOCK_ENABLE: return 32'(prof.active.hold_block_enable);
       default: return 32'(prof.active.geometry.chain_length);
     endcase
   endfunction

@@ -1,8 +1,8 @@
 // Command formation after the decode controller's stage. We look up the cell
 // entry and the dictionary bytes of the staged row in the active bank, merge
-// the row's blocks into the literal in progress and push the command. No swap
-// can fall between a row and its formation, because a step never shares a
-// cycle with a header.
+// the row's blocks and their hold flags into the literal in progress and push
+// the command. No swap can fall between a row and its formation, because a
+// step never shares a cycle with a header.
 module lnl_command_former
   import lnl_pkg::*;
 (
@@ -22,34 +22,48 @@ module lnl_command_former
   localparam int unsigned POSITION_W = LNL_BLOCK_IDX_W;
   localparam int unsigned CLUSTER_LSB_W = $clog2(LNL_CLUSTER_BITS);
 
-  lnl_geometry_t                        geometry;
-  logic          [                 6:0] last_width;
-  lnl_cell_t                            stage_cell;
-  lnl_cell_t                            group_cell;
-  logic          [LNL_CLUSTER_BITS-1:0] literal_bits;
-  logic          [LNL_CLUSTER_BITS-1:0] literal_merged;
-  logic          [LNL_CLUSTER_BITS-1:0] keep_bits;
+  lnl_geometry_t                                geometry;
+  logic            [                       6:0] last_width;
+  lnl_cell_entry_t                              stage_entry;
+  lnl_cell_entry_t                              group_entry;
+  logic            [      LNL_CLUSTER_BITS-1:0] literal_bits;
+  logic            [      LNL_CLUSTER_BITS-1:0] literal_merged;
+  logic            [      LNL_CLUSTER_BITS-1:0] keep_bits;
+  logic            [LNL_BLOCKS_PER_CLUSTER-1:0] literal_hold;
+  logic            [LNL_BLOCKS_PER_CLUSTER-1:0] hold_merged;
+  logic            [LNL_BLOCKS_PER_CLUSTER-1:0] keep_blocks;
+  logic            [         LNL_ROW_CODES-1:0] hold_slot;
 
   assign geometry = prof.active.geometry;
   assign last_width = {
     geometry.chain_count[CLUSTER_LSB_W-1:0] == '0, geometry.chain_count[CLUSTER_LSB_W-1:0]
   };
 
-  // Cell entry of a new group, kept for a continuation in a later pattern
-  assign stage_cell = (stage.kind == LNL_STAGE_CONTINUE) ? group_cell :
+  // Cell entry of a new group, kept with its hold bit for a continuation in a
+  // later pattern
+  assign stage_entry = (stage.kind == LNL_STAGE_CONTINUE) ? group_entry :
       prof.active.cells[stage.cell_index];
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      group_cell <= '0;
+      group_entry <= '0;
     end else if (stage.push && (stage.kind == LNL_STAGE_GROUP)) begin
-      group_cell <= stage_cell;
+      group_entry <= stage_entry;
+    end
+  end
+
+  // Hold blocks of the row. Only the staged index is compared, because commit
+  // never lets hold_block equal fail_block and a raw block carries fail_block.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      hold_slot[s] = prof.active.hold_block_enable && (stage.index[s] == prof.active.hold_block);
     end
   end
 
   // Literal bytes of the row, placed at their block positions
   always_comb begin
     literal_merged = literal_bits;
+    hold_merged = literal_hold;
     for (int s = 0; s < SLOTS; s++) begin
       logic [LNL_BLOCK_BITS-1:0] block_byte;
       logic [POSITION_W-1:0] position;
@@ -57,6 +71,7 @@ module lnl_command_former
       position   = stage.block_base + POSITION_W'(s);
       if (stage.block_slot[s]) begin
         literal_merged[position*LNL_BLOCK_BITS+:LNL_BLOCK_BITS] = block_byte;
+        hold_merged[position] = hold_slot[s];
       end
     end
   end
@@ -65,12 +80,16 @@ module lnl_command_former
     for (int i = 0; i < LNL_CLUSTER_BITS; i++) begin
       keep_bits[i] = !stage.short_cluster || (7'(i) < last_width);
     end
+    for (int b = 0; b < LNL_BLOCKS_PER_CLUSTER; b++) begin
+      keep_blocks[b] = keep_bits[b*LNL_BLOCK_BITS];
+    end
   end
 
   // Literal assembly, data only
   always_ff @(posedge clk) begin
     if (stage.blocks_valid) begin
       literal_bits <= literal_merged;
+      literal_hold <= hold_merged;
     end
   end
 
@@ -80,11 +99,16 @@ module lnl_command_former
     cmd_data.geometry = geometry;
     case (stage.kind)
       LNL_STAGE_PATTERN: cmd_data.kind = LNL_CMD_PATTERN;
-      LNL_STAGE_LITERAL: cmd_data.kind = LNL_CMD_LITERAL;
+      LNL_STAGE_LITERAL: begin
+        cmd_data.kind = LNL_CMD_LITERAL;
+        cmd_data.block_mask = hold_merged & keep_blocks;
+      end
       default: begin
         cmd_data.kind = LNL_CMD_GROUP;
         cmd_data.count = stage.count;
-        cmd_data.cell_sel = stage_cell;
+        cmd_data.cell_sel = lnl_cell_t'(stage_entry[$bits(lnl_cell_t)-1:0]);
+        cmd_data.hold = stage_entry.hold;
+        cmd_data.block_mask = {LNL_BLOCKS_PER_CLUSTER{stage_entry.hold}};
       end
     endcase
   end

@@ -46,6 +46,13 @@ module lnl_decode_queues
   localparam int unsigned REC_W = $bits(lnl_record_t);
   localparam int unsigned GEOMETRY_W = $bits(lnl_geometry_t);
   localparam logic [REC_ADDR_W-1:0] REC_LAST = REC_ADDR_W'(LNL_REC_DEPTH - 1);
+  localparam int unsigned CMD_MACROS = 2;
+  localparam int unsigned MACRO_W = 64;
+
+  // The command FIFO is laid out and timed as two register-file macros side by side
+  if (ENTRY_W > CMD_MACROS * MACRO_W) begin : g_bad_entry
+    $error("lnl_decode_queues: a command entry must fit two 64-bit register-file macros");
+  end
 
   logic [REC_W-1:0] rec_head;
   logic rec_empty;

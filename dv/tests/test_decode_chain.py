@@ -90,13 +90,16 @@ def binary_infield_reduced():
                             f"-GWORD_LANES={lanes}"])
 
 
-def run_case(binary, directory, case, timed=True):
+def run_case(binary, directory, case, timed=True, commands=False):
     """Cases with their own takers or a reset run free, the others on the predicted schedule.
 
     The predicted schedule is the tester ingress's, so a bench with other
-    stream words runs every case free.
+    stream words runs every case free. Crafted cases also check the hold and
+    block mask of every command at the FIFO head.
     """
     args = [f"+case={directory}"]
+    if commands:
+        args.append("+commands")
     args += [f"+{key}={case[key]}" for key in RUN_KEYS if key in case]
     if timed and not any(key in case for key in RUN_KEYS) and "error" not in case:
         args.append("+timed")
@@ -130,7 +133,8 @@ def crafted_case(name, case, word_bits=TESTER_WORDS[0]):
     codes = tuple(case.get("codes", ("flat", "flat")))
     result = chain_cases.crafted_case(directory, case["seed"], case["chains"], case["length"],
                                       opts, codes=codes, last_cell=case.get("last_cell", False),
-                                      word_bits=word_bits)
+                                      word_bits=word_bits, hold_cells=case.get("hold_cells", 0.0),
+                                      hold_block=case.get("hold_block", 0))
     return directory, result
 
 
@@ -202,7 +206,7 @@ def test_crafted_stream(binary, name):
         assert any(t[0] == stream.CELL and t[2] == 31 for t in tokens)
     if name == "raw_blocks_straddling_words":
         assert any(p // 16 != (p + 7) // 16 for p in ser.raw_block_positions)
-    run_case(binary, directory, case)
+    run_case(binary, directory, case, commands=True)
 
 
 def longest_code(len_count):
@@ -253,4 +257,42 @@ def test_reduced_code_length(request, name, size):
     if "rows" in case:
         shapes = json.loads((directory / "row_shapes.json").read_text())
         assert all(shapes.get(row, 0) > 0 for row in case["rows"]), shapes
-    run_case(binary, directory, case, timed=word_w == TESTER_WORDS[0])
+    run_case(binary, directory, case, timed=word_w == TESTER_WORDS[0], commands="codes" in case)
+
+
+def read_commands(directory):
+    lines = (directory / "commands.txt").read_text().split("\n")
+    return [tuple(int(v, 16) for v in line.split()) for line in lines[1:] if line]
+
+
+@pytest.mark.parametrize("name", sorted(CASES["hold"]))
+def test_hold_stream(binary, name):
+    """Hold groups, their continuations and hold blocks, commands and slices on the schedule.
+
+    Each case must reach what it is named for: a held group continued into the
+    next pattern, hold blocks in failed clusters of each listed block count,
+    and a hold block beside a raw block in one cluster.
+    """
+    case = CASES["hold"][name]
+    directory, (expected, _, decoded) = crafted_case(name, case)
+    assert expected.error_code == 0 and decoded is not None
+    commands = read_commands(directory)
+    kinds = [c[0] for c in commands]
+    assert kinds == [c[0] for c in expected.cmds]
+    if case.get("hold_cells", 0) > 0:
+        groups = [c for c in commands if c[0] == stream.KIND_GROUP]
+        assert any(c[1] for c in groups) and not all(c[1] for c in groups)
+    if case.get("continued"):
+        roles = [t[0] for t in expected.tokens if t[3] & stream.COMMAND]
+        assert any(role == stream.CONTINUE and c[1] for role, c in zip(roles, commands))
+    literals = [c for c in commands if c[0] == stream.KIND_LITERAL]
+    clusters = chain_cases.failed_clusters(expected.tokens)
+    assert len(clusters) == len(literals)
+    if case.get("hold_block"):
+        held = {len(blocks) for (_, blocks), c in zip(clusters, literals) if c[2]}
+        assert set(case["held_block_counts"]) <= held, held
+        assert any(c[2] and any(raw for _, raw in blocks)
+                   for (_, blocks), c in zip(clusters, literals))
+    else:
+        assert all(c[2] == 0 for c in literals)
+    run_case(binary, directory, case, commands=True)

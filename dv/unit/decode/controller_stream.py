@@ -82,11 +82,12 @@ class Profile:
         """lnl_profile_t as one integer, most significant field first."""
         value = 0
         fields = [(0, 6)] * 16
-        fields += [((inv << 6) | tap, 7) for tap, inv in reversed(self.cells)]
+        fields += [((inv << 6) | tap, 8) for tap, inv in reversed(self.cells)]
         fields += [(self.fail_cluster, 5)]
         fields += [(v, 4) for v in reversed(self.log2_len)]
         fields += [(v, 8) for v in reversed(self.dictionary)]
-        fields += [(self.fail_block, 5), (self.chain_count, 9), (self.chain_length, 11)]
+        fields += [(self.fail_block, 5), (0, 1), (0, 5), (self.chain_count, 9),
+                   (self.chain_length, 11)]
         for v, w in fields:
             value = (value << w) | v
         return value

@@ -216,9 +216,157 @@ def serialize(tokens, codes, error_code):
     return out
 
 
+class Holds:
+    """Hold entries and hold block of one bank."""
+
+    def __init__(self, cells=(), block=0, enable=0):
+        self.cells = set(cells)
+        self.block = block
+        self.enable = enable
+
+    def patch(self, writes):
+        """Profile register writes with the hold fields added."""
+        out = []
+        for address, data in writes:
+            if model_profile.REG_CELL <= address < model_profile.REG_CELL + 8:
+                for b in range(4):
+                    if 4 * (address - model_profile.REG_CELL) + b in self.cells:
+                        data |= 0x80 << (8 * b)
+            elif address == model_profile.REG_FAIL:
+                data |= self.block << 16 | self.enable << 24
+            out.append((address, data))
+        return out
+
+
+def token_banks(tokens):
+    """Active bank of every token, the swap header already in its new bank."""
+    bank = 0
+    banks = []
+    for role, a, *_ in tokens:
+        if role == stream.HEADER and (a >> 14) & 1:
+            bank ^= 1
+        banks.append(bank)
+    return banks
+
+
+def failed_clusters(tokens):
+    """(bank, [(index, raw), ...]) of every failed cluster, blocks in order."""
+    clusters = []
+    for (role, _, b, flags, _, _), bank in zip(tokens, token_banks(tokens)):
+        if role == stream.CELL and flags & stream.FAIL:
+            clusters.append((bank, []))
+        elif role == stream.BLOCK:
+            clusters[-1][1].append((b, bool(flags & stream.FAIL)))
+    return clusters
+
+
+def choose_holds(seed, tokens, profiles, cell_rate, block_enable):
+    """Hold fields for both banks, picked after the stream because holds change no decoding.
+
+    Each bank holds a random share of its cells, its fail_cluster entry (never
+    read) and the cell of the first group that continues into a later pattern.
+    Its hold block is the dictionary index seen most in its smallest failed
+    clusters, so that short clusters get hold blocks too.
+    """
+    rng = random.Random(f"holds {seed}")
+    holds = []
+    for bank, prof in enumerate(profiles):
+        cells = {i for i in range(32) if rng.random() < cell_rate} | {prof.fail_cluster}
+        seen = {}
+        for cluster_bank, blocks in failed_clusters(tokens):
+            if cluster_bank == bank:
+                for index, raw in blocks:
+                    if not raw:
+                        seen.setdefault(len(blocks), []).append(index)
+        block = (prof.fail_block + 1) % 32
+        if seen:
+            smallest = seen[min(seen)]
+            block = max(sorted(set(smallest)), key=smallest.count)
+        holds.append(Holds(cells, block, block_enable))
+    group = None
+    for (role, _, b, flags, _, _), bank in zip(tokens, token_banks(tokens)):
+        if role == stream.CELL and not flags & stream.FAIL:
+            group = (bank, b)
+        elif role == stream.CONTINUE and group:
+            if cell_rate > 0:
+                holds[group[0]].cells.add(group[1])
+            break
+    return holds
+
+
+def hold_commands(tokens, holds):
+    """(kind, hold, block_mask) of every command in push order."""
+    commands = []
+    group = (0, 0)
+    literal = 0
+    block = 0
+    cell_hold = 0
+    for (role, a, b, flags, _, _), bank in zip(tokens, token_banks(tokens)):
+        h = holds[bank]
+        if role == stream.HEADER:
+            commands.append((stream.KIND_PATTERN, 0, 0))
+        elif role == stream.CELL and flags & stream.FAIL:
+            literal, block = 0, 0
+        elif role == stream.CELL:
+            cell_hold = int(b in h.cells)
+        elif role == stream.LENGTH:
+            group = (stream.KIND_GROUP, cell_hold, 0xFF if cell_hold else 0)
+            commands.append(group)
+        elif role == stream.CONTINUE:
+            commands.append(group)
+        elif role == stream.BLOCK:
+            if h.enable and b == h.block:
+                literal |= 1 << block
+            block += 1
+            if flags & stream.COMMAND:
+                commands.append((stream.KIND_LITERAL, 0, literal))
+    return commands
+
+
+def held_slices(rows, commands, counts):
+    """Slices with the holds applied to the generated ones by the rule of Holds.
+
+    rows are the slices without holds, pattern by pattern, commands carry
+    their cluster count last, and counts is the chain count of each pattern.
+    The last-slice register starts at zero.
+    """
+    last = np.zeros(256, dtype=np.uint8)
+    expanded = expand_masks(commands)
+    out = []
+    for pattern, count in zip(rows, counts):
+        clusters = -(-count // 64)
+        placed = []
+        for row in pattern:
+            row = np.array(row, dtype=np.uint8)
+            for k in range(clusters):
+                width = min(64, count - 64 * k)
+                mask = next(expanded)
+                for j in range(width):
+                    chain = 64 * k + j
+                    if (mask >> (j // 8)) & 1:
+                        row[chain] = last[chain]
+                    last[chain] = row[chain]
+            placed.append(row)
+        out.append(placed)
+    return out
+
+
+def expand_masks(commands):
+    """One block mask per placed cluster; a group command gives its count of them."""
+    for kind, _, mask, count in commands:
+        if kind == stream.KIND_GROUP:
+            yield from [mask] * count
+        elif kind == stream.KIND_LITERAL:
+            yield mask
+
+
 def crafted_case(out, seed, chains, lengths, opts, codes=("flat", "flat"), last_cell=False,
-                 word_bits=WORD_BITS):
-    """Write a crafted case; return the token stream, serialization and decode."""
+                 word_bits=WORD_BITS, hold_cells=0.0, hold_block=0):
+    """Write a crafted case; return the token stream, serialization and decode.
+
+    Without hold cells and with the hold block disabled the profiles are
+    those of release 1.3, and every command must carry no hold.
+    """
     out = pathlib.Path(out)
     out.mkdir(parents=True, exist_ok=True)
     rng = random.Random(seed)
@@ -242,10 +390,13 @@ def crafted_case(out, seed, chains, lengths, opts, codes=("flat", "flat"), last_
     words = to_words(bits, word_bits)
 
     models = [model_profile_of(p, c) for p, c in zip(profiles, codes)]
-    writes = models[0].registers()
+    holds = [Holds(), Holds()]
+    if not expected.error_code:
+        holds = choose_holds(seed, expected.tokens, profiles, hold_cells, hold_block)
+    writes = holds[0].patch(models[0].registers())
     writes += [(model_profile.REG_PROFILE_CTRL, model_profile.PROFILE_COMMIT),
                (model_profile.REG_PROFILE_CTRL, model_profile.PROFILE_ACTIVATE)]
-    writes += models[1].registers()
+    writes += holds[1].patch(models[1].registers())
     writes.append((model_profile.REG_PROFILE_CTRL, model_profile.PROFILE_COMMIT))
     writes.append((model_profile.REG_LBIST, 0))
     for address, value in ((model_profile.REG_LBIST_SEED, 0),
@@ -257,16 +408,20 @@ def crafted_case(out, seed, chains, lengths, opts, codes=("flat", "flat"), last_
     write_stream(out, words, word_bits)
 
     decoded = None
-    slices, records, expects = [], [], []
+    slices, records, expects, commands = [], [], [], []
     actions = pops = 0
     if not expected.error_code:
+        commands = hold_commands(expected.tokens, holds)
+        assert [c[0] for c in commands] == [c[0] for c in expected.cmds]
         # The model takes one profile per swap, in order
         order = [models[i % 2] for i in range(len(expected.records) + 2)]
         config = model_session.SessionConfig(stream_seed=stream_seed, static_mask=static_mask)
         result = model_session.run_session(config, bits, order)
         decoded = result.decoded
         actions, pops = write_timing(out, result, 0)
-        slices = [slice_hex(row) for pattern in decoded.slices for row in pattern]
+        counted = [c + (e[1],) for c, e in zip(commands, expected.cmds)]
+        rows = held_slices(decoded.slices, counted, [r.chain_count for r in decoded.records])
+        slices = [slice_hex(row) for pattern in rows for row in pattern]
         for i, record in enumerate(decoded.records):
             records.append(" ".join(f"{v:x}" for v in (
                 i, record.seq, record.capture_code, int(record.compare), int(record.last),
@@ -275,6 +430,8 @@ def crafted_case(out, seed, chains, lengths, opts, codes=("flat", "flat"), last_
     write_lines(out / "slices.hex", slices)
     write_lines(out / "records.txt", records)
     write_lines(out / "expect.hex", expects)
+    write_lines(out / "commands.txt", [f"{len(commands):x}"]
+                + [" ".join(f"{v:x}" for v in c) for c in commands])
 
     roles = [t[0] for t in expected.tokens]
     codewords = sum(r in (stream.CELL, stream.LENGTH, stream.BLOCK) for r in roles)

@@ -14,6 +14,7 @@ module tb_decode_chain #(
   localparam int MaxSlices = 1 << 16;
   localparam int MaxRecords = 1 << 13;
   localparam int MaxRegs = 256;
+  localparam int MaxCommands = 1 << 16;
 
   typedef enum logic [2:0] {
     TB_RESET,
@@ -175,6 +176,13 @@ module tb_decode_chain #(
   logic [2:0] pop_kind[MaxSlices];
   logic timed;
 
+  // Expected kind, hold and block mask of each command, for crafted cases
+  logic check_commands;
+  int n_commands;
+  lnl_cmd_kind_e command_kind[MaxCommands];
+  logic command_hold[MaxCommands];
+  logic [LNL_BLOCKS_PER_CLUSTER-1:0] command_mask[MaxCommands];
+
   int word_pct = 100;
   int take_pct = 50;
   int rec_pop_pct = 50;
@@ -312,6 +320,23 @@ module tb_decode_chain #(
       end
       $fclose(fd);
     end
+
+    if (check_commands) begin
+      fd = open_case("commands.txt");
+      n  = $fscanf(fd, "%h", n_commands);
+      if (n != 1 || n_commands > MaxCommands) fail("bad commands.txt");
+      for (int i = 0; i < n_commands; i++) begin
+        int kind;
+        int hold;
+        int mask;
+        n = $fscanf(fd, "%h %h %h", kind, hold, mask);
+        if (n != 3) fail("short commands.txt");
+        command_kind[i] = lnl_cmd_kind_e'(kind);
+        command_hold[i] = 1'(hold);
+        command_mask[i] = LNL_BLOCKS_PER_CLUSTER'(mask);
+      end
+      $fclose(fd);
+    end
   endtask
 
   initial begin
@@ -323,6 +348,7 @@ module tb_decode_chain #(
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     timed = $test$plusargs("timed");
+    check_commands = $test$plusargs("commands");
     // The predicted schedule is the tester ingress's
     if (timed && (WORD_W != 16 || WORD_LANES != 4)) fail("timed run with other stream words");
     load_case();
@@ -423,6 +449,7 @@ module tb_decode_chain #(
   int si;
   int ei;
   int pi;
+  int ci;
   int quiet;
   int takes;
   int row_takes;
@@ -501,6 +528,7 @@ module tb_decode_chain #(
           running <= 1'b0;
           wp <= 0;
           si <= 0;
+          ci <= 0;
           ri <= 0;
           ei <= 0;
           takes <= 0;
@@ -634,6 +662,27 @@ module tb_decode_chain #(
             si <= si + 1;
           end
 
+          // Commands at the FIFO head
+          if (check_commands && cmd.pop) begin
+            if (exp_error == 0) begin
+              if (ci >= n_commands) fail("extra command");
+              if (cmd.cmd.kind != command_kind[ci] || cmd.cmd.hold != command_hold[ci] ||
+                  cmd.cmd.block_mask != command_mask[ci]) begin
+                fail($sformatf(
+                     "command %0d kind %0d hold %0b mask %h, expected %0d %0b %h",
+                     ci,
+                     cmd.cmd.kind,
+                     cmd.cmd.hold,
+                     cmd.cmd.block_mask,
+                     command_kind[ci],
+                     command_hold[ci],
+                     command_mask[ci]
+                     ));
+              end
+            end
+            ci <= ci + 1;
+          end
+
           // Records
           if (rec.pop) begin
             got_rec = rec.record;
@@ -693,6 +742,9 @@ module tb_decode_chain #(
                      ));
               end
               if (reset_at >= 0 && !did_reset) fail("reset point never reached");
+              if (check_commands && ci != n_commands) begin
+                fail($sformatf("%0d commands of %0d", ci, n_commands));
+              end
               if (timed && (ap != n_consumes || pp != n_pops)) begin
                 fail($sformatf(
                      "%0d of %0d consuming cycles and %0d of %0d pops", ap, n_consumes, pp, n_pops

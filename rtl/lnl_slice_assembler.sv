@@ -1,16 +1,17 @@
 // Slice assembler. It places one 64-bit cluster per cycle into a two-slot
 // ping-pong, from the PRPG with the LBIST cell during the LBIST phase and from
-// the command FIFO afterwards. The LFSR steps once per cluster placed, and the
-// last LBIST cluster reseeds it with the stream seed in place of the step.
-// For the sequencer's launch forecast it also tells, from its flops and the
-// FIFO's, how many cycles the slice of the next take still needs.
+// the command FIFO afterwards. Each placement passes a block merge that takes
+// held 8-chain blocks from the last-slice register, which keeps the last bit
+// placed for every chain. The LFSR steps once per cluster placed, the last
+// LBIST cluster reseeds it, and the fill forecast for the sequencer comes from
+// flops only.
 module lnl_slice_assembler
   import lnl_pkg::*;
 (
     input logic                 clk,
     input logic                 rst,
           lnl_session_if.unit   session,
-    // The configuration bus is shared, and we read only the seeds and the LBIST cell
+    // The configuration bus is shared, and we read only the seeds and LBIST settings
     /* verilator lint_off UNUSEDSIGNAL */
     input lnl_cfg_t             cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -128,16 +129,50 @@ module lnl_slice_assembler
       .state   (prpg_state)
   );
 
+  // Held blocks. The LBIST mask reads the state that generates the cluster,
+  // before this cycle's step.
+  slot_t                              last_slice;
+  logic  [      LNL_CLUSTER_BITS-1:0] held;
+  logic  [LNL_BLOCKS_PER_CLUSTER-1:0] lbist_mask;
+  logic  [LNL_BLOCKS_PER_CLUSTER-1:0] merge_mask;
+
+  assign held = last_slice[fill_index];
+  assign lbist_mask = ~lnl_lbist_refresh(prpg_state, cfg.lbist_hold);
+  assign merge_mask = (phase == PHASE_LBIST) ? lbist_mask : cmd.cmd.block_mask;
+
   // Cluster to place
+  logic [LNL_CLUSTER_BITS-1:0] generated;
   logic [LNL_CLUSTER_BITS-1:0] cluster;
+  logic [LNL_CLUSTER_BITS-1:0] write_mask;
 
   always_comb begin
-    cluster = prpg_cluster;
+    generated = prpg_cluster;
     if ((phase == PHASE_STREAM) && is_literal) begin
-      cluster = cmd.literal;
+      generated = cmd.literal;
     end
+    for (int b = 0; b < LNL_BLOCKS_PER_CLUSTER; b++) begin
+      cluster[b*LNL_BLOCK_BITS+:LNL_BLOCK_BITS] = merge_mask[b]
+          ? held[b*LNL_BLOCK_BITS+:LNL_BLOCK_BITS] : generated[b*LNL_BLOCK_BITS+:LNL_BLOCK_BITS];
+    end
+    write_mask = '1;
     if (slot_last) begin
-      cluster = cluster & last_mask;
+      cluster    = cluster & last_mask;
+      write_mask = last_mask;
+    end
+  end
+
+  // Last-slice register. Chains at or above the chain count keep their bits.
+  // The reseed clear wins over the last LBIST cluster's write, so every
+  // stream starts from zeros.
+  always_ff @(posedge clk) begin
+    if (rst || session.start || lbist_final) begin
+      last_slice <= '0;
+    end else if (place) begin
+      for (int c = 0; c < LNL_CLUSTERS_PER_SLICE; c++) begin
+        if (fill_index == LNL_CLUSTER_IDX_W'(c)) begin
+          last_slice[c] <= cluster | (last_slice[c] & ~write_mask);
+        end
+      end
     end
   end
 

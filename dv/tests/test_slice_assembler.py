@@ -1,4 +1,4 @@
-"""Slice assembler: LBIST fill, hand-over and command streams against a spec model."""
+"""Slice assembler: LBIST fill, hand-over, command streams and holds against a spec model."""
 
 import random
 
@@ -38,6 +38,20 @@ def clusters_per_slice(chain_count):
     return (chain_count + 63) // 64
 
 
+def lbist_refresh(state, k):
+    """Blocks taken from the generator: LFSR cells 40 + b, 48 + b and 56 + b, the first k, all 1."""
+    mask = 0
+    for b in range(8):
+        if all((state >> (40 + 8 * i + b)) & 1 for i in range(k)):
+            mask |= 1 << b
+    return mask
+
+
+def block_bits(mask):
+    """A block mask spread over the 64 bits of a cluster."""
+    return sum(0xFF << (8 * b) for b in range(8) if (mask >> b) & 1)
+
+
 def slices_of(clusters, chain_count):
     """Chunk a pattern's clusters into slices; the last cluster keeps its low width bits."""
     k = clusters_per_slice(chain_count)
@@ -56,7 +70,7 @@ def slices_of(clusters, chain_count):
 
 class Session:
     def __init__(self, rng, patterns, chain_count, chain_length, cell, take, push, stop=0,
-                 reset=0):
+                 reset=0, hold_rate=0):
         self.rng = rng
         self.patterns = patterns
         self.chain_count = chain_count
@@ -68,55 +82,105 @@ class Session:
         self.push = push
         self.stop = stop
         self.reset = reset
+        self.hold_rate = hold_rate
         self.commands = []
         self.slices = []
+        # The same session with every block generated, as release 1.3 placed it
+        self.plain_slices = []
+        self.held_blocks = 0
         self.state = self.stream_seed if patterns == 0 else self.lbist_seed
+        # Last-slice register, cleared by the start
+        self.last = 0
 
-        # LBIST patterns straight from the PRPG, then the reseed
+        # LBIST patterns from the PRPG with blocks held at rate k, then the
+        # reseed, which clears the last-slice register
         if patterns:
             total = patterns * chain_length * clusters_per_slice(chain_count)
             clusters = []
-            for _ in range(total):
-                clusters.append(phase_shift(self.state, *cell))
+            plain = []
+            for n in range(total):
+                generated = phase_shift(self.state, *cell)
+                mask = ~lbist_refresh(self.state, hold_rate) & 0xFF
+                clusters.append(self.place(generated, mask, n, chain_count))
+                plain.append(generated)
                 self.state = lfsr_step(self.state)
             self.slices += slices_of(clusters, chain_count)
+            self.plain_slices += slices_of(plain, chain_count)
             self.state = self.stream_seed
+            self.last = 0
 
-    def pattern(self, chain_count, chain_length, groups=None):
-        self.commands.append((PATTERN, 0, 0, 0, chain_count, chain_length, 0))
+    def place(self, generated, mask, index, chain_count):
+        """Merge one cluster with the held bits at its slice position and keep its in-range bits."""
+        k = clusters_per_slice(chain_count)
+        position = index % k
+        width = chain_count - 64 * (k - 1) if position == k - 1 else 64
+        keep = (1 << width) - 1
+        held = (self.last >> (64 * position)) & MASK64
+        bits = block_bits(mask)
+        placed = ((held & bits) | (generated & ~bits)) & keep
+        self.last = (self.last & ~(keep << (64 * position))) | (placed << (64 * position))
+        self.held_blocks += bin(mask).count("1")
+        return placed
+
+    def pattern(self, chain_count, chain_length, groups=None, hold_groups=0.0, hold_blocks=0.0,
+                chooser=None):
+        """Commands of one pattern and its slices.
+
+        groups plans the first commands as group lengths, or (length, hold)
+        pairs. hold_groups is the chance that a random group is a hold group,
+        and hold_blocks the chance that a block of a literal is held. The hold
+        choices draw on chooser when given, so that the session's own draws
+        stay those of the same session without holds.
+        """
+        chooser = chooser or self.rng
+        self.commands.append((PATTERN, 0, 0, 0, chain_count, chain_length, 0, 0, 0))
         left = chain_length * clusters_per_slice(chain_count)
         clusters = []
+        plain = []
         plan = list(groups) if groups else []
         while left:
+            hold = 0
             if plan:
                 count = plan.pop(0)
+                if isinstance(count, tuple):
+                    count, hold = count
                 kind = GROUP
             elif self.rng.random() < 0.3:
                 kind, count = LITERAL, 1
             else:
                 kind = GROUP
                 count = min(left, self.rng.choice([1, 2, 3, 4, 5, 7, 8, 16, 33, 64, 100]))
+                if hold_groups:
+                    hold = int(chooser.random() < hold_groups)
             count = min(count, left)
             if kind == LITERAL:
                 literal = self.rng.getrandbits(64)
-                self.commands.append((LITERAL, 1, self.rng.randrange(64), self.rng.randrange(2),
-                                      0, 0, literal))
-                clusters.append(literal)
+                tap, inv = self.rng.randrange(64), self.rng.randrange(2)
+                mask = 0
+                if hold_blocks:
+                    mask = sum(1 << b for b in range(8) if chooser.random() < hold_blocks)
+                self.commands.append((LITERAL, 1, tap, inv, 0, 0, literal, 0, mask))
+                clusters.append(self.place(literal, mask, len(clusters), chain_count))
+                plain.append(literal)
                 self.state = lfsr_step(self.state)
             else:
                 tap, inv = self.rng.choice([(63, 1), (63, 0), (0, 1)] +
                                            [(self.rng.randrange(64), self.rng.randrange(2))])
-                self.commands.append((GROUP, count, tap, inv, 0, 0, 0))
+                mask = 0xFF if hold else 0
+                self.commands.append((GROUP, count, tap, inv, 0, 0, 0, hold, mask))
                 for _ in range(count):
-                    clusters.append(phase_shift(self.state, tap, inv))
+                    generated = phase_shift(self.state, tap, inv)
+                    clusters.append(self.place(generated, mask, len(clusters), chain_count))
+                    plain.append(generated)
                     self.state = lfsr_step(self.state)
             left -= count
         self.slices += slices_of(clusters, chain_count)
+        self.plain_slices += slices_of(plain, chain_count)
 
     def text(self):
         head = [self.patterns, self.chain_count, self.chain_length, self.cell[0], self.cell[1],
                 self.lbist_seed, self.stream_seed, len(self.commands), len(self.slices),
-                self.stop, self.take, self.push, self.reset]
+                self.stop, self.take, self.push, self.reset, self.hold_rate]
         lines = [" ".join(f"{v:x}" for v in head)]
         lines += [" ".join(f"{v:x}" for v in c) for c in self.commands]
         lines += [f"{s:064x}" for s in self.slices]
@@ -213,6 +277,8 @@ def test_slice_assembler():
                        [str(sim.ROOT / s) for s in SOURCES])
     path = binary.parent / "sessions.hex"
     path.write_text("".join(s.text() for s in all_sessions))
+    # Without holds the slices are those of release 1.3
+    assert all(s.held_blocks == 0 and s.slices == s.plain_slices for s in all_sessions)
     out = sim.run(binary, [f"+sessions={path}"])
     assert f"{len(all_sessions)} sessions checked" in out
     for n, s in enumerate(all_sessions):

@@ -52,6 +52,7 @@ module tb_slice_assembler;
   logic [63:0] h_take_percent;
   logic [63:0] h_push_percent;
   logic [63:0] h_reset_after;
+  logic [63:0] h_lbist_hold;
 
   tb_cmd_t commands[$];
   logic [LNL_CHAINS-1:0] expected[$];
@@ -107,13 +108,15 @@ module tb_slice_assembler;
     logic [63:0] chain_count;
     logic [63:0] chain_length;
     logic [63:0] literal;
+    logic [63:0] hold;
+    logic [63:0] block_mask;
     logic [LNL_CHAINS-1:0] data;
     tb_cmd_t entry;
 
     ok = 0;
     fields = $fscanf(
         fd,
-        "%h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+        "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
         h_patterns,
         h_chain_count,
         h_chain_length,
@@ -126,9 +129,10 @@ module tb_slice_assembler;
         h_stop_after,
         h_take_percent,
         h_push_percent,
-        h_reset_after
+        h_reset_after,
+        h_lbist_hold
     );
-    if (fields != 13) begin
+    if (fields != 14) begin
       return;
     end
     commands.delete();
@@ -136,22 +140,26 @@ module tb_slice_assembler;
     for (int n = 0; n < int'(h_commands); n++) begin
       fields = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h\n",
           kind,
           count,
           tap,
           inverted,
           chain_count,
           chain_length,
-          literal
+          literal,
+          hold,
+          block_mask
       );
-      if (fields != 7) begin
+      if (fields != 9) begin
         fail("short command list");
       end
       entry.cmd.kind = lnl_cmd_kind_e'(kind[1:0]);
       entry.cmd.count = count[LNL_GROUP_W-1:0];
       entry.cmd.cell_sel.tap = tap[5:0];
       entry.cmd.cell_sel.inverted = inverted[0];
+      entry.cmd.hold = hold[0];
+      entry.cmd.block_mask = block_mask[LNL_BLOCKS_PER_CLUSTER-1:0];
       entry.cmd.geometry.chain_count = chain_count[LNL_CHAIN_COUNT_W-1:0];
       entry.cmd.geometry.chain_length = chain_length[LNL_CHAIN_LEN_W-1:0];
       entry.literal = literal;
@@ -361,6 +369,7 @@ module tb_slice_assembler;
     cfg.stream_seed = h_stream_seed;
     cfg.lbist_cell.tap = h_tap[5:0];
     cfg.lbist_cell.inverted = h_inverted[0];
+    cfg.lbist_hold = h_lbist_hold[LNL_LBIST_HOLD_W-1:0];
     session.lbist_patterns = h_patterns[15:0];
     session.lbist_geometry.chain_count = h_chain_count[LNL_CHAIN_COUNT_W-1:0];
     session.lbist_geometry.chain_length = h_chain_length[LNL_CHAIN_LEN_W-1:0];

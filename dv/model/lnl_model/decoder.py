@@ -8,9 +8,11 @@ import numpy as np
 from . import prpg
 from .bits import BitReader
 from .code import MAX_LENGTH
-from .profile import CLUSTER_WIDTH, MAX_CHAINS, Header, cluster_widths, diagnosis_passes
+from .profile import CLUSTER_WIDTH, MAX_CHAINS, Header, cluster_widths, clusters_per_slice, diagnosis_passes
 
 BLOCK_BITS = 8
+BLOCKS_PER_CLUSTER = CLUSTER_WIDTH // BLOCK_BITS
+HELD_CLUSTER = (1 << BLOCKS_PER_CLUSTER) - 1
 
 # Action kinds: raw reads and continuations, then the codewords of a row
 HEADER = 0
@@ -128,6 +130,59 @@ class Decoded:
     # clusters pushed before the error.
     partial: Record = None
     partial_slices: object = None
+    # Block mask M of every placement in stream order, bit b for block b
+    block_masks: object = None
+
+
+class LastSlice:
+    """The assembler's last-slice register R and the merge of placed clusters.
+
+    Patterns are placed whole, so the merge runs over slices: a chain keeps
+    the bit of its last refreshed placement, or what R held before the
+    pattern. Chains at or above the chain count are neither placed nor
+    written.
+    """
+
+    def __init__(self):
+        self.bits = np.zeros(MAX_CHAINS, dtype=np.uint8)
+
+    def clear(self):
+        self.bits[:] = 0
+
+    def place(self, generated, masks, chain_count):
+        """Slices (rows, 256) of one pattern from its generated clusters
+        (rows, K * 64) and block masks (rows, K), or None for no held block."""
+        rows = len(generated)
+        slices = np.zeros((rows, MAX_CHAINS), dtype=np.uint8)
+        if rows == 0:
+            return slices
+        if masks is None or not masks.any():
+            slices[:, :chain_count] = generated[:, :chain_count]
+            self.bits[:chain_count] = generated[-1, :chain_count]
+            return slices
+
+        # held flag of every chain of every slice
+        held = np.unpackbits(np.asarray(masks, dtype=np.uint8)[:, :, None], axis=2, bitorder="little")
+        held = np.repeat(held, BLOCK_BITS, axis=2).reshape(rows, -1)[:, :chain_count].astype(bool)
+
+        # row of each chain's last refresh, -1 before the first
+        source = np.where(held, -1, np.arange(rows)[:, None])
+        np.maximum.accumulate(source, axis=0, out=source)
+        chains = np.arange(chain_count)
+        values = generated[np.maximum(source, 0), chains]
+        values = np.where(source >= 0, values, self.bits[:chain_count])
+
+        slices[:, :chain_count] = values
+        self.bits[:chain_count] = values[-1]
+        return slices
+
+
+def pattern_slices(clusters, masks, record, begin, end, last_slice):
+    """Whole slices of the clusters begin to end of a pattern, after holds."""
+    per_slice = clusters_per_slice(record.chain_count)
+    end = begin + (end - begin) // per_slice * per_slice
+    generated = clusters[begin:end].reshape(-1, per_slice * CLUSTER_WIDTH)
+    return last_slice.place(generated, masks[begin:end].reshape(-1, per_slice), record.chain_count)
 
 
 def mask_above(chain_count):
@@ -151,10 +206,10 @@ class Decoder:
         self.bank = 0
         self.use_profile(profiles[0])
         self.records, self.expect, self.actions = [], [], []
-        self.taps, self.inverts, self.literal = [], [], {}
+        self.taps, self.inverts, self.literal, self.masks = [], [], {}, []
         self.counts = dict(cell=0, length=0, block=0, raw_block=0, failed_cluster=0, group=0)
         self.last_new_mask = 0
-        self.leftover, self.leftover_cell = 0, None
+        self.leftover, self.leftover_cell, self.leftover_hold = 0, None, False
         self.first = 0
 
     def use_profile(self, profile):
@@ -184,9 +239,12 @@ class Decoder:
         reader.pos += length
         return int(self.index_table[window]), length
 
-    def place(self, cell, count):
-        self.taps.extend([cell[0]] * count)
-        self.inverts.extend([cell[1]] * count)
+    def place(self, cell, count, hold):
+        # a held cluster ignores its cell, so it is generated with cell 0
+        tap, inverted = (0, 0) if hold else cell
+        self.taps.extend([tap] * count)
+        self.inverts.extend([inverted] * count)
+        self.masks.extend([HELD_CLUSTER if hold else 0] * count)
 
     def pattern(self):
         header, valid = Header.parse(self.raw(32, "a header"))
@@ -220,7 +278,7 @@ class Decoder:
             if header.last and self.leftover > run:
                 raise FramingError("group continues past the last pattern", Action(CONTINUATION, 0, run))
             self.act(CONTINUATION, 0, run)
-            self.place(self.leftover_cell, run)
+            self.place(self.leftover_cell, run, self.leftover_hold)
             self.leftover -= run
             placed += run
 
@@ -236,6 +294,7 @@ class Decoder:
                 continue
             self.act(CELL, length)
             cell = profile.cells[index]
+            hold = profile.is_hold(index)
             index, length = self.codeword(LENGTH)
             size = 1 << profile.log2_len[index]
             run = min(size, total - placed)
@@ -244,8 +303,8 @@ class Decoder:
             if header.last and size > run:
                 raise FramingError("group runs past the last pattern", Action(LENGTH, length, run))
             self.act(LENGTH, length, run)
-            self.place(cell, run)
-            self.leftover, self.leftover_cell = size - run, cell
+            self.place(cell, run, hold)
+            self.leftover, self.leftover_cell, self.leftover_hold = size - run, cell, hold
             placed += run
 
         words = []
@@ -260,7 +319,7 @@ class Decoder:
     def failed_cluster(self, width, blocks):
         profile = self.profile
         self.counts["failed_cluster"] += 1
-        word = 0
+        word = held = 0
         for b in range(blocks):
             last = b == blocks - 1
             kind = LAST_BLOCK if last else BLOCK
@@ -271,6 +330,9 @@ class Decoder:
                 block = self.raw(BLOCK_BITS, "a raw block")
                 bits += BLOCK_BITS
                 self.counts["raw_block"] += 1
+            elif profile.hold_block_enable and index == profile.hold_block:
+                block = 0
+                held |= 1 << b
             else:
                 block = profile.dictionary[index]
             word |= block << (BLOCK_BITS * b)
@@ -278,6 +340,7 @@ class Decoder:
         self.literal[len(self.taps)] = word & ((1 << width) - 1)
         self.taps.append(-1)
         self.inverts.append(0)
+        self.masks.append(held)
 
     def clusters(self, stream_seed):
         total = len(self.taps)
@@ -288,21 +351,12 @@ class Decoder:
             clusters[position] = [(word >> j) & 1 for j in range(CLUSTER_WIDTH)]
         return clusters
 
-    @staticmethod
-    def rows(clusters, record, begin, end):
-        per_slice = len(cluster_widths(record.chain_count))
-        end = begin + (end - begin) // per_slice * per_slice
-        rows = clusters[begin:end].reshape(-1, per_slice * CLUSTER_WIDTH)
-        full = np.zeros((len(rows), MAX_CHAINS), dtype=np.uint8)
-        full[:, :record.chain_count] = rows[:, :record.chain_count]
-        return full
-
-    def slices(self, clusters):
+    def slices(self, clusters, masks, last_slice):
         slices = []
         for record in self.records:
             if record.clusters is None:
                 break
-            slices.append(self.rows(clusters, record, *record.clusters))
+            slices.append(pattern_slices(clusters, masks, record, *record.clusters, last_slice))
         return slices
 
 
@@ -332,7 +386,12 @@ def decode(bits, profiles, stream_seed, static_mask=0, report_errors=False):
     counts = dict(decoder.counts)
     counts["codewords"] = counts["cell"] + counts["length"] + counts["block"]
     clusters = decoder.clusters(stream_seed)
-    partial_slices = decoder.rows(clusters, partial, *partial.clusters) if partial else None
-    return Decoded(records=decoder.records, slices=decoder.slices(clusters), expect=decoder.expect,
+    masks = np.array(decoder.masks, dtype=np.uint8)
+
+    # R is cleared at the reseed, so the stream's slices start from zeros
+    last_slice = LastSlice()
+    slices = decoder.slices(clusters, masks, last_slice)
+    partial_slices = pattern_slices(clusters, masks, partial, *partial.clusters, last_slice) if partial else None
+    return Decoded(records=decoder.records, slices=slices, expect=decoder.expect,
                    actions=decoder.actions, counts=counts, bits_used=decoder.reader.pos, error=error,
-                   partial=partial, partial_slices=partial_slices)
+                   partial=partial, partial_slices=partial_slices, block_masks=masks)

@@ -1,4 +1,9 @@
-"""Profiles, pattern headers, capture descriptors and register images."""
+"""Profiles, pattern headers, capture descriptors and register images.
+
+A profile's cell table is two lists: cells holds the (tap, inverted) pair of
+every entry and hold its hold flag, so code that reads cells as pairs keeps
+working.
+"""
 
 from dataclasses import dataclass, field
 
@@ -32,6 +37,23 @@ REG_FAIL = 0x090
 REG_GEOMETRY = 0x091
 REG_LOG2_LEN = 0x098
 REG_DICT = 0x0A0
+
+# PROFILE_STATUS refusal reasons, checked in this order
+REFUSE_SYMBOLS = 1
+REFUSE_KRAFT = 2
+REFUSE_LOG2_LEN = 3
+REFUSE_FAIL_INDEX = 4
+REFUSE_CHAIN_COUNT = 5
+REFUSE_CHAIN_LENGTH = 6
+REFUSE_HOLD_BLOCK = 7
+REFUSAL_NAMES = {REFUSE_SYMBOLS: "symbol count out of range", REFUSE_KRAFT: "Kraft sum exceeds one",
+                 REFUSE_LOG2_LEN: "group length too long", REFUSE_FAIL_INDEX: "fail index out of range",
+                 REFUSE_CHAIN_COUNT: "chain_count out of range", REFUSE_CHAIN_LENGTH: "chain_length out of range",
+                 REFUSE_HOLD_BLOCK: "hold block equals the fail block"}
+
+CELL_HOLD_BIT = 7
+HOLD_BLOCK_LSB = 16
+HOLD_BLOCK_ENABLE_BIT = 24
 
 PROFILE_COMMIT = 0x1
 PROFILE_ACTIVATE = 0x2
@@ -70,6 +92,9 @@ class Profile:
     fail_block: int
     chain_count: int
     chain_length: int
+    hold: list = field(default_factory=lambda: [False] * MAX_SYMBOLS)
+    hold_block: int = 0
+    hold_block_enable: bool = False
 
     def code(self):
         return CanonicalCode(self.len_count)
@@ -82,13 +107,35 @@ class Profile:
     def pattern_clusters(self):
         return self.chain_length * self.clusters_per_slice
 
-    def check(self):
+    def is_hold(self, index):
+        return index < len(self.hold) and bool(self.hold[index])
+
+    @property
+    def has_holds(self):
+        return any(self.hold) or bool(self.hold_block_enable)
+
+    def refusal(self):
+        """PROFILE_STATUS reason with which a commit refuses the profile, 0 if it accepts it."""
         code = self.code()
-        assert code.kraft_ok(), "Kraft sum exceeds one"
-        assert 1 <= code.symbols <= MAX_SYMBOLS, "symbol count out of range"
-        assert all(v <= 12 for v in self.log2_len[:code.symbols]), "group length too long"
-        assert self.fail_cluster < code.symbols and self.fail_block < code.symbols
-        assert 1 <= self.chain_count <= MAX_CHAINS and 1 <= self.chain_length <= 1024
+        if not 1 <= code.symbols <= MAX_SYMBOLS:
+            return REFUSE_SYMBOLS
+        if not code.kraft_ok():
+            return REFUSE_KRAFT
+        if any(v > 12 for v in self.log2_len[:code.symbols]):
+            return REFUSE_LOG2_LEN
+        if self.fail_cluster >= code.symbols or self.fail_block >= code.symbols:
+            return REFUSE_FAIL_INDEX
+        if not 1 <= self.chain_count <= MAX_CHAINS:
+            return REFUSE_CHAIN_COUNT
+        if not 1 <= self.chain_length <= 1024:
+            return REFUSE_CHAIN_LENGTH
+        if self.hold_block_enable and self.hold_block == self.fail_block:
+            return REFUSE_HOLD_BLOCK
+        return 0
+
+    def check(self):
+        reason = self.refusal()
+        assert not reason, REFUSAL_NAMES.get(reason)
 
     def registers(self):
         """Shadow register writes (address, data)."""
@@ -103,10 +150,13 @@ class Profile:
         for i in range(8):
             data = 0
             for b in range(4):
-                tap, inverted = cells[4 * i + b]
-                data |= ((tap & 0x3F) | (inverted & 1) << 6) << (8 * b)
+                index = 4 * i + b
+                tap, inverted = cells[index]
+                entry = (tap & 0x3F) | (inverted & 1) << 6 | int(self.is_hold(index)) << CELL_HOLD_BIT
+                data |= entry << (8 * b)
             writes.append((REG_CELL + i, data))
-        writes.append((REG_FAIL, self.fail_cluster | self.fail_block << 8))
+        fail = self.fail_cluster | self.fail_block << 8 | (self.hold_block & 0x1F) << HOLD_BLOCK_LSB
+        writes.append((REG_FAIL, fail | int(bool(self.hold_block_enable)) << HOLD_BLOCK_ENABLE_BIT))
         writes.append((REG_GEOMETRY, self.chain_count | self.chain_length << 16))
         lengths = list(self.log2_len) + [0] * (MAX_SYMBOLS - len(self.log2_len))
         for i in range(4):

@@ -6,6 +6,9 @@ WIDTH = 64
 MASK = (1 << WIDTH) - 1
 FEEDBACK = 0x1B
 MISR_INPUTS = 16
+HOLD_CELL_BASE = 40
+HOLD_BLOCKS = 8
+HOLD_RATE_MAX = 3
 
 PS_TAPS = [(j, (7 * j + 13) % WIDTH, (23 * j + 37) % WIDTH) for j in range(WIDTH)]
 
@@ -51,6 +54,20 @@ def cluster(state, tap, inverted):
         bit = ((state >> j) ^ (state >> a) ^ (state >> b) ^ extra) & 1
         value |= bit << j
     return value
+
+
+def held_blocks(states, hold):
+    """LBIST block masks, bit b set where block b of the cluster is held at hold rate k.
+
+    Block b refreshes when state cells 40 + b, 48 + b and 56 + b, the first k
+    of them, are all 1.
+    """
+    bits = state_bits(states)
+    refresh = np.ones((len(bits), HOLD_BLOCKS), dtype=np.uint8)
+    for i in range(hold):
+        base = HOLD_CELL_BASE + HOLD_BLOCKS * i
+        refresh &= bits[:, base:base + HOLD_BLOCKS]
+    return np.packbits(1 - refresh, axis=1, bitorder="little")[:, 0]
 
 
 def misr_step(state, inputs):

@@ -6,7 +6,7 @@ import numpy as np
 
 from . import compactor, prpg
 from .capture import standin_capture
-from .decoder import Decoded, decode, mask_above
+from .decoder import Decoded, LastSlice, decode, mask_above
 from .encoder import encode
 from .partition import Partition
 from .predictor import SessionPattern, capture_schedule, predict, tp_changes
@@ -14,6 +14,7 @@ from .profile import DEFAULT_DESCRIPTOR, MAX_CHAINS, Descriptor, clusters_per_sl
 from .test_points import TP_PHASES_RESET, ZERO_TABLE, pattern_points, status_word, stream_vector
 
 DOMAIN_CHAINS = 64
+LBIST_ONLY_BIT = 31
 
 
 @dataclass
@@ -23,6 +24,8 @@ class SessionConfig:
     lbist_patterns: int = 0
     lbist_cell: tuple = (0, 0)
     lbist_capture: int = 0
+    # LBIST.hold, the hold rate k of the LBIST phase
+    lbist_hold: int = 0
     setup: int = 4
     hold: int = 4
     pipe: int = 0
@@ -44,6 +47,13 @@ class SessionConfig:
     @property
     def polarity(self):
         return self.chain_polarity or 0
+
+    def lbist_word(self):
+        """The LBIST register as software writes it."""
+        tap, inverted = self.lbist_cell
+        word = self.lbist_patterns & 0xFFFF | (tap & 0x3F) << 16 | (inverted & 1) << 22
+        word |= (self.lbist_capture & 0xF) << 24 | (self.lbist_hold & 3) << 28
+        return word | int(self.lbist_only) << LBIST_ONLY_BIT
 
 
 @dataclass
@@ -102,17 +112,22 @@ class SessionResult:
 
 def iter_lbist_slices(config, chain_count, chain_length):
     """LBIST patterns one at a time, so that long sessions stay small."""
+    assert 0 <= config.lbist_hold <= prpg.HOLD_RATE_MAX, "LBIST hold rate out of range"
     per_slice = clusters_per_slice(chain_count)
     count = chain_length * per_slice
     tap, inverted = config.lbist_cell
     state = config.lbist_seed & prpg.MASK
+
+    # R starts from zeros at the session start and runs on across patterns
+    last_slice = LastSlice()
     for _ in range(config.lbist_patterns):
         states = prpg.lfsr_states(state, count)
         state = prpg.lfsr_step(int(states[-1]))
         rows = prpg.clusters(states, np.full(count, tap), np.full(count, inverted)).reshape(chain_length, -1)
-        full = np.zeros((chain_length, MAX_CHAINS), dtype=np.uint8)
-        full[:, :chain_count] = rows[:, :chain_count]
-        yield full
+        masks = None
+        if config.lbist_hold:
+            masks = prpg.held_blocks(states, config.lbist_hold).reshape(chain_length, per_slice)
+        yield last_slice.place(rows, masks, chain_count)
 
 
 def lbist_slices(config, chain_count, chain_length):

@@ -290,6 +290,28 @@ def test_hold_group_past_the_last_pattern_is_still_a_framing_error():
     assert decoded.error is not None and decoded.error[0] == 1
 
 
+def test_partial_pattern_after_error_keeps_holds():
+    profile = make_profile(100, 4, hold=(6,))
+    stream = HoldStream([profile])
+    stream.header()
+    while stream.left > 0:
+        stream.group(1 + stream.placed % 3, 0)
+    stream.header(last=True)
+    stream.group(6, 1)
+    stream.group(1, 0)
+    fitting = len(stream.placements)
+    stream.group(2, 3)
+    del stream.placements[fitting:]
+
+    decoded = decode(stream.bits(), [profile], STREAM_SEED, report_errors=True)
+    assert decoded.error is not None and decoded.partial is not None
+    expected = reference_slices(stream, STREAM_SEED)
+    assert np.array_equal(decoded.slices[0], expected[0])
+    assert decoded.partial_slices.shape == (1, 256)
+    assert np.array_equal(decoded.partial_slices[0], expected[1][0])
+    assert np.array_equal(decoded.partial_slices[0, :100], decoded.slices[0][-1, :100])
+
+
 # Profile swaps
 
 def test_swap_raising_chain_count_keeps_old_chains():
@@ -297,8 +319,10 @@ def test_swap_raising_chain_count_keeps_old_chains():
     narrow = make_profile(40, 3, hold=(6,))
     profiles = [wide, narrow, wide]
     stream = HoldStream(profiles)
-    for swap in (False, True):
+    for swap, hold in ((False, True), (True, True), (False, False)):
         stream.header(swap=swap)
+        if hold:
+            stream.group(6, 0)
         while stream.left > 0:
             stream.group(1 + stream.placed % 5, 0)
     stream.header(swap=True, last=True)
@@ -308,11 +332,13 @@ def test_swap_raising_chain_count_keeps_old_chains():
         stream.group(1, 0)
 
     decoded = check_against_reference(stream, profiles)
-    first, second, third = decoded.slices
-    assert np.array_equal(third[0, :40], second[-1, :40])
-    assert np.array_equal(third[0, 40:200], first[-1, 40:200])
-    assert np.array_equal(third[1], third[0])
-    assert not third[:, 200:].any()
+    first, second, third, fourth = decoded.slices
+    assert not first[0, :64].any()
+    assert np.array_equal(second[0, :40], first[-1, :40])
+    assert np.array_equal(fourth[0, :40], third[-1, :40])
+    assert np.array_equal(fourth[0, 40:200], first[-1, 40:200])
+    assert np.array_equal(fourth[1], fourth[0])
+    assert not fourth[:, 200:].any()
     check_same_decoding(stream, profiles)
 
 

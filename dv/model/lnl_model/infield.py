@@ -298,14 +298,15 @@ def run_infield(config, bits, profiles, setup, faults=None, goldens=None, keep=T
 
 
 def session_time(lbist_patterns, topup, name="uniform", chain_count=256, chain_length=1024, period=16,
-                 delay=64, pipe=0):
+                 delay=64, pipe=0, hold=0):
     """Cycle count of an LBIST session with top-up, read from memory."""
     from . import cubes
     from .bits import to_words
     from .session import SessionConfig, build_stream
 
     stream_seed, lbist_seed = cubes.seeds()
-    config = SessionConfig(stream_seed=stream_seed, lbist_seed=lbist_seed, lbist_patterns=lbist_patterns, pipe=pipe)
+    config = SessionConfig(stream_seed=stream_seed, lbist_seed=lbist_seed, lbist_patterns=lbist_patterns, pipe=pipe,
+                           lbist_hold=hold)
     encoding = build_stream(cubes.cube_set(name, topup, chain_count, chain_length), config)
     setup = StreamSetup(words=len(to_words(encoding.bits, WORD_BITS)), period=period, delay=delay)
     return run_infield(config, encoding.bits, encoding.profiles, setup, keep=False)
@@ -319,9 +320,11 @@ def main(argv=None):
     parser.add_argument("--chains", type=int, default=256)
     parser.add_argument("--length", type=int, default=1024)
     parser.add_argument("--pipe", type=int, default=0, help="SE_TIMING.pipe, 0 to 4")
+    parser.add_argument("--hold", type=int, default=0, choices=range(4), help="LBIST.hold, the hold rate k")
     args = parser.parse_args(argv)
-    result = session_time(args.lbist, args.topup, args.set, args.chains, args.length, pipe=args.pipe)
-    print(f"in-field, {args.lbist} LBIST + {args.topup} {args.set} top-up patterns at "
+    result = session_time(args.lbist, args.topup, args.set, args.chains, args.length, pipe=args.pipe,
+                          hold=args.hold)
+    print(f"in-field, {args.lbist} LBIST at k = {args.hold} + {args.topup} {args.set} top-up patterns at "
           f"{args.chains} x {args.length}, pipe {args.pipe}: {result.cycles} cycles, error {result.error_code}, "
           f"{result.delivered} words delivered")
 

@@ -588,6 +588,76 @@ cloud has control points gated by the group enables, so the partition model,
 kyupy and the golden signatures all depend on the vector that each capture
 sees.
 
+Shift-power limiting
+--------------------
+
+Shift power follows the number of scan cells that change at each shift pulse.
+A transition in a load, a bit that differs from its neighbour in the chain,
+toggles one cell at every later shift as it moves along, so with pseudorandom
+fill about half of a load's neighbouring bits toggle the whole partition at
+83 MHz. Toggle-aware fill lets a load repeat a chain's previous bit wherever
+the cube does not care. The encoder chooses where in the stream, and the LBIST
+phase holds blocks at a programmed rate. The response's own transitions stay
+as the capture left them.
+
+Last-slice register and merge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The assembler keeps a 256-bit last-slice register with the last bit it placed
+for every chain. Every placement passes one merge, which takes the generated
+bits where an 8-bit block mask is 0 and the register's bits where it is 1, and
+then writes its in-range bits back at its slice position. The register is
+cleared at the session start and in the reseed cycle after the last LBIST
+cluster, so every stream starts from zeros whatever the LBIST phase did
+(finding 34 of the toggle-aware fill review in the design review). The flush
+and the diagnosis recirculation are not placed by the assembler and leave it
+alone. The merge is one AND-OR per bit behind the existing cluster mux, and
+the register's read is a 4:1 mux on the fill index, so the assembler still
+places one cluster a cycle. At 64 chains or fewer the held cluster is the
+one placed in the cycle before, which the single-cycle placement has already
+written.
+
+Holds in the stream
+~~~~~~~~~~~~~~~~~~~
+
+Bit 7 of a cell entry, spare until now, marks a hold entry. A hold group is
+decoded like any group, and the command former sets its command's block mask
+to all ones. A continuation into the next pattern reuses the group's entry,
+hold bit included. In a failed cluster, a Block codeword at the profile's
+enabled hold-block index stands for the held byte. The former compares the
+row's block indices with it and sets the literal command's mask bits, and the
+command FIFO entry grows by the hold flag and the 8-bit mask. Commit refuses
+a profile whose enabled hold-block index equals the fail-block index,
+because the pointer loop would read raw bits behind it.
+
+The pointer loop never looks at a cell entry and compares only the fail-block
+index, so decoding does not change. A hold group costs exactly what a group
+costs, and the cycle predictor's rules stand. The LFSR steps for every cluster
+placed, held ones included, so every other cluster's pseudorandom bits are
+the same with and without holds.
+
+LBIST hold rate
+~~~~~~~~~~~~~~~
+
+LBIST.hold sets k from 0 to 3. Block b of an LBIST cluster takes the
+generated bits when cells 40 + b, 48 + b and 56 + b of the generating state,
+the first k of them, are all 1, so a block refreshes with probability 2^-k.
+The decision is an AND of up to three state bits per block, in parallel with
+the phase shifter. At k = 0 every block refreshes and the phase is exactly
+that of release 1.3. LBIST never stalls, so the in-field session's cycle
+count does not depend on k, while its golden signatures do.
+
+Configuration and model
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The hold entries and the hold block sit in the profile, PROF_CELL bit 7 and
+PROF_FAIL 24:16, and k in LBIST 29:28. The reference model decodes holds,
+keeps the register and gives every load. Its encoder has a toggle-aware mode
+with an optional budget on each pattern's count of differing neighbouring
+load pairs, spent only while the cycle predictor keeps the set within the
+stall target. The model also predicts the shift toggle count of every pulse,
+and the testbench's partition counts it and compares.
+
 In-field build
 --------------
 

@@ -267,7 +267,7 @@ package lnl_pkg;
   // Cell table entry. A hold entry ignores its cell.
   typedef struct packed {
     logic      hold;
-    lnl_cell_t cell;
+    lnl_cell_t select;
   } lnl_cell_entry_t;
 
   typedef struct packed {

@@ -138,7 +138,15 @@ module lnl_slice_assembler
 
   assign held = last_slice[fill_index];
   assign lbist_mask = ~lnl_lbist_refresh(prpg_state, cfg.lbist_hold);
-  assign merge_mask = (phase == PHASE_LBIST) ? lbist_mask : cmd.cmd.block_mask;
+  always_comb begin
+    if (phase == PHASE_LBIST) begin
+      merge_mask = lbist_mask;
+    end else if (is_literal) begin
+      merge_mask = cmd.cmd.block_mask;
+    end else begin
+      merge_mask = {LNL_BLOCKS_PER_CLUSTER{cmd.cmd.hold}};
+    end
+  end
 
   // Cluster to place
   logic [LNL_CLUSTER_BITS-1:0] generated;

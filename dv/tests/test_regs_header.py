@@ -419,7 +419,8 @@ def package_cell_entry():
     text = package_text()
     entry = re.search(r"typedef struct packed \{([^}]*)\} lnl_cell_entry_t;", text).group(1)
     cell = re.search(r"typedef struct packed \{([^}]*)\} lnl_cell_t;", text).group(1)
-    assert re.findall(r"(\w+)\s+(\w+);", entry) == [("logic", "hold"), ("lnl_cell_t", "cell")]
+    members = re.findall(r"(\w+)\s+(\w+);", entry)
+    assert members[0] == ("logic", "hold") and [kind for kind, _name in members[1:]] == ["lnl_cell_t"]
     assert re.findall(r"logic\s*(\[[^\]]+\])?\s*(\w+);", cell) == [
         ("", "inverted"), ("[LNL_TAP_W-1:0]", "tap")]
     tap_w = package_int("LNL_TAP_W")

@@ -18,6 +18,9 @@ module lnl_decode_account_formal
     input logic          [     LNL_INDEX_W-1:0]                      fail_block_in,
     input logic          [       LNL_CODES-1:0][     LNL_LOG2_W-1:0] log2_len_in,
     input lnl_cell_t     [       LNL_CODES-1:0]                      cells_in,
+    input logic          [       LNL_CODES-1:0]                      hold_cells_in,
+    input logic          [     LNL_INDEX_W-1:0]                      hold_block_in,
+    input logic                                                      hold_block_enable_in,
     input logic          [       LNL_CODES-1:0][ LNL_BLOCK_BITS-1:0] dict_in,
     input lnl_geometry_t                                             geometry_in,
     input logic          [      LNL_CHAINS-1:0]                      static_mask,
@@ -52,68 +55,73 @@ module lnl_decode_account_formal
       .MAX_LENGTH(MAX_LENGTH),
       .CODE_BITS (MAX_LENGTH)
   ) u_front (
-      .clk            (clk),
-      .rst            (rst),
-      .window_bits    (window_bits),
-      .window_count   (window_count),
-      .len_count_in   (len_count_in),
-      .fail_cluster_in(fail_cluster_in),
-      .fail_block_in  (fail_block_in),
-      .log2_len_in    (log2_len_in),
-      .cells_in       (cells_in),
-      .dict_in        (dict_in),
-      .geometry_in    (geometry_in),
-      .static_mask    (static_mask),
-      .cmd_pop        (cmd_pop),
-      .rec_pop        (rec_pop),
-      .expect_pop     (expect_pop),
-      .session        (session),
-      .dec            (dec),
-      .prof           (prof),
-      .started        (started),
-      .error_valid    (error_valid),
-      .cmd_push       (cmd_push),
-      .cmd_data       (cmd_data),
-      .literal_push   (literal_push),
-      .literal_data   (literal_data),
-      .rec_push       (rec_push),
-      .rec_data       (rec_data),
-      .header_accept  (header_accept),
-      .expect_push    (expect_push),
-      .expect_data    (expect_data),
-      .cmd_count      (cmd_count),
-      .rec_count      (rec_count),
-      .expect_count   (expect_count)
+      .clk                 (clk),
+      .rst                 (rst),
+      .window_bits         (window_bits),
+      .window_count        (window_count),
+      .len_count_in        (len_count_in),
+      .fail_cluster_in     (fail_cluster_in),
+      .fail_block_in       (fail_block_in),
+      .log2_len_in         (log2_len_in),
+      .cells_in            (cells_in),
+      .hold_cells_in       (hold_cells_in),
+      .hold_block_in       (hold_block_in),
+      .hold_block_enable_in(hold_block_enable_in),
+      .dict_in             (dict_in),
+      .geometry_in         (geometry_in),
+      .static_mask         (static_mask),
+      .cmd_pop             (cmd_pop),
+      .rec_pop             (rec_pop),
+      .expect_pop          (expect_pop),
+      .session             (session),
+      .dec                 (dec),
+      .prof                (prof),
+      .started             (started),
+      .error_valid         (error_valid),
+      .cmd_push            (cmd_push),
+      .cmd_data            (cmd_data),
+      .literal_push        (literal_push),
+      .literal_data        (literal_data),
+      .rec_push            (rec_push),
+      .rec_data            (rec_data),
+      .header_accept       (header_accept),
+      .expect_push         (expect_push),
+      .expect_data         (expect_data),
+      .cmd_count           (cmd_count),
+      .rec_count           (rec_count),
+      .expect_count        (expect_count)
   );
 
   lnl_decode_account_formal_chk u_account_formal_chk (
-      .clk         (clk),
-      .rst         (rst),
-      .clear       (session.start),
-      .op          (dec.op),
-      .go          (dec.go),
-      .mode        (dec.mode),
-      .blocks_left (dec.blocks_left),
-      .take        (dec.take),
-      .taken       (dec.taken),
-      .complete    (dec.complete),
-      .fail_cluster(dec.fail_cluster),
-      .length_log2 (dec.length_log2),
-      .index       (dec.index),
-      .fail_block  (dec.fail_block),
-      .raw_block   (dec.raw_block),
-      .raw         (dec.raw),
-      .cells       (prof.active.cells),
-      .dict        (prof.active.dict),
-      .cmd_push    (cmd_push),
-      .cmd_data    (cmd_data),
-      .literal_push(literal_push),
-      .literal_data(literal_data),
-      .rec_push    (rec_push),
-      .rec_data    (rec_data),
-      .expect_push (expect_push),
-      .expect_data (expect_data),
-      .error_held  (error_valid)
+      .clk              (clk),
+      .rst              (rst),
+      .clear            (session.start),
+      .op               (dec.op),
+      .go               (dec.go),
+      .mode             (dec.mode),
+      .blocks_left      (dec.blocks_left),
+      .take             (dec.take),
+      .taken            (dec.taken),
+      .complete         (dec.complete),
+      .fail_cluster     (dec.fail_cluster),
+      .length_log2      (dec.length_log2),
+      .index            (dec.index),
+      .fail_block       (dec.fail_block),
+      .raw_block        (dec.raw_block),
+      .raw              (dec.raw),
+      .cells            (prof.active.cells),
+      .dict             (prof.active.dict),
+      .hold_block       (prof.active.hold_block),
+      .hold_block_enable(prof.active.hold_block_enable),
+      .cmd_push         (cmd_push),
+      .cmd_data         (cmd_data),
+      .literal_push     (literal_push),
+      .literal_data     (literal_data),
+      .rec_push         (rec_push),
+      .rec_data         (rec_data),
+      .expect_push      (expect_push),
+      .expect_data      (expect_data),
+      .error_held       (error_valid)
   );
 
   // Strengthening invariants for the induction task. They tie the account's
@@ -145,7 +153,7 @@ module lnl_decode_account_formal
           || (u_account_formal_chk.group_cell_q == prof.active.cells[u_front.u_controller.stage_cell_index]));
       i_last_group :
       assert (!u_account_formal_chk.group_seen
-          || (u_front.u_former.group_cell == u_account_formal_chk.last_group_cell));
+          || (u_front.u_former.group_entry == u_account_formal_chk.last_group_entry));
       i_group_size :
       assert (!u_account_formal_chk.group_q || ((u_front.u_controller.stage_count != '0)
           && ((LNL_GROUP_W + 4)'(u_front.u_controller.stage_count) <= u_account_formal_chk.group_size)));
@@ -244,6 +252,10 @@ module lnl_decode_account_formal
     if (started && !rst && !session.start) begin
       c_group : cover (u_account_formal_chk.group_q);
       c_continuation : cover (u_account_formal_chk.continuation);
+      c_hold_continuation : cover (u_account_formal_chk.continuation && cmd_data.hold);
+      c_hold_block_beside_raw :
+      cover (u_account_formal_chk.literal_q && (cmd_data.block_mask != '0)
+          && (u_account_formal_chk.raw_seen != '0));
       c_literal_one_row :
       cover (u_account_formal_chk.literal_q && !block_mode
           && (u_account_formal_chk.blocks_owed == LNL_BLOCK_CNT_W'(2)));
@@ -275,6 +287,7 @@ module lnl_decode_account_formal
           && (LNL_BLOCK_CNT_W'(b) < u_account_formal_chk.blocks_seen)) begin
         i_literal_byte :
         assert (u_front.u_former.literal_merged[b*BLOCK_BITS+:BLOCK_BITS] == u_account_formal_chk.bytes[b]);
+        i_literal_hold : assert (u_front.u_former.hold_merged[b] == u_account_formal_chk.holds[b]);
       end
     end
   end

@@ -15,6 +15,10 @@ module lnl_decode_front_formal
     input  logic          [     LNL_INDEX_W-1:0]                      fail_block_in,
     input  logic          [       LNL_CODES-1:0][     LNL_LOG2_W-1:0] log2_len_in,
     input  lnl_cell_t     [       LNL_CODES-1:0]                      cells_in,
+    // Holds default to off, so a harness without them sees a release 1.3 profile
+    input  logic          [       LNL_CODES-1:0]                      hold_cells_in = '0,
+    input  logic          [     LNL_INDEX_W-1:0]                      hold_block_in = '0,
+    input  logic                                                      hold_block_enable_in = 1'b0,
     input  logic          [       LNL_CODES-1:0][ LNL_BLOCK_BITS-1:0] dict_in,
     input  lnl_geometry_t                                             geometry_in,
     input  logic          [      LNL_CHAINS-1:0]                      static_mask,
@@ -48,18 +52,24 @@ module lnl_decode_front_formal
   logic          [     LNL_INDEX_W-1:0]                      fail_block;
   logic          [       LNL_CODES-1:0][     LNL_LOG2_W-1:0] log2_len;
   lnl_cell_t     [       LNL_CODES-1:0]                      cells;
+  logic          [       LNL_CODES-1:0]                      hold_cells;
+  logic          [     LNL_INDEX_W-1:0]                      hold_block;
+  logic                                                      hold_block_enable;
   logic          [       LNL_CODES-1:0][ LNL_BLOCK_BITS-1:0] dict;
   lnl_geometry_t                                             geometry;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      len_count    <= len_count_in;
-      fail_cluster <= fail_cluster_in;
-      fail_block   <= fail_block_in;
-      log2_len     <= log2_len_in;
-      cells        <= cells_in;
-      dict         <= dict_in;
-      geometry     <= geometry_in;
+      len_count         <= len_count_in;
+      fail_cluster      <= fail_cluster_in;
+      fail_block        <= fail_block_in;
+      log2_len          <= log2_len_in;
+      cells             <= cells_in;
+      hold_cells        <= hold_cells_in;
+      hold_block        <= hold_block_in;
+      hold_block_enable <= hold_block_enable_in;
+      dict              <= dict_in;
+      geometry          <= geometry_in;
     end
   end
 
@@ -106,11 +116,15 @@ module lnl_decode_front_formal
   always_comb begin
     prof.active = '0;
     prof.active.len_count = len_count;
-    prof.active.cells = cells;
+    for (int i = 0; i < LNL_CODES; i++) begin
+      prof.active.cells[i] = {hold_cells[i], cells[i]};
+    end
     prof.active.fail_cluster = fail_cluster;
     prof.active.log2_len = log2_len;
     prof.active.dict = dict;
     prof.active.fail_block = fail_block;
+    prof.active.hold_block = hold_block;
+    prof.active.hold_block_enable = hold_block_enable;
     prof.active.geometry = geometry;
   end
 
@@ -179,6 +193,7 @@ module lnl_decode_front_formal
     assume ((geometry.chain_count != '0)
         && (geometry.chain_count <= LNL_CHAIN_COUNT_W'(LNL_CHAINS)));
     assume ((geometry.chain_length != '0) && (geometry.chain_length <= LNL_CHAIN_LEN_W'(2)));
+    assume (!hold_block_enable || (hold_block != fail_block));
     assume (window_count <= LNL_WINDOW_CNT_W'(LNL_WINDOW_BITS));
     assume ((window_count >= LNL_WINDOW_CNT_W'(LNL_WINDOW_VIEW))
         || ((window_bits >> window_count) == '0));

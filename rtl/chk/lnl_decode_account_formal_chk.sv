@@ -3,33 +3,35 @@
 module lnl_decode_account_formal_chk
   import lnl_pkg::*;
 (
-    input logic                                                     clk,
-    input logic                                                     rst,
-    input logic                                                     clear,
-    input lnl_dec_op_e                                              op,
-    input logic                                                     go,
-    input lnl_dec_mode_e                                            mode,
-    input logic          [ LNL_BLOCK_CNT_W-1:0]                     blocks_left,
-    input logic                                                     take,
-    input logic          [   LNL_ROW_CODES-1:0]                     taken,
-    input logic                                                     complete,
-    input logic                                                     fail_cluster,
-    input logic          [      LNL_LOG2_W-1:0]                     length_log2,
-    input logic          [   LNL_ROW_CODES-1:0][   LNL_INDEX_W-1:0] index,
-    input logic          [   LNL_ROW_CODES-1:0]                     fail_block,
-    input logic          [   LNL_ROW_CODES-1:0][LNL_BLOCK_BITS-1:0] raw_block,
-    input logic          [ LNL_WINDOW_VIEW-1:0]                     raw,
-    input lnl_cell_t     [       LNL_CODES-1:0]                     cells,
-    input logic          [       LNL_CODES-1:0][LNL_BLOCK_BITS-1:0] dict,
-    input logic                                                     cmd_push,
-    input lnl_cmd_t                                                 cmd_data,
-    input logic                                                     literal_push,
-    input logic          [LNL_CLUSTER_BITS-1:0]                     literal_data,
-    input logic                                                     rec_push,
-    input lnl_record_t                                              rec_data,
-    input logic                                                     expect_push,
-    input logic          [ LNL_EXPECT_BITS-1:0]                     expect_data,
-    input logic                                                     error_held
+    input logic                                                       clk,
+    input logic                                                       rst,
+    input logic                                                       clear,
+    input lnl_dec_op_e                                                op,
+    input logic                                                       go,
+    input lnl_dec_mode_e                                              mode,
+    input logic            [ LNL_BLOCK_CNT_W-1:0]                     blocks_left,
+    input logic                                                       take,
+    input logic            [   LNL_ROW_CODES-1:0]                     taken,
+    input logic                                                       complete,
+    input logic                                                       fail_cluster,
+    input logic            [      LNL_LOG2_W-1:0]                     length_log2,
+    input logic            [   LNL_ROW_CODES-1:0][   LNL_INDEX_W-1:0] index,
+    input logic            [   LNL_ROW_CODES-1:0]                     fail_block,
+    input logic            [   LNL_ROW_CODES-1:0][LNL_BLOCK_BITS-1:0] raw_block,
+    input logic            [ LNL_WINDOW_VIEW-1:0]                     raw,
+    input lnl_cell_entry_t [       LNL_CODES-1:0]                     cells,
+    input logic            [       LNL_CODES-1:0][LNL_BLOCK_BITS-1:0] dict,
+    input logic            [     LNL_INDEX_W-1:0]                     hold_block,
+    input logic                                                       hold_block_enable,
+    input logic                                                       cmd_push,
+    input lnl_cmd_t                                                   cmd_data,
+    input logic                                                       literal_push,
+    input logic            [LNL_CLUSTER_BITS-1:0]                     literal_data,
+    input logic                                                       rec_push,
+    input lnl_record_t                                                rec_data,
+    input logic                                                       expect_push,
+    input logic            [ LNL_EXPECT_BITS-1:0]                     expect_data,
+    input logic                                                       error_held
 );
 
   localparam int unsigned Slots = LNL_ROW_CODES;
@@ -77,16 +79,26 @@ module lnl_decode_account_formal_chk
   logic [LNL_BLOCK_CNT_W-1:0]                owed_next;
   logic [         Blocks-1:0][BlockBits-1:0] bytes_next;
 
+  // Hold blocks and raw blocks at their positions
+  logic [         Blocks-1:0]                holds;
+  logic [         Blocks-1:0]                holds_next;
+  logic [         Blocks-1:0]                raw_seen;
+  logic [         Blocks-1:0]                raw_next;
+
   always_comb begin
     logic [LNL_BLOCK_CNT_W-1:0] position;
     blocks_next = blocks_seen;
     owed_next   = blocks_owed;
     bytes_next  = bytes;
+    holds_next  = holds;
+    raw_next    = raw_seen;
     if (step_take && failed_row) begin
       if (mode == LNL_MODE_CELL) begin
         blocks_next = '0;
         owed_next   = blocks_left;
         bytes_next  = '0;
+        holds_next  = '0;
+        raw_next    = '0;
       end
       for (int k = 0; k < Slots; k++) begin
         if (taken[k] && ((mode == LNL_MODE_BLOCK) || (k > 0))) begin
@@ -94,6 +106,9 @@ module lnl_decode_account_formal_chk
           if (32'(position) < Blocks) begin
             bytes_next[position[LNL_BLOCK_IDX_W-1:0]] =
                 fail_block[k] ? raw_block[k] : dict[index[k]];
+            holds_next[position[LNL_BLOCK_IDX_W-1:0]] =
+                !fail_block[k] && hold_block_enable && (index[k] == hold_block);
+            raw_next[position[LNL_BLOCK_IDX_W-1:0]] = fail_block[k];
           end
           blocks_next = blocks_next + 1'b1;
         end
@@ -106,10 +121,14 @@ module lnl_decode_account_formal_chk
       blocks_seen <= '0;
       blocks_owed <= '0;
       bytes       <= '0;
+      holds       <= '0;
+      raw_seen    <= '0;
     end else begin
       blocks_seen <= blocks_next;
       blocks_owed <= owed_next;
       bytes       <= bytes_next;
+      holds       <= holds_next;
+      raw_seen    <= raw_next;
     end
   end
 
@@ -128,6 +147,20 @@ module lnl_decode_account_formal_chk
         literal_ok = literal_ok && ((got & ~bytes[b]) == '0);
       end else begin
         literal_ok = literal_ok && (got == '0);
+      end
+    end
+  end
+
+  // A literal holds exactly the owed blocks that came from the hold block
+  logic literal_holds_ok;
+
+  always_comb begin
+    literal_holds_ok = !cmd_data.hold;
+    for (int b = 0; b < Blocks; b++) begin
+      if (LNL_BLOCK_CNT_W'(b) < blocks_owed) begin
+        literal_holds_ok = literal_holds_ok && (cmd_data.block_mask[b] == holds[b]);
+      end else begin
+        literal_holds_ok = literal_holds_ok && !cmd_data.block_mask[b];
       end
     end
   end
@@ -160,13 +193,13 @@ module lnl_decode_account_formal_chk
   end
 
   // One cycle later: the command a row or a header completed
-  logic                       group_seen;
-  logic                       group_q;
-  logic                       literal_q;
-  logic                       header_q;
-  lnl_cell_t                  group_cell_q;
-  logic      [LNL_LOG2_W-1:0] log2_q;
-  lnl_cell_t                  last_group_cell;
+  logic                             group_seen;
+  logic                             group_q;
+  logic                             literal_q;
+  logic                             header_q;
+  lnl_cell_entry_t                  group_cell_q;
+  logic            [LNL_LOG2_W-1:0] log2_q;
+  lnl_cell_entry_t                  last_group_entry;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
@@ -183,7 +216,7 @@ module lnl_decode_account_formal_chk
     group_cell_q <= cells[group_index];
     log2_q <= length_log2;
     if (cmd_push && (cmd_data.kind == LNL_CMD_GROUP)) begin
-      last_group_cell <= cmd_data.cell_sel;
+      last_group_entry <= {cmd_data.hold, cmd_data.cell_sel};
     end
   end
 
@@ -217,14 +250,18 @@ module lnl_decode_account_formal_chk
   // A group takes the cell entry of its Cell codeword and at most its length
   a_account_group_cell :
   assert property (@(posedge clk) disable iff (rst || clear)
-      !group_q || (cmd_data.cell_sel == group_cell_q));
+      !group_q || ({cmd_data.hold, cmd_data.cell_sel} == group_cell_q));
+  // A hold group holds every block, and any other group none
+  a_account_group_mask :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      !is_group || (cmd_data.block_mask == {Blocks{cmd_data.hold}}));
   a_account_group_count :
   assert property (@(posedge clk) disable iff (rst || clear)
       !group_q || ((cmd_data.count != '0) && ((LNL_GROUP_W + 4)'(cmd_data.count) <= group_size)));
   // A continuation repeats the cell entry of the group it splits
   a_account_continuation :
   assert property (@(posedge clk) disable iff (rst || clear || !group_seen)
-      !continuation || (cmd_data.cell_sel == last_group_cell));
+      !continuation || ({cmd_data.hold, cmd_data.cell_sel} == last_group_entry));
 
   // Every Block codeword and raw block of a failed cluster lands in its byte
   a_account_literal :
@@ -232,11 +269,16 @@ module lnl_decode_account_formal_chk
   a_account_literal_blocks :
   assert property (@(posedge clk) disable iff (rst || clear)
       !literal_q || (blocks_seen == blocks_owed));
+  a_account_literal_holds :
+  assert property (@(posedge clk) disable iff (rst || clear) !is_literal || literal_holds_ok);
 
   // Every pattern follows its header, and expect words and mask words go to
   // their entries unchanged
   a_account_pattern :
   assert property (@(posedge clk) disable iff (rst || clear) !is_pattern || header_q);
+  a_account_pattern_clear :
+  assert property (@(posedge clk) disable iff (rst || clear)
+      !is_pattern || (!cmd_data.hold && (cmd_data.block_mask == '0)));
   a_account_expect :
   assert property (@(posedge clk) disable iff (rst || clear)
       !expect_push || (raw32_take && (expect_data == raw[LNL_EXPECT_BITS-1:0])));

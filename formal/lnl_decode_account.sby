@@ -2,8 +2,8 @@
 # literal, pattern, record and expect entry pushed toward the queues against
 # the codewords and raw fields the decoder took (lnl_decode_account_formal_chk),
 # with the hold flag and block mask of each command from free hold entries and
-# a free hold block,
-# and each pattern's expect words against L, or G x L for a diagnosis pattern.
+# a free hold block, and each pattern's expect words against L, or G x L for a
+# diagnosis pattern.
 # Codewords are 1 to 4 bits long and patterns at most two slices long. The
 # harness leaves out the queues and the slice assembler and pops freely, which
 # covers every taker. The prove task is a k-induction of depth 3 with the

@@ -146,9 +146,6 @@ class LastSlice:
     def __init__(self):
         self.bits = np.zeros(MAX_CHAINS, dtype=np.uint8)
 
-    def clear(self):
-        self.bits[:] = 0
-
     def place(self, generated, masks, chain_count):
         """Slices (rows, 256) of one pattern from its generated clusters
         (rows, K * 64) and block masks (rows, K), or None for no held block."""

@@ -15,6 +15,7 @@ BLOCK_BITS = 8
 CELL_COUNT = 2 * prpg.WIDTH
 SLOTS = MAX_CHAINS // CLUSTER_WIDTH
 STALL_TARGET = 0.20
+ALL_ONES = np.uint64(0xFFFF_FFFF_FFFF_FFFF)
 
 # Symbol keys beside the LFSR cells (tap + 64 * inverted) and dictionary bytes
 FAIL_CELL = -1
@@ -174,12 +175,12 @@ class Layout:
         self.pattern_of = np.searchsorted(np.array(starts), np.arange(total), side="right") - 1
 
     def add_geometry(self, patterns):
-        """Slice position, in-range bits and first-slice flag of every cluster, for the held values."""
+        """Slice position, in-range bits and first-slice flag of every cluster, and the clusters as
+        64-bit words (bit j is chain 64k + j), for the held values."""
         total = self.total
         self.slot = np.zeros(total, dtype=np.int64)
         self.per_slice = np.zeros(total, dtype=np.int64)
         self.width = np.zeros(total, dtype=np.int64)
-        self.inrange = np.zeros((total, CLUSTER_WIDTH), dtype=bool)
         self.first_slice = np.zeros(total, dtype=bool)
         self.geometry_end = np.zeros(total, dtype=np.int64)
         end = total
@@ -192,13 +193,15 @@ class Layout:
             self.slot[begin:stop] = slots
             self.per_slice[begin:stop] = per_slice
             self.width[begin:stop] = widths[slots]
-            self.inrange[begin:stop] = np.arange(CLUSTER_WIDTH)[None, :] < widths[slots][:, None]
             self.first_slice[begin:begin + per_slice] = True
             if i + 1 < len(patterns) and patterns[i + 1].chain_count != p.chain_count:
                 end = stop
             self.geometry_end[begin:stop] = end
-        self.care_bytes = np.packbits(self.care, axis=1, bitorder="little").astype(np.int64)
-        self.value_bytes = np.packbits(self.value, axis=1, bitorder="little").astype(np.int64)
+        self.inrange = np.where(self.width >= CLUSTER_WIDTH, ALL_ONES,
+                                (np.uint64(1) << self.width.astype(np.uint64)) - np.uint64(1))
+        self.care_words = words_of(self.care)
+        self.value_words = words_of(self.value)
+        self.base_words = words_of(self.base)
 
     def chosen_cells(self, segment, limit):
         """Cells of a segment ranked by hit count, the clusters with care bits that each generates."""
@@ -228,14 +231,19 @@ class Layout:
         tap, inverted = cell % prpg.WIDTH, cell // prpg.WIDTH
         return self.base[start:stop] ^ (self.bits[start:stop, tap:tap + 1] ^ inverted).astype(bool)
 
+    def generated_words(self, cell, start, stop):
+        tap, inverted = cell % prpg.WIDTH, cell // prpg.WIDTH
+        extra = (self.bits[start:stop, tap] ^ inverted).astype(bool)
+        return self.base_words[start:stop] ^ np.where(extra, ALL_ONES, np.uint64(0))
+
 
 class HeldPlacement:
-    """The last-slice register and every placed cluster of one toggle-aware pass."""
+    """The last-slice register and every placed cluster of one toggle-aware pass, as 64-bit words."""
 
     def __init__(self, layout):
         self.layout = layout
-        self.held = np.zeros((SLOTS, CLUSTER_WIDTH), dtype=bool)
-        self.placed = np.zeros((layout.total, CLUSTER_WIDTH), dtype=bool)
+        self.held = np.zeros(SLOTS, dtype=np.uint64)
+        self.placed = np.zeros(layout.total, dtype=np.uint64)
         self.toggles = np.zeros(layout.total, dtype=np.int64)
         self.forced = np.zeros(layout.total, dtype=np.int64)
 
@@ -248,42 +256,58 @@ class HeldPlacement:
             count = min(step, limit - run)
             window = slice(position + run, position + run + count)
             held = self.held[layout.slot[window]]
-            bad = (layout.care[window] & (layout.value[window] ^ held)).any(axis=1) | layout.forced_fail[window]
+            bad = (layout.care_words[window] & (layout.value_words[window] ^ held)) != 0
+            bad |= layout.forced_fail[window]
             if bad.any():
                 return run + int(bad.argmax())
             run += count
             step *= 4
         return run
 
-    def place(self, position, rows):
+    def place(self, position, words):
         """Place clusters from position on, counting each one's toggles and forced minimum."""
         layout = self.layout
-        stop = position + len(rows)
+        stop = position + len(words)
         start = position
         while start < stop:
             end = min(stop, int(layout.geometry_end[start]))
             per_slice = int(layout.per_slice[start])
-            chunk = rows[start - position:end - position] & layout.inrange[start:end]
+            inrange = layout.inrange[start:end]
+            chunk = words[start - position:end - position] & inrange
             count = end - start
             first = min(per_slice, count)
             previous = np.empty_like(chunk)
             previous[:first] = self.held[layout.slot[start:start + first]]
             previous[first:] = chunk[:count - first]
-            inrange = layout.inrange[start:end]
-            self.toggles[start:end] = ((chunk ^ previous) & inrange).sum(axis=1)
-            self.forced[start:end] = (layout.care[start:end] & (layout.value[start:end] ^ previous)).sum(axis=1)
+            self.toggles[start:end] = np.bitwise_count((chunk ^ previous) & inrange)
+            self.forced[start:end] = np.bitwise_count(
+                layout.care_words[start:end] & (layout.value_words[start:end] ^ previous))
             self.placed[start:end] = chunk
             last = slice(end - first, end)
             slots = layout.slot[last]
-            self.held[slots] = np.where(layout.inrange[last], chunk[count - first:], self.held[slots])
+            self.held[slots] = chunk[count - first:] | (self.held[slots] & ~layout.inrange[last])
             start = end
 
-    def held_rows(self, position, count):
+    def held_words(self, position, count):
         return self.held[self.layout.slot[position:position + count]]
+
+    def placed_bits(self):
+        return bits_of(self.placed)
+
+
+def words_of(bits):
+    """(n, 64) bits to n 64-bit words, bit j of a word from column j."""
+    packed = np.packbits(np.asarray(bits, dtype=bool), axis=1, bitorder="little")
+    return np.ascontiguousarray(packed).view("<u8").ravel().astype(np.uint64)
+
+
+def bits_of(words):
+    return np.unpackbits(np.ascontiguousarray(words, dtype="<u8").view(np.uint8).reshape(-1, 8), axis=1,
+                         bitorder="little")
 
 
 def failed_blocks(layout, held, position, dictionary, refill):
-    """Block symbols and bytes of a failed cluster against its held values.
+    """Block symbols and bytes of a failed cluster against its held word.
 
     A block whose care bits equal the held byte is a hold block. Another block
     takes the dictionary byte that fits its care bits with the fewest toggles,
@@ -291,16 +315,19 @@ def failed_blocks(layout, held, position, dictionary, refill):
     dictionary byte only when it toggles no more than the raw block would.
     """
     width = int(layout.width[position])
-    held_bytes = np.packbits(held, bitorder="little").astype(np.int64)
+    held = int(held)
+    care_word = int(layout.care_words[position])
+    value_word = int(layout.value_words[position])
     blocks = []
     for b in range(-(-width // BLOCK_BITS)):
-        care = int(layout.care_bytes[position, b])
-        value = int(layout.value_bytes[position, b])
-        prior = int(held_bytes[b])
+        shift = BLOCK_BITS * b
+        care = care_word >> shift & 0xFF
+        value = value_word >> shift & 0xFF
+        prior = held >> shift & 0xFF
         if (prior ^ value) & care == 0:
             blocks.append((HOLD_BLOCK, prior))
             continue
-        in_range = (1 << min(BLOCK_BITS, width - BLOCK_BITS * b)) - 1
+        in_range = (1 << min(BLOCK_BITS, width - shift)) - 1
         filled = (prior & ~care | value) & 0xFF
         minimum = POPCOUNT[(filled ^ prior) & in_range]
         best, fewest = None, None
@@ -314,6 +341,10 @@ def failed_blocks(layout, held, position, dictionary, refill):
         else:
             blocks.append((RAW_BLOCK, filled))
     return blocks
+
+
+def block_word(blocks):
+    return sum(byte << (BLOCK_BITS * b) for b, (_, byte) in enumerate(blocks))
 
 
 def block_bits(blocks):
@@ -351,7 +382,7 @@ class Encoder:
         if self.budget is not None:
             steps, blocks, placement, power = self.spend_budget(layout, dictionaries, steps, blocks, placement,
                                                                 power, expect)
-        encoding = self.assemble(layout, steps, blocks, placement.placed, expect)
+        encoding = self.assemble(layout, steps, blocks, placement.placed_bits(), expect)
         encoding.power = power
         return encoding
 
@@ -421,7 +452,9 @@ class Encoder:
             if cell == FAIL_CELL:
                 for b, (choice, _) in enumerate(blocks[position]):
                     if choice == RAW_BLOCK:
-                        keys[s].append(int(layout.care_bytes[position, b]) << 8 | int(layout.value_bytes[position, b]))
+                        shift = BLOCK_BITS * b
+                        care = int(layout.care_words[position]) >> shift & 0xFF
+                        keys[s].append(care << 8 | int(layout.value_words[position]) >> shift & 0xFF)
         return [choose_dictionary(np.array(k, dtype=np.int64), self.max_blocks - 1) for k in keys]
 
     def toggle_steps(self, layout, dictionaries, refilled):
@@ -446,20 +479,20 @@ class Encoder:
                     steps.append((position, s, FAIL_CELL, 0))
                     held = placement.held[layout.slot[position]]
                     blocks[position] = failed_blocks(layout, held, position, dictionaries[s], refilled[position])
-                    placement.place(position, block_bits(blocks[position])[None, :])
+                    placement.place(position, np.array([block_word(blocks[position])], dtype=np.uint64))
                     position += 1
                 elif hold and hold.bit_length() >= run.bit_length():
                     log2_len = hold.bit_length() - 1
                     count = 1 << log2_len
                     steps.append((position, s, HOLD_CELL, log2_len))
-                    placement.place(position, placement.held_rows(position, count))
+                    placement.place(position, placement.held_words(position, count))
                     position += count
                 else:
                     log2_len = run.bit_length() - 1
                     cell = chosen[best_cell[position - tail_start]]
                     steps.append((position, s, cell, log2_len))
                     stop = min(position + (1 << log2_len), total)
-                    placement.place(position, layout.generated(cell, position, stop))
+                    placement.place(position, layout.generated_words(cell, position, stop))
                     position += 1 << log2_len
         return steps, blocks, placement
 
@@ -590,8 +623,7 @@ class Encoder:
 
     def predicted_stall(self, layout, steps, blocks, placement, expect):
         """Stall fraction of the stream from the cycle predictor (expect sections sized, not filled)."""
-        placed = placement.placed if isinstance(placement, HeldPlacement) else placement
-        encoding = self.assemble(layout, steps, blocks, placed, sized_expect(self.patterns))
+        encoding = self.assemble(layout, steps, blocks, placement.placed_bits(), sized_expect(self.patterns))
         if self.stall_of is not None:
             return self.stall_of(encoding)
         return default_stall(encoding, self.seed)

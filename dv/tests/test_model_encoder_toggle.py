@@ -11,6 +11,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from lnl_model import cubes, prpg
 from lnl_model.bits import BitReader
+from lnl_model.decoder import decode
 from lnl_model.encoder import Encoder, load_toggles
 from lnl_model.profile import MAX_CHAINS, Header, cluster_widths, diagnosis_passes
 
@@ -251,3 +252,12 @@ def test_same_seed_same_stream():
     second = Encoder(cubes.cone_cubes(2, 130, 48, seed=36), STREAM_SEED, toggle_aware=True).encode()
     assert np.array_equal(first.bits, second.bits)
     assert digest(first) == digest(second)
+
+
+def test_round_trip_through_the_model_decoder(toggled):
+    patterns, encoding, _, _ = toggled
+    decoded = decode(encoding.bits, encoding.profiles, STREAM_SEED)
+    assert len(decoded.slices) == len(patterns)
+    for seen, placed in zip(decoded.slices, encoding.slices):
+        assert np.array_equal(seen, placed)
+    assert decoded.expect == encoding.expect

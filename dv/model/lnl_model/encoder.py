@@ -125,12 +125,6 @@ def choose_dictionary(keys, limit):
     return chosen
 
 
-def set_holds(profile, hold, hold_block, hold_block_enable):
-    profile.hold = hold
-    profile.hold_block = hold_block
-    profile.hold_block_enable = hold_block_enable
-
-
 POPCOUNT = np.array([bin(v).count("1") for v in range(256)], dtype=np.int64)
 
 
@@ -689,7 +683,9 @@ class Encoder:
                               fail_block=block_index[RAW_BLOCK], chain_count=geometry.chain_count,
                               chain_length=geometry.chain_length)
             if self.toggle_aware:
-                set_holds(profile, hold_flags, block_index[HOLD_BLOCK], True)
+                profile.hold = hold_flags + [False] * (MAX_SYMBOLS - len(hold_flags))
+                profile.hold_block = block_index[HOLD_BLOCK]
+                profile.hold_block_enable = True
             profile.check()
             profiles.append(profile)
             symbol_maps.append((cell_index, length_index, block_index))

@@ -304,9 +304,10 @@ def failed_blocks(layout, held, position, dictionary, refill):
     """Block symbols and bytes of a failed cluster against its held word.
 
     A block whose care bits equal the held byte is a hold block. Another block
-    takes the dictionary byte that fits its care bits with the fewest toggles,
-    or goes raw with the held values in its X bits. A refilled cluster takes a
-    dictionary byte only when it toggles no more than the raw block would.
+    takes the first dictionary byte that fits its care bits, as without holds,
+    or goes raw with the held values in its X bits. A refilled cluster takes
+    the fitting dictionary byte with the fewest toggles only when it toggles no
+    more than the raw block would.
     """
     width = int(layout.width[position])
     held = int(held)
@@ -324,14 +325,12 @@ def failed_blocks(layout, held, position, dictionary, refill):
         in_range = (1 << min(BLOCK_BITS, width - shift)) - 1
         filled = (prior & ~care | value) & 0xFF
         minimum = POPCOUNT[(filled ^ prior) & in_range]
-        best, fewest = None, None
-        for byte in dictionary:
-            if (byte ^ value) & care == 0:
-                toggles = POPCOUNT[(byte ^ prior) & in_range]
-                if fewest is None or toggles < fewest:
-                    best, fewest = byte, toggles
-        if best is not None and (not refill or fewest <= minimum):
-            blocks.append((best, best))
+        fitting = [byte for byte in dictionary if (byte ^ value) & care == 0]
+        if fitting and refill:
+            fewest = min(fitting, key=lambda byte: POPCOUNT[(byte ^ prior) & in_range])
+            fitting = [fewest] if POPCOUNT[(fewest ^ prior) & in_range] <= minimum else []
+        if fitting:
+            blocks.append((fitting[0], fitting[0]))
         else:
             blocks.append((RAW_BLOCK, filled))
     return blocks

@@ -14,6 +14,7 @@ from lnl_model.bits import BitReader
 from lnl_model.decoder import decode
 from lnl_model.encoder import Encoder, load_toggles
 from lnl_model.profile import MAX_CHAINS, Header, cluster_widths, diagnosis_passes
+from lnl_model.session import SessionConfig, run_session
 
 STREAM_SEED, _ = cubes.seeds()
 CLUSTER_BITS = 64
@@ -261,3 +262,131 @@ def test_round_trip_through_the_model_decoder(toggled):
     for seen, placed in zip(decoded.slices, encoding.slices):
         assert np.array_equal(seen, placed)
     assert decoded.expect == encoding.expect
+
+
+def all_failed(count, chain_count, chain_length, care_fraction, seed):
+    """Cubes whose every cluster is sent as a failed cluster."""
+    patterns = cubes.uniform_cubes(count, chain_count, chain_length, seed=seed, care_fraction=care_fraction)
+    for p in patterns:
+        p.forced_failures = np.ones((chain_length, -(-chain_count // CLUSTER_BITS)), dtype=bool)
+    return patterns
+
+
+def forced_minimum(p, rows):
+    """Care bits of slices 1 on that differ from the chain's bit in the slice before."""
+    rows = rows[:, :p.chain_count]
+    return int((p.care[1:] & (p.value[1:] ^ rows[:-1])).sum())
+
+
+def never_stalls(encoding):
+    return 0.0
+
+
+@pytest.mark.parametrize("make", [
+    lambda: all_failed(2, 64, 32, 0.3, seed=51),
+    lambda: all_failed(2, 200, 24, 0.1, seed=53),
+    lambda: cubes.uniform_cubes(2, 128, 48, seed=52, care_fraction=0.05),
+], ids=["failed_64_chains", "failed_200_chains", "uniform_128_chains"])
+def test_refill_to_the_forced_minimum(make):
+    patterns = make()
+    plain = Encoder(make(), STREAM_SEED, toggle_aware=True).encode()
+    refilled = Encoder(patterns, STREAM_SEED, budget=0.0, stall_of=never_stalls).encode()
+    decoded = HeldDecoder(refilled, STREAM_SEED).run()
+    for i, (p, rows) in enumerate(zip(patterns, decoded)):
+        assert not ((rows[:, :p.chain_count] ^ p.value) & p.care).any()
+        forced = forced_minimum(p, rows)
+        assert refilled.power.forced[i] == forced
+        assert load_toggles(rows, p.chain_count) == forced
+        assert plain.power.toggles[i] > plain.power.forced[i]
+    assert refilled.power.refills > 0
+    assert refilled.power.over_budget == [i for i, f in enumerate(refilled.power.forced) if f > 0]
+
+
+def test_refilled_failed_clusters_carry_held_bits():
+    patterns = all_failed(2, 64, 32, 0.3, seed=51)
+    encoding = Encoder(patterns, STREAM_SEED, budget=0.0, stall_of=never_stalls).encode()
+    decoder = HeldDecoder(encoding, STREAM_SEED)
+    decoder.run()
+    kinds_seen = set()
+    for pattern, row, kinds, before, word in decoder.failed:
+        p = patterns[pattern]
+        care, value = p.care[row], p.value[row]
+        literal = np.array([(word >> j) & 1 for j in range(len(before))], dtype=np.uint8)
+        for b, kind in enumerate(kinds):
+            kinds_seen.add(kind)
+            bits = slice(BLOCK_BITS * b, BLOCK_BITS * (b + 1))
+            if kind == "raw":
+                x = care[bits] == 0
+                assert np.array_equal(literal[bits][x], before[bits][x])
+            elif kind == "dictionary" and row > 0:
+                assert np.array_equal(literal[bits], np.where(care[bits], value[bits], before[bits]))
+    assert {"raw", "hold"} <= kinds_seen
+
+
+def bit_stall(limit):
+    """A stand-in predictor whose stall grows with the stream bits and reaches the target at limit bits."""
+    def stall(encoding):
+        return 0.20 * encoding.counts["bits"] / limit
+    return stall
+
+
+@pytest.fixture(scope="module")
+def budgeted():
+    make = lambda: cubes.uniform_cubes(2, 128, 64, seed=54, care_fraction=0.03)
+    base = Encoder(make(), STREAM_SEED, toggle_aware=True).encode()
+    unlimited = Encoder(make(), STREAM_SEED, budget=0.05, stall_of=never_stalls).encode()
+    limit = (base.counts["bits"] + unlimited.counts["bits"]) // 2
+    limited = Encoder(make(), STREAM_SEED, budget=0.05, stall_of=bit_stall(limit)).encode()
+    return make, base, unlimited, limited, limit
+
+
+def test_stall_check_stops_the_spending(budgeted):
+    _, base, unlimited, limited, limit = budgeted
+    assert base.counts["bits"] < limit < unlimited.counts["bits"]
+    assert limited.counts["bits"] <= limit
+    assert limited.power.stall <= 0.20 and limited.power.stall_limited
+    assert 0 < limited.power.refills < unlimited.power.refills
+    assert sum(limited.power.toggles) < sum(base.power.toggles)
+    assert limited.power.over_budget
+
+
+def test_no_spending_when_the_stream_already_stalls_too_much():
+    patterns = cubes.uniform_cubes(2, 128, 64, seed=54, care_fraction=0.03)
+    base = Encoder(patterns, STREAM_SEED, toggle_aware=True).encode()
+    encoding = Encoder(patterns, STREAM_SEED, budget=0.05, stall_of=lambda e: 0.25).encode()
+    assert np.array_equal(encoding.bits, base.bits)
+    assert encoding.power.refills == 0 and encoding.power.stall_limited
+    assert encoding.power.over_budget == [0, 1]
+
+
+def test_over_budget_report(budgeted):
+    make, _, unlimited, limited, _ = budgeted
+    patterns = make()
+    for encoding in (unlimited, limited):
+        power = encoding.power
+        decoded = HeldDecoder(encoding, STREAM_SEED).run()
+        over = []
+        for i, (p, rows) in enumerate(zip(patterns, decoded)):
+            toggles = load_toggles(rows, p.chain_count)
+            assert power.toggles[i] == toggles
+            assert power.forced[i] == forced_minimum(p, rows) <= toggles
+            if toggles > int(0.05 * power.pairs[i]):
+                over.append(i)
+        assert power.over_budget == over
+
+
+def test_budget_within_the_predicted_stall():
+    patterns = cubes.uniform_cubes(2, 128, 128, seed=55, care_fraction=0.02)
+    encoding = Encoder(patterns, STREAM_SEED, budget=0.10).encode()
+    config = SessionConfig(stream_seed=STREAM_SEED)
+    timing = run_session(config, encoding.bits, encoding.profiles, keep=False).timing
+    assert timing.stall_ticks / timing.shift_ticks <= 0.20
+    assert encoding.power.stall == timing.stall_ticks / timing.shift_ticks
+    assert encoding.power.refills > 0
+
+
+def test_same_seed_same_budgeted_stream(budgeted):
+    make, _, _, limited, limit = budgeted
+    again = Encoder(make(), STREAM_SEED, budget=0.05, stall_of=bit_stall(limit)).encode()
+    assert digest(again) == digest(limited)
+    assert again.power == limited.power

@@ -161,6 +161,14 @@ stall:
 	LNL_STALL=1 $(PY) -m pytest -q -s dv/tests/test_top_stall.py || status=1; \
 	exit $$status
 
+.PHONY: power
+
+# Load toggle rate, shift toggle count, stall and stream bits of both cube sets
+# with pseudorandom fill, toggle-aware fill and toggle-aware fill at a 20%
+# budget, and of LBIST at each hold rate, at 256 by 1,024. Outside CI.
+power:
+	cd dv/model && $(PY) -m lnl_model.power --out $(CURDIR)/build/power/power.txt
+
 .PHONY: session-time
 
 # In-field session of 4,096 LBIST patterns plus top-up at 256 by 1,024, checked

@@ -346,6 +346,13 @@ def block_bits(blocks):
 
 
 class Encoder:
+    """toggle_aware gives every profile a hold entry and an enabled hold block,
+    and prefers a hold wherever it covers as long a group as a cell. A budget
+    (a fraction of each pattern's neighbouring load pairs) implies it, and
+    refills clusters of patterns over the budget while stall_of, or by default
+    the cycle predictor of a default tester session, keeps the stall within
+    stall_target."""
+
     def __init__(self, patterns, stream_seed, max_cells=MAX_SYMBOLS - 1, max_blocks=MAX_SYMBOLS - 1,
                  max_code_length=MAX_LENGTH, toggle_aware=False, budget=None, stall_target=STALL_TARGET,
                  stall_of=None):
@@ -400,7 +407,7 @@ class Encoder:
                     position += 1 << log2_len
 
         # failed clusters and their blocks
-        failed = [st for st in steps if st[1] >= 0 and st[2] == FAIL_CELL]
+        failed = [st for st in steps if st[2] == FAIL_CELL]
         failed_at = [st[0] for st in failed]
         care_bytes = np.packbits(layout.care[failed_at], axis=1, bitorder="little").astype(np.int64)
         value_bytes = np.packbits(layout.value[failed_at], axis=1, bitorder="little").astype(np.int64)

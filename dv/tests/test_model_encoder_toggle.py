@@ -11,7 +11,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 from lnl_model import cubes, prpg
 from lnl_model.bits import BitReader
-from lnl_model.decoder import decode
+from lnl_model.decoder import CONTINUATION, decode
 from lnl_model.encoder import Encoder, load_toggles
 from lnl_model.profile import MAX_CHAINS, Header, cluster_widths, diagnosis_passes
 from lnl_model.session import SessionConfig, run_session
@@ -390,3 +390,17 @@ def test_same_seed_same_budgeted_stream(budgeted):
     again = Encoder(make(), STREAM_SEED, budget=0.05, stall_of=bit_stall(limit)).encode()
     assert digest(again) == digest(limited)
     assert again.power == limited.power
+
+
+def test_hold_group_continues_into_the_next_pattern():
+    patterns = cubes.uniform_cubes(3, 64, 100, seed=56, care_fraction=0.05)
+    for p in patterns:
+        p.value[:] = 0
+    encoding = Encoder(patterns, STREAM_SEED, toggle_aware=True).encode()
+    decoded = decode(encoding.bits, encoding.profiles, STREAM_SEED)
+    assert encoding.counts["group"] == encoding.counts["hold_group"] > 0
+    assert encoding.counts["failed_cluster"] == 0
+    assert any(action.kind == CONTINUATION for action in decoded.actions)
+    for seen in decoded.slices:
+        assert not seen.any()
+    assert encoding.power.toggles == [0, 0, 0]

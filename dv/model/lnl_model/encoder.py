@@ -381,7 +381,7 @@ class Encoder:
         power = self.load_power(layout, placement)
         if self.budget is not None:
             steps, blocks, placement, power = self.spend_budget(layout, dictionaries, steps, blocks, placement,
-                                                                power, expect)
+                                                                power)
         encoding = self.assemble(layout, steps, blocks, placement.placed_bits(), expect)
         encoding.power = power
         return encoding
@@ -511,10 +511,10 @@ class Encoder:
     def allowed(self, pairs):
         return int(self.budget * pairs)
 
-    def spend_budget(self, layout, dictionaries, steps, blocks, placement, power, expect):
+    def spend_budget(self, layout, dictionaries, steps, blocks, placement, power):
         """Refill clusters of patterns over budget while the predicted stall stays within its target."""
         refilled = np.zeros(layout.total, dtype=bool)
-        stall = self.predicted_stall(layout, steps, blocks, placement, expect)
+        stall = self.predicted_stall(layout, steps, blocks, placement)
         power.stall = stall
         if stall > self.stall_target:
             power.stall_limited = True
@@ -531,7 +531,7 @@ class Encoder:
                 trial_refilled = refilled.copy()
                 trial_refilled[order[:count]] = True
                 result = self.toggle_steps(layout, dictionaries, trial_refilled)
-                return trial_refilled, result, self.predicted_stall(layout, *result, expect)
+                return trial_refilled, result, self.predicted_stall(layout, *result)
 
             # largest prefix of the order that keeps the stall within target
             candidate = trial(len(order))
@@ -621,7 +621,7 @@ class Encoder:
 
         return {"cell": cell, "block": block, "length": mean_length}
 
-    def predicted_stall(self, layout, steps, blocks, placement, expect):
+    def predicted_stall(self, layout, steps, blocks, placement):
         """Stall fraction of the stream from the cycle predictor (expect sections sized, not filled)."""
         encoding = self.assemble(layout, steps, blocks, placement.placed_bits(), sized_expect(self.patterns))
         if self.stall_of is not None:

@@ -491,6 +491,67 @@ decision. Take these points into account:
   groups on as the block drives, pattern by pattern (see the Test-point
   control section of the specification).
 
+Shift power
+~~~~~~~~~~~
+
+A shifting partition draws current in proportion to the cells that toggle at
+each shift pulse. With pseudorandom fill about half of a load's neighbouring
+bits differ, and a load's transitions stay in the chains until it ends, so
+every pulse toggles about half of the partition. The block can hold a chain's
+previous bit in place of a generated one, per 8-chain block, and the stream
+and the LBIST phase choose where. The core enforces no limit itself. A stream
+meets a power budget because its encoder chose the holds, and an LBIST phase
+meets one because k was chosen for it.
+
+Choosing the LBIST hold rate
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+LBIST.hold (bits 29:28) sets k. A block of an LBIST cluster refreshes with
+probability 2^-k and repeats the chain's previous bits otherwise, so about
+2^-(k+1) of the load's neighbouring pairs differ. Fewer transitions also
+mean less random patterns, so a higher k needs more patterns for the same
+fault coverage. An LBIST phase is fully determined by its seed, N, k and the
+other LBIST settings, so the reference model gives its exact figures, and k
+should be chosen from them together with a fault simulation of the loads the
+model prints. ``make power`` gives these figures at 256 x 1,024 on 16 LBIST
+patterns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Load toggle rate
+     - Shift toggle count, average per pulse
+   * - 0
+     - 50.0%
+     - 118,811
+   * - 1
+     - 24.9%
+     - 73,998
+   * - 2
+     - 12.4%
+     - 42,677
+   * - 3
+     - 6.3%
+     - 23,455
+
+The shift toggle count includes the response leaving the chains, which fill
+does not change, so it falls more slowly than the load toggle rate. The
+golden signatures depend on k like on any other setting, and the session's
+cycle count does not, because LBIST never stalls.
+
+Streams after an LBIST phase
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The held value of a chain is the last bit the assembler placed for it. The
+register that keeps it is cleared at the session start and again when the
+last LBIST cluster is placed, so the first stream pattern starts from zeros,
+exactly as in a session with N = 0. A top-up stream's loads therefore never
+depend on the LBIST seed, N or k, and a stream encoded once runs after any
+LBIST phase. An encoder must assume zeros for every chain at the first stream
+pattern, and must keep in mind that the flush and the diagnosis
+recirculation do not change the held values.
+
 Timing constraints
 ------------------
 

@@ -95,6 +95,24 @@ report_checks -path_delay max -from $window_regs -to $controller_regs \
   -fields {slew cap fanout} -digits 1 >> $out/decoder_loop.txt
 lappend lines "scan_enable port: [worst_setup -to [get_ports scan_enable]] ps"
 
+# Assembler placement: the command FIFO head and the PRPG through the block
+# merge into the ping-pong slots and the last-slice register
+set placement_regs {}
+foreach cell [all_registers -cells] {
+  set name [get_full_name $cell]
+  if { [string match u_core.u_slice_assembler.slot_data* $name]
+       || [string match u_core.u_slice_assembler.last_slice* $name] } {
+    lappend placement_regs $cell
+  }
+}
+if { [llength $placement_regs] == 0 } {
+  error "assembler slot and last-slice flops not found"
+}
+lappend lines "assembler placement, into the slots and the last-slice register:\
+  [worst_setup -to $placement_regs] ps"
+report_checks -path_delay max -to $placement_regs -fields {slew cap fanout} -digits 1 \
+  > $out/assembler_placement.txt
+
 # Units named from their flops: instances of the top, of u_core and of the
 # pointer loop block. Flops named after an interface signal (reg_bus,
 # u_core.unload) are left out here.

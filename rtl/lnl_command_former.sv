@@ -106,7 +106,7 @@ module lnl_command_former
       default: begin
         cmd_data.kind = LNL_CMD_GROUP;
         cmd_data.count = stage.count;
-        cmd_data.cell_sel = lnl_cell_t'(stage_entry[$bits(lnl_cell_t)-1:0]);
+        cmd_data.cell_sel = stage_entry.select;
         cmd_data.hold = stage_entry.hold;
         cmd_data.block_mask = {LNL_BLOCKS_PER_CLUSTER{stage_entry.hold}};
       end

@@ -1,6 +1,7 @@
 // Codeword conservation from the Huffman decoder through the decode
-// controller, command formation and queues into the slice assembler, for any
-// window and any accepted profile with codewords of at most MAX_LENGTH bits
+// controller, command formation and queues into the slice assembler, and the
+// clusters it places with their held blocks, for any window and any accepted
+// profile with codewords of at most MAX_LENGTH bits
 module lnl_decode_chain_formal
   import lnl_pkg::*;
 #(
@@ -15,6 +16,10 @@ module lnl_decode_chain_formal
     input logic          [     LNL_INDEX_W-1:0]                      fail_block_in,
     input logic          [       LNL_CODES-1:0][     LNL_LOG2_W-1:0] log2_len_in,
     input lnl_cell_t     [       LNL_CODES-1:0]                      cells_in,
+    input logic          [       LNL_CODES-1:0]                      hold_cells_in,
+    input logic          [     LNL_INDEX_W-1:0]                      hold_block_in,
+    input logic                                                      hold_block_enable_in,
+    input logic          [                 7:0]                      tracked_command,
     input logic          [       LNL_CODES-1:0][ LNL_BLOCK_BITS-1:0] dict_in,
     input lnl_geometry_t                                             geometry_in,
     input lnl_cfg_t                                                  cfg,
@@ -62,38 +67,41 @@ module lnl_decode_chain_formal
   lnl_decode_front_formal #(
       .MAX_LENGTH(MAX_LENGTH)
   ) u_front (
-      .clk            (clk),
-      .rst            (rst),
-      .window_bits    (window_bits),
-      .window_count   (window_count),
-      .len_count_in   (len_count_in),
-      .fail_cluster_in(fail_cluster_in),
-      .fail_block_in  (fail_block_in),
-      .log2_len_in    (log2_len_in),
-      .cells_in       (cells_in),
-      .dict_in        (dict_in),
-      .geometry_in    (geometry_in),
-      .static_mask    (cfg.static_mask),
-      .cmd_pop        (cmd.pop),
-      .rec_pop        (rec.pop),
-      .expect_pop     (expect_q.pop),
-      .session        (session),
-      .dec            (dec),
-      .prof           (prof),
-      .started        (started),
-      .error_valid    (error_valid),
-      .cmd_push       (cmd_push),
-      .cmd_data       (cmd_data),
-      .literal_push   (literal_push),
-      .literal_data   (literal_data),
-      .rec_push       (rec_push),
-      .rec_data       (rec_data),
-      .header_accept  (header_accept),
-      .expect_push    (expect_push),
-      .expect_data    (expect_data),
-      .cmd_count      (cmd_count),
-      .rec_count      (rec_count),
-      .expect_count   (expect_count)
+      .clk                 (clk),
+      .rst                 (rst),
+      .window_bits         (window_bits),
+      .window_count        (window_count),
+      .len_count_in        (len_count_in),
+      .fail_cluster_in     (fail_cluster_in),
+      .fail_block_in       (fail_block_in),
+      .log2_len_in         (log2_len_in),
+      .cells_in            (cells_in),
+      .hold_cells_in       (hold_cells_in),
+      .hold_block_in       (hold_block_in),
+      .hold_block_enable_in(hold_block_enable_in),
+      .dict_in             (dict_in),
+      .geometry_in         (geometry_in),
+      .static_mask         (cfg.static_mask),
+      .cmd_pop             (cmd.pop),
+      .rec_pop             (rec.pop),
+      .expect_pop          (expect_q.pop),
+      .session             (session),
+      .dec                 (dec),
+      .prof                (prof),
+      .started             (started),
+      .error_valid         (error_valid),
+      .cmd_push            (cmd_push),
+      .cmd_data            (cmd_data),
+      .literal_push        (literal_push),
+      .literal_data        (literal_data),
+      .rec_push            (rec_push),
+      .rec_data            (rec_data),
+      .header_accept       (header_accept),
+      .expect_push         (expect_push),
+      .expect_data         (expect_data),
+      .cmd_count           (cmd_count),
+      .rec_count           (rec_count),
+      .expect_count        (expect_count)
   );
 
   lnl_decode_queues u_queues (
@@ -233,6 +241,75 @@ module lnl_decode_chain_formal
     end
   end
 
+  // Held blocks from the command former to the assembler's merge. The
+  // decode account proof ties each command's block mask to its codewords, and
+  // here we follow one command, chosen freely at reset by its number since
+  // the start, from its push to its placements.
+  localparam int unsigned Blocks = LNL_BLOCKS_PER_CLUSTER;
+
+  logic [TallyW-1:0] tracked;
+  logic [TallyW-1:0] pushed;
+  logic              tracked_in;
+  logic [Blocks-1:0] tracked_mask;
+  logic              tracked_head;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tracked <= tracked_command;
+    end
+    if (rst || session.start) begin
+      pushed     <= '0;
+      tracked_in <= 1'b0;
+    end else if (cmd_push) begin
+      pushed <= pushed + 1'b1;
+      if (pushed == tracked) begin
+        tracked_in   <= 1'b1;
+        tracked_mask <= cmd_data.block_mask;
+      end
+    end
+  end
+
+  assign tracked_head = tracked_in && cmd.valid && (popped == tracked);
+
+  // Expected placement: the generated bits or the head's literal, with the
+  // head's held blocks from a model of the last-slice register. The merge
+  // proof checks the generator and the register writes on their own, so the
+  // model here is written from the placed clusters to keep the depth cheap.
+  logic                        place;
+  logic [LNL_CLUSTER_BITS-1:0] held;
+  logic [LNL_CLUSTER_BITS-1:0] in_cluster;
+  logic [LNL_CLUSTER_BITS-1:0] expected_cluster;
+  logic [          Blocks-1:0] merge_mask;
+  logic [                 2:0] slice_position;
+  logic [                 9:0] cluster_width;
+  logic [      LNL_CHAINS-1:0] last_slice;
+
+  assign place = u_assembler.place;
+  assign merge_mask = u_assembler.merge_mask;
+  assign held = last_slice[64*slice_position+:64];
+  assign cluster_width = 10'(geometry.chain_count) - 10'(64 * slice_position);
+
+  always_comb begin
+    for (int j = 0; j < LNL_CLUSTER_BITS; j++) begin
+      in_cluster[j] = (cluster_width >= 10'd64) || (10'(j) < cluster_width);
+      expected_cluster[j] = (merge_mask[j/8] ? held[j] : u_assembler.generated[j]) && in_cluster[j];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || session.start) begin
+      slice_position <= '0;
+      last_slice     <= '0;
+    end else if (place) begin
+      slice_position <= (slice_position + 3'd1 == slice_clusters) ? '0 : slice_position + 3'd1;
+      for (int j = 0; j < LNL_CLUSTER_BITS; j++) begin
+        if (in_cluster[j]) begin
+          last_slice[64*slice_position+j] <= u_assembler.cluster[j];
+        end
+      end
+    end
+  end
+
   logic in_length;
   logic in_block;
 
@@ -260,12 +337,24 @@ module lnl_decode_chain_formal
       assert ((cmd_count == queue_cmd_count) && (rec_count == queue_rec_count)
           && (expect_count == queue_expect_count));
 
+      // Held blocks travel with their commands into the assembler, which
+      // places them from its last-slice register
+      a_held_mask : assert (!(place && tracked_head) || (merge_mask == tracked_mask));
+      a_placed : assert (!place || (u_assembler.cluster == expected_cluster));
+      a_last_slice : assert (u_assembler.last_slice == last_slice);
+      a_slice_position : assert (3'(u_assembler.fill_index) == slice_position);
+
       // The depth reaches groups, failed clusters over two rows, and pops
       c_group : cover (length_taken && (dec.mode == LNL_MODE_CELL));
       c_literal_one_row : cover (literal_done && fail_taken);
       c_literal_two_rows : cover (literal_done && (dec.mode == LNL_MODE_BLOCK));
       c_second_pattern : cover (header_accept && (other_commands != '0));
       c_popped : cover ((popped > TallyW'(2)) && (literals_done != '0));
+      c_hold_group :
+      cover (place && tracked_head && (cmd.cmd.kind == LNL_CMD_GROUP) && (tracked_mask == '1));
+      c_hold_block :
+      cover (place && tracked_head && (cmd.cmd.kind == LNL_CMD_LITERAL) && (tracked_mask != '0));
+      c_held_bits : cover (place && (merge_mask != '0) && (held != '0));
     end
   end
 

@@ -138,6 +138,7 @@ module lnl_slice_assembler
 
   assign held = last_slice[fill_index];
   assign lbist_mask = ~lnl_lbist_refresh(prpg_state, cfg.lbist_hold);
+
   always_comb begin
     if (phase == PHASE_LBIST) begin
       merge_mask = lbist_mask;

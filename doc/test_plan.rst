@@ -596,13 +596,24 @@ that the checker picks with an LFSR in simulation.
        (the window against a stream pointer, unbounded, 16-bit and 64-bit
        words), formal/lnl_decode_chain.sby (codewords and commands through
        decoder, controller, queues and assembler, codes of 1 to 4 bits,
-       patterns of at most two slices, bounded at depth 10),
+       patterns of at most two slices, with free hold entries and a free
+       hold block, bounded at depth 10; task placed checks every placed
+       cluster against the merge of the last-slice register),
        formal/lnl_decode_account.sby (every command, literal, record and
-       expect entry against the codewords and raw fields taken, unbounded by
-       k-induction), formal/lnl_decode_queues.sby (unbounded at a command depth
+       expect entry against the codewords and raw fields taken, with each
+       command's hold flag and block mask against its cell entry and hold
+       blocks, unbounded by k-induction), formal/lnl_decode_queues.sby (unbounded at a command depth
        of 4, bounded at 12 steps at full depth), formal/lnl_rf_fifo.sby (the
        register-file FIFO equal to lnl_fifo, unbounded at depths 4, 5 and 8),
        formal/lnl_slice_assembler.sby, formal/lnl_fifo.sby (depths 3 and 4)
+     - ``make formal``
+   * - Block merge and last-slice register of the assembler: a held block
+       equals the register, a generated block the PRPG or literal, the
+       register zero after a start and the reseed and unchanged outside the
+       placed cluster and above the width, the LBIST mask zero at k = 0
+     - formal/lnl_slice_merge.sby (task prove by k-induction at depth 4, at
+       full width, task cover at depth 10), SVA in
+       rtl/chk/lnl_slice_assembler_chk.sv
      - ``make formal``
    * - PRPG, phase shifter, cell mux and MISR equal to the package's step
        functions

@@ -242,8 +242,9 @@ module lnl_length_read_pair
       (u_controller_a.stage_fail_block == u_controller_b.stage_fail_block) &&
       (u_controller_a.stage_raw_block == u_controller_b.stage_raw_block) &&
       (u_controller_a.stage_short == u_controller_b.stage_short) &&
-      (u_former_a.group_cell == u_former_b.group_cell) &&
-      (u_former_a.literal_bits == u_former_b.literal_bits);
+      (u_former_a.group_entry == u_former_b.group_entry) &&
+      (u_former_a.literal_bits == u_former_b.literal_bits) &&
+      (u_former_a.literal_hold == u_former_b.literal_hold);
   assign count_equal = (u_controller_a.stage_count == u_controller_b.stage_count);
   assign count_read = (u_controller_a.stage_kind == LNL_STAGE_GROUP) ||
       (u_controller_a.stage_kind == LNL_STAGE_CONTINUE);

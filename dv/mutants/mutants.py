@@ -351,8 +351,8 @@ def need(name):
 
 
 def changed_lines(name, since):
-    """Numbers of the file's lines that were added or changed after revision since."""
-    diff = subprocess.run(["git", "diff", "-U0", since, "--", name], cwd=ROOT, check=True,
+    """Numbers of the file's lines added or changed after revision since, whitespace aside."""
+    diff = subprocess.run(["git", "diff", "-w", "-U0", since, "--", name], cwd=ROOT, check=True,
                           capture_output=True, text=True).stdout
     numbers = set()
     for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):

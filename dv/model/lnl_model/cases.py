@@ -17,6 +17,7 @@ from .profile import Descriptor, clusters_per_slice, last_width
 from .session import SessionConfig, build_stream, entry_fields, run_session
 from .test_points import (REG_TP_CTRL, REG_TP_STATUS, REG_TP_TABLE, TP_ENTRIES, TP_PHASES_MASK, TP_PHASES_RESET,
                           ZERO_TABLE, change_events, parse_table, table_words, tp_phases)
+from .toggles import recirculating_passes, session_toggles
 
 SE_TIMING_PIPE_LSB = 16
 
@@ -597,6 +598,7 @@ def top_events(result):
         last = unloads[n + 1][0] - 1 if n + 1 < len(unloads) else cycle + 3
         events.append((cycle, f"out {cycle} {last} {value:04x} {enable:04x}"))
     events += rotate_events(result)
+    events += [(first, f"recirculate {first} {last}") for first, last in recirculating_passes(result)]
     events += tp_events(result)
     return [text for _, text in sorted(events, key=lambda e: e[0])]
 
@@ -612,6 +614,11 @@ def rotate_events(result):
             cycle = pulses[last] + 1
             events.append((cycle, f"rotate {cycle} {pattern} {rotation}"))
     return events
+
+
+def write_toggles(out, result):
+    """toggles.txt: the shift toggle count of every shift pulse, as cycle and count."""
+    write_lines(pathlib.Path(out) / "toggles.txt", [f"{pulse} {count}" for pulse, count in session_toggles(result)])
 
 
 def partition_lines(config):
@@ -679,6 +686,7 @@ def write_top(args):
         if result.patterns[index].complete:
             write_lines(out / f"load_{index}.txt", [slice_hex(row) for row in rows])
     write_partition(out, config)
+    write_toggles(out, result)
     status = summary(args, patterns, encoding, result)
     status.update({"fail": not result.passed and not timing.error_code,
                    "patterns_done": timing.registers["PATTERNS"], "gates_open": timing.gates_open,

@@ -32,6 +32,9 @@ package lnl_tb_cloud_pkg;
     int gate_b[$];
     int output_net[CLOUD_CHAINS];
     row_vector_t net[];
+    // Cone of every output: the chains it reads and whether an X source is among its inputs
+    bit x_cone[CLOUD_CHAINS];
+    int cone_inputs[CLOUD_CHAINS][$];
 
     function new(string path);
       int fd;
@@ -78,6 +81,48 @@ package lnl_tb_cloud_pkg;
       if (inputs != CLOUD_INPUTS) begin
         $fatal(1, "TEST FAILED: %s has %0d input nets, expected %0d with the test-point enables",
                path, inputs, CLOUD_INPUTS);
+      end
+      find_cones();
+    endfunction
+
+    // Structural supports, net by net in table order. NOT and BUF read only
+    // their first input, and their second field is a placeholder.
+    local function void find_cones();
+      logic [CLOUD_INPUTS-1:0] support[];
+      logic [CLOUD_INPUTS-1:0] cone;
+      support = new[net.size()];
+      foreach (support[n]) support[n] = '0;
+      for (int n = 0; n < CLOUD_INPUTS; n++) support[n][n] = 1'b1;
+      foreach (gate_op[g]) begin
+        support[gate_out[g]] = support[gate_a[g]];
+        if (gate_op[g] != GATE_NOT && gate_op[g] != GATE_BUF) begin
+          support[gate_out[g]] |= support[gate_b[g]];
+        end
+      end
+      for (int chain = 0; chain < CLOUD_CHAINS; chain++) begin
+        cone = support[output_net[chain]];
+        x_cone[chain] = |cone[CLOUD_CHAINS+:CLOUD_X_SOURCES];
+        cone_inputs[chain].delete();
+        for (int input_chain = 0; input_chain < CLOUD_CHAINS; input_chain++) begin
+          if (cone[input_chain]) cone_inputs[chain].push_back(input_chain);
+        end
+      end
+    endfunction
+
+    // Unknown flags after a capture, row by row. A chain is unknown where its
+    // cone holds an X source or reads an unknown cell of a chain below count.
+    // Chains at or above count are not modelled, so they are unknown.
+    function void unknown_after(input row_vector_t unknown[CLOUD_CHAINS], input int count,
+                                output row_vector_t result[CLOUD_CHAINS]);
+      for (int chain = 0; chain < CLOUD_CHAINS; chain++) begin
+        if (chain >= count || x_cone[chain]) begin
+          result[chain] = '1;
+          continue;
+        end
+        result[chain] = '0;
+        foreach (cone_inputs[chain][n]) begin
+          if (cone_inputs[chain][n] < count) result[chain] |= unknown[cone_inputs[chain][n]];
+        end
       end
     endfunction
 

@@ -2,8 +2,8 @@
 
 A case directory holds config.txt and final.txt (register operations through
 the TAP), stream.txt (tick after the sync tick, stream word), events.txt
-(cycles counted from the start cycle S) and load_N.txt (slice j of pattern N
-on line j, chain c in bit c).
+(cycles counted from the start cycle S), load_N.txt (slice j of pattern N
+on line j, chain c in bit c) and toggles.txt (shift pulse and toggle count).
 """
 
 import pathlib
@@ -14,8 +14,10 @@ import numpy as np
 
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent / "cloud"))
+sys.path.insert(0, str(HERE.parent / "model"))
 
 import lnl_cloud  # noqa: E402
+from lnl_model.toggles import ScanCells  # noqa: E402
 
 CHAINS = 256
 OUTPUTS = 16
@@ -80,6 +82,7 @@ class TopCase:
         self.first_length = 1
         self.end = 0
         self.free = 0
+        self.toggles = []
 
     def write_reg(self, ops, addr, data):
         ops.append(f"write {addr:03x} {data & 0xFFFFFFFF:08x}")
@@ -112,6 +115,7 @@ class TopCase:
                 nibbles = slice_bits.reshape(-1, 4).astype(np.uint64) @ weights
                 rows.append("".join(f"{int(n):x}" for n in nibbles[::-1]))
             (path / f"load_{pattern}.txt").write_text("\n".join(rows) + "\n")
+        (path / "toggles.txt").write_text("".join(f"{pulse} {count}\n" for pulse, count in self.toggles))
         return path
 
 
@@ -133,6 +137,23 @@ def expected_stop(launch, pipe, hold, error, pulses):
     else:
         fall = launch
     return fall, max(fall, error + 2, last + hold) + 1
+
+
+def burst_unknown(rows, chain_count):
+    """X flags after the stand-in's burst, one domain a cycle in order 0 to 3."""
+    support = lnl_cloud.Netlist(lnl_cloud.ensure_built() / "cloud_netlist.json").support()
+    unknown = np.zeros((rows, CHAINS), dtype=bool)
+    for domain in range(4):
+        before = unknown.copy()
+        for chain in range(64 * domain, 64 * domain + 64):
+            if chain >= chain_count:
+                continue
+            if any(name[0] == "x" for name in support[chain]):
+                unknown[:, chain] = True
+                continue
+            inputs = [int(name[1:]) for name in support[chain] if name[0] == "c" and int(name[1:]) < chain_count]
+            unknown[:, chain] = before[:, inputs].any(axis=1)
+    return unknown
 
 
 def first_shift_from(earliest):
@@ -183,6 +204,16 @@ def stub_case(directory, chain_count=64, chain_length=16, setup=4, hold=4, seed=
     cells = slices[::-1].copy()
     captured = lnl_cloud.capture(cells, [[0], [1], [2], [3]], chain_count)
     unload_first = first_shift_from(last_capture + hold + setup)
+
+    # shift toggle counts, with the X flags of the burst from the cones
+    used = np.arange(CHAINS) < chain_count
+    scan = ScanCells(chain_length, np.zeros((chain_length + 1, CHAINS), dtype=bool), chain_count, chain_length)
+    for j in range(chain_length):
+        case.toggles.append((4 * j + 7, scan.shift(slices[j].astype(bool), used)))
+    scan.capture(captured[::-1], burst_unknown(chain_length, chain_count)[::-1], chain_count, chain_length)
+    for i in range(chain_length):
+        case.toggles.append((unload_first + 4 * i, scan.shift(np.zeros(CHAINS, dtype=bool), used)))
+
     for i in range(chain_length):
         pulse = unload_first + 4 * i
         case.events.append((pulse, f"shift {pulse}"))

@@ -24,6 +24,7 @@ module lnl_tb_partition #(
   import lnl_tb_pkg::session_checks;
   import lnl_tb_pkg::flush_checks;
   import lnl_tb_pkg::rotations_checked;
+  import lnl_tb_pkg::toggles_checked;
   import lnl_tb_pkg::rotate_check_t;
   import lnl_tb_pkg::check_count;
   import lnl_tb_pkg::fail;
@@ -44,6 +45,18 @@ module lnl_tb_partition #(
   row_vector_t cells[CHAINS];
   row_vector_t captured[CHAINS];
   row_vector_t x_value[X_SOURCES];
+
+  // Cells whose value the reference model cannot know: X captures, cells
+  // whose capture read one, and whatever the chains held before the session
+  row_vector_t unknown[CHAINS];
+  row_vector_t unknown_captured[CHAINS];
+
+  // Toggle count of the shift pulse at the present edge, and what the
+  // scan-in bits of the coming edge are known from
+  int unsigned edge_toggles = 0;
+  bit edge_shifted = 1'b0;
+  bit next_recirculating = 1'b0;
+  int next_known_count = 0;
   longint unsigned shift_pulses[DOMAINS];
   longint unsigned capture_pulses[DOMAINS];
   logic [DOMAINS-1:0] handled = '0;
@@ -82,7 +95,10 @@ module lnl_tb_partition #(
       shift_pulses[domain]   = 0;
       capture_pulses[domain] = 0;
     end
-    for (int chain = 0; chain < CHAINS; chain++) links[chain] = '0;
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      links[chain]   = '0;
+      unknown[chain] = '1;
+    end
     if ($value$plusargs("scan_out_delay=%d", scan_out_delay)) begin
       delay_forced = 1'b1;
       if (scan_out_delay > SCAN_OUT_DELAY_MAX) begin
@@ -145,6 +161,7 @@ module lnl_tb_partition #(
       present[chain] = chain < partition_count ? cells[chain] : '0;
     end
     cloud.evaluate(present, x_value, tp_enable_before_edge, captured);
+    cloud.unknown_after(unknown, int'(partition_count), unknown_captured);
   endfunction
 
   // Scan flops. Domains can rise in different deltas of one edge, so each
@@ -159,15 +176,17 @@ module lnl_tb_partition #(
           for (
               int chain = domain * DOMAIN_CHAINS; chain < (domain + 1) * DOMAIN_CHAINS; chain++
           ) begin
-            cells[chain] <= {cells[chain][ROWS-2:0], scan_in[chain]} ^ links[chain][ROWS-1:0];
+            shift_chain(chain);
           end
+          edge_shifted = 1'b1;
           shift_pulses[domain]++;
         end else begin
           evaluate_once();
           for (
               int chain = domain * DOMAIN_CHAINS; chain < (domain + 1) * DOMAIN_CHAINS; chain++
           ) begin
-            cells[chain] <= captured[chain] ^ defect_flips(chain);
+            cells[chain]   <= captured[chain] ^ defect_flips(chain);
+            unknown[chain] <= unknown_captured[chain];
           end
           capture_pulses[domain]++;
           capture_open = 1'b1;
@@ -176,6 +195,65 @@ module lnl_tb_partition #(
       end
     end
   end
+
+  // A recirculated bit keeps the flag of the scan-out bit it came from, and
+  // any other scan-in bit is known on the chains that the next pattern to
+  // capture uses. A cell toggles when its new value differs from its old one,
+  // and we count it only when both are known and it lies in the partition.
+  function automatic void shift_chain(int chain);
+    row_vector_t shifted;
+    row_vector_t shifted_unknown;
+    row_vector_t in_length;
+    logic in_unknown;
+    if (next_recirculating) begin
+      in_unknown = chain < partition_count ? unknown[chain][partition_length-1] : 1'b1;
+    end else begin
+      in_unknown = chain >= next_known_count;
+    end
+    shifted = {cells[chain][ROWS-2:0], scan_in[chain]} ^ links[chain][ROWS-1:0];
+    shifted_unknown = {unknown[chain][ROWS-2:0], in_unknown};
+    if (chain < partition_count) begin
+      in_length = {ROWS{1'b1}} >> (ROWS - partition_length);
+      edge_toggles += $countones(
+          (shifted ^ cells[chain]) & ~unknown[chain] & ~shifted_unknown & in_length
+      );
+    end
+    cells[chain]   <= shifted;
+    unknown[chain] <= shifted_unknown;
+  endfunction
+
+  // Toggle count of the edge that began this cycle, then the scan-in flags of
+  // the next edge
+  always @(negedge clk) begin
+    int offset;
+    bit compared;
+    offset = cycle - start_cycle;
+    compared = session_checks && start_cycle >= 0 && active_case != null &&
+        active_case.toggles_given && !active_case.light && offset > 0;
+    if (edge_shifted && compared) check_toggles(offset);
+    edge_shifted = 1'b0;
+    edge_toggles = 0;
+    next_recirculating = compared && active_case.recirculating.exists(offset + 1);
+    next_known_count = compared ?
+        active_case.next_capture_count(offset + 1, int'(partition_count)) : int'(partition_count);
+  end
+
+  function automatic void check_toggles(int offset);
+    check_count++;
+    if (!active_case.toggle_counts.exists(offset)) begin
+      fail($sformatf("cycle S+%0d: shift pulse with no toggle count in the case", offset));
+      return;
+    end
+    toggles_checked++;
+    if (edge_toggles != active_case.toggle_counts[offset]) begin
+      fail($sformatf(
+           "cycle S+%0d: shift toggle count %0d, expected %0d",
+           offset,
+           edge_toggles,
+           active_case.toggle_counts[offset]
+           ));
+    end
+  endfunction
 
   // scan_out of a pulsed domain shows junk from the pulse edge n to the
   // middle of cycle n + D - 1. With D = 3 it is valid for the last half
@@ -210,6 +288,8 @@ module lnl_tb_partition #(
       capture_open = 1'b0;
       snapshot_pattern = -1;
       rotations_checked = 0;
+      toggles_checked = 0;
+      for (int chain = 0; chain < CHAINS; chain++) unknown[chain] = '1;
     end
   end
 

@@ -134,6 +134,13 @@ package lnl_tb_pkg;
     logic [31:0] tp_table[TP_ENTRIES];
     logic [31:0] tp_ctrl = 32'h1;
     bit tp_written = 0;
+    // Shift toggle count of every shift pulse, from toggles.txt
+    int toggle_counts[int];
+    bit toggles_given = 0;
+    // Shift pulses of the recirculating diagnosis passes
+    bit recirculating[int];
+    int recirculate_from[$];
+    int recirculate_to[$];
 
     function new(string directory);
       this.directory = directory;
@@ -287,6 +294,13 @@ package lnl_tb_pkg;
             end
             tp_value[cycle] = enables;
           end
+          "recirculate": begin
+            if ($sscanf(line, "%s %d %d", word, cycle, last) != 3 || last < cycle) begin
+              $fatal(1, "TEST FAILED: bad line in events.txt: %s", line);
+            end
+            recirculate_from.push_back(cycle);
+            recirculate_to.push_back(last);
+          end
           "rotate": begin
             rotate_check_t rotation;
             void'($sscanf(line, "%s %d %d %d", word, cycle, rotation.pattern, rotation.pass));
@@ -405,6 +419,45 @@ package lnl_tb_pkg;
       end
     endfunction
 
+    // toggles.txt is optional here, and the test program decides whether a
+    // case must have it
+    local function void read_toggles();
+      int fd;
+      int cycle;
+      int count;
+      string line;
+      fd = open("toggles.txt", 0);
+      if (fd == 0) return;
+      toggles_given = 1'b1;
+      while ($fgets(
+          line, fd
+      )) begin
+        if ($sscanf(line, "%d %d", cycle, count) != 2) begin
+          $fatal(1, "TEST FAILED: bad line in %s/toggles.txt: %s", directory, line);
+        end
+        if (!shift_mask.exists(cycle)) begin
+          $fatal(1, "TEST FAILED: %s/toggles.txt gives cycle %0d, which has no shift event",
+                 directory, cycle);
+        end
+        toggle_counts[cycle] = count;
+      end
+      $fclose(fd);
+    endfunction
+
+    // Chain count of the next pattern to capture after a cycle, or fallback
+    // when none does. Scan-in bits of chains below it are known.
+    function int next_capture_count(int offset, int fallback);
+      int capture;
+      if (load_checks.first(capture)) begin
+        do begin
+          if (capture > offset) return load_checks[capture].chain_count;
+        end while (load_checks.next(
+            capture
+        ));
+      end
+      return fallback;
+    endfunction
+
     // partition.txt is optional, and without it every chain is plain
     local function void read_partition();
       int fd;
@@ -482,12 +535,22 @@ package lnl_tb_pkg;
       read_stream();
       read_events();
       read_partition();
+      foreach (recirculate_from[n]) begin
+        for (int pulse = recirculate_from[n]; pulse <= recirculate_to[n]; pulse++) begin
+          if (shift_mask.exists(pulse)) recirculating[pulse] = 1'b1;
+        end
+      end
+      read_toggles();
       check_port_events();
       $display("case %s: %0d config ops, %0d stream words, %0d shifts, %0d loads, end %0d, Q %0d",
                directory, config_ops.size(), stream_word.size(), shift_mask.size(),
                load_checks.size(), end_cycle, pipe);
       if (tp_value.size() > 0) begin
         $display("case %s: %0d tp_enable changes", directory, tp_value.size());
+      end
+      if (toggles_given) begin
+        $display("case %s: %0d shift toggle counts, %0d recirculating shifts", directory,
+                 toggle_counts.size(), recirculating.size());
       end
       if (inverting_links > 0 || defects.size() > 0 || rotate_checks.size() > 0) begin
         $display("case %s: %0d inverting links, %0d defects, %0d rotations", directory,
@@ -517,6 +580,7 @@ package lnl_tb_pkg;
   int capture_pulses_seen = 0;
   int loads_checked = 0;
   int rotations_checked = 0;
+  int toggles_checked = 0;
   // Chains after the flush, for a testbench whose events.txt gives every error
   bit flush_checks = 0;
   int unsigned partition_count = CHAINS;
@@ -534,6 +598,19 @@ package lnl_tb_pkg;
   bit fault_at[int];
   logic [15:0] fault_enable = '0;
   bit fault_active = 0;
+
+  // Every shift pulse of a session that ran to its end must have had its toggle count compared
+  function automatic void check_toggle_total(lnl_tb_case the_case);
+    if (!the_case.toggles_given || the_case.light) return;
+    check_count++;
+    if (toggles_checked != the_case.toggle_counts.size()) begin
+      fail($sformatf(
+           "%0d of %0d shift toggle counts were compared",
+           toggles_checked,
+           the_case.toggle_counts.size()
+           ));
+    end
+  endfunction
 
   // Time of clk edge n, counted like the tester's cycle
   function automatic realtime edge_time(int n);

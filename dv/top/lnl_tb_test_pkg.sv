@@ -157,6 +157,9 @@ package lnl_tb_test_pkg;
     // (reset_offset -2 returns once the session is armed)
     task run_session(lnl_tb_case the_case, int reset_offset, string reset_kind);
       int tick;
+      if (!the_case.toggles_given) begin
+        $fatal(1, "TEST FAILED: %s has no toggles.txt", the_case.directory);
+      end
       active_case = the_case;
       sync_tick = -1;
       start_cycle = -1;
@@ -208,6 +211,7 @@ package lnl_tb_test_pkg;
              "%0d of %0d rotations were checked", rotations_checked, the_case.rotate_checks.size()
              ));
       end
+      check_toggle_total(the_case);
       if (words_driven != the_case.stream_word.size()) begin
         fail($sformatf(
              "only %0d of %0d stream words were driven", words_driven, the_case.stream_word.size()

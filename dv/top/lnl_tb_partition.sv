@@ -164,6 +164,15 @@ module lnl_tb_partition #(
     cloud.unknown_after(unknown, int'(partition_count), unknown_captured);
   endfunction
 
+  // Outside the session window domain_clk follows clk, so every edge captures.
+  // Nothing reads the cells there before the next load, so we leave them as
+  // they are rather than evaluate the cloud at every edge. The edge comes
+  // before the cycle count moves on, hence the + 1.
+  function automatic bit in_session_window();
+    return start_cycle >= 0 && active_case != null && cycle + 1 > start_cycle &&
+        cycle + 1 - start_cycle < active_case.free_cycle;
+  endfunction
+
   // Scan flops. Domains can rise in different deltas of one edge, so each
   // domain is taken once per clk high phase. A shifted bit is inverted by
   // the link it crosses into its cell.
@@ -180,7 +189,7 @@ module lnl_tb_partition #(
           end
           edge_shifted = 1'b1;
           shift_pulses[domain]++;
-        end else begin
+        end else if (in_session_window()) begin
           evaluate_once();
           for (
               int chain = domain * DOMAIN_CHAINS; chain < (domain + 1) * DOMAIN_CHAINS; chain++
@@ -190,6 +199,8 @@ module lnl_tb_partition #(
           end
           capture_pulses[domain]++;
           capture_open = 1'b1;
+        end else begin
+          capture_pulses[domain]++;
         end
         settle_left[domain] <= scan_out_delay;
       end

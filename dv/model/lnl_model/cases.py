@@ -20,6 +20,15 @@ from .test_points import (REG_TP_CTRL, REG_TP_STATUS, REG_TP_TABLE, TP_ENTRIES, 
 from .toggles import recirculating_passes, session_toggles
 
 SE_TIMING_PIPE_LSB = 16
+HEADER_SWAP_BIT = 14
+WORD_BITS = 16
+HELD_CLUSTER = 0xFF
+LAST_CELL = 31
+
+# PROFILE_STATUS fields
+LAST_COMMIT_REFUSED = 1 << 8
+REFUSAL_REASON_LSB = 12
+REFUSAL_MASK = 0xF << REFUSAL_REASON_LSB | LAST_COMMIT_REFUSED | 0x3
 
 # Options of the diagnosis unload and the partition, with their defaults. A
 # tool that builds its own argument set (the in-field testbench's) adds these.
@@ -78,7 +87,8 @@ def make_session(args):
                            setup=args.setup, hold=args.hold, pipe=getattr(args, "pipe", 0), descriptors=descriptors,
                            static_mask=static_mask, watchdog=args.watchdog,
                            tp_table=tuple(parse_table(getattr(args, "tp_table", ""))),
-                           tp_phases=tp_phases(getattr(args, "tp_phases", TP_PHASES_RESET)))
+                           tp_phases=tp_phases(getattr(args, "tp_phases", TP_PHASES_RESET)),
+                           lbist_hold=getattr(args, "lbist_hold", 0))
 
     if getattr(args, "cubes", None):
         patterns = cubes.cube_set(args.cubes, args.patterns, args.chains, args.length)
@@ -124,7 +134,8 @@ def make_session(args):
     shape_stream(args, patterns)
     capture = load_capture(args.capture)
     encoding = build_stream(patterns, config, capture=capture,
-                            max_code_length=getattr(args, "code_bits", MAX_LENGTH))
+                            max_code_length=getattr(args, "code_bits", MAX_LENGTH), **encoder_options(args))
+    shape_holds(args, encoding, config.stream_seed, config.static_mask)
     if args.error:
         plant_error(encoding, args.error, getattr(args, "error_pattern", None))
     if args.flip_expect:
@@ -133,6 +144,102 @@ def make_session(args):
         flip_expect_words(encoding, parse_flips(args.flip_words))
     args.resolved_x_chains = x_chains
     return patterns, config, encoding, capture
+
+
+def encoder_options(args):
+    """Options of the toggle-aware encoder, passed only when a case asks for them."""
+    options = {}
+    if getattr(args, "toggle_fill", False):
+        options["toggle_aware"] = True
+    if getattr(args, "toggle_budget", None) is not None:
+        options["budget"] = args.toggle_budget
+    return options
+
+
+def raw_bits(bits, position, width):
+    return sum(int(bits[position + i]) << i for i in range(width))
+
+
+def codeword_index(bits, position, prof):
+    window = 0
+    for i in range(MAX_LENGTH):
+        window = window << 1 | (int(bits[position + i]) if position + i < len(bits) else 0)
+    return int(prof.code().table()[0][window])
+
+
+def stream_walk(bits, actions):
+    """(position, bank, action) of every decoder action, bank counting the swaps before it."""
+    walk = []
+    position = 0
+    bank = 0
+    for action in actions:
+        if action.kind == decoder.HEADER and raw_bits(bits, position, 32) >> HEADER_SWAP_BIT & 1:
+            bank += 1
+        walk.append((position, bank, action))
+        position += action.bits
+    return walk
+
+
+def shape_holds(args, encoding, stream_seed, static_mask):
+    """Hold entries given tap and polarity bits, which the core ignores, or
+    moved beside the last cell entry."""
+    bits = getattr(args, "hold_entry_bits", "")
+    if bits:
+        tap, inverted = (int(v) for v in bits.split(":"))
+        for prof in encoding.profiles:
+            prof.cells = [(tap, inverted) if prof.is_hold(i) else cell for i, cell in enumerate(prof.cells)]
+    if getattr(args, "hold_beside_last_cell", False):
+        hold_beside_last_cell(encoding, stream_seed, static_mask)
+
+
+def hold_beside_last_cell(encoding, stream_seed, static_mask):
+    """Move the first profile's hold entry to index 30 and an inverted cell
+    that its patterns use to index 31, and rewrite their Cell codewords. The
+    code does not change, only which entry each Cell index selects."""
+    prof = encoding.profiles[0]
+    symbols = prof.code().symbols
+    if symbols <= LAST_CELL:
+        raise SystemExit(f"--hold-beside-last-cell needs 32 symbols, the first profile has {symbols}")
+    bits = encoding.bits
+    walk = stream_walk(bits, decoder.decode(bits, encoding.profiles, stream_seed, static_mask=static_mask).actions)
+    cells_read = {n: codeword_index(bits, position, prof) for n, (position, bank, action) in enumerate(walk)
+                  if bank == 0 and action.kind in (decoder.CELL, decoder.FAIL_CELL)}
+    used = sorted(set(cells_read.values()))
+    holds = [i for i in used if prof.is_hold(i)]
+    inverted = [i for i in used if not prof.is_hold(i) and i != prof.fail_cluster and prof.cells[i][1]]
+    if not holds or not inverted:
+        raise SystemExit("--hold-beside-last-cell needs a hold entry and an inverted cell in the first profile's stream")
+
+    # order[new] is the entry that moves to index new
+    order = list(range(symbols))
+    for entry, target in ((holds[0], LAST_CELL - 1), (inverted[-1], LAST_CELL)):
+        at = order.index(entry)
+        order[at], order[target] = order[target], order[at]
+    index_of = {entry: new for new, entry in enumerate(order)}
+    hold = list(prof.hold) + [False] * max(0, symbols - len(prof.hold))
+    prof.cells = [prof.cells[entry] for entry in order] + list(prof.cells[symbols:])
+    prof.hold = [hold[entry] for entry in order] + hold[symbols:]
+    prof.fail_cluster = index_of[prof.fail_cluster]
+    prof.check()
+
+    code = prof.code()
+    out = []
+    moved = {}
+    for n, (position, _, action) in enumerate(walk):
+        moved.setdefault(position, len(out))
+        if n in cells_read:
+            value, length = code.codeword(index_of[cells_read[n]])
+            out += [(value >> (length - 1 - i)) & 1 for i in range(length)]
+        else:
+            out += [int(b) for b in bits[position:position + action.bits]]
+    end = sum(action.bits for _, _, action in walk)
+    moved[end] = len(out)
+    out += [int(b) for b in bits[end:]]
+    encoding.bits = np.array(out, dtype=bits.dtype)
+    encoding.header_positions = [moved[p] for p in encoding.header_positions]
+    encoding.expect_positions = [moved[p] for p in encoding.expect_positions]
+    rewritten = decoder.decode(encoding.bits, encoding.profiles, stream_seed, static_mask=static_mask)
+    assert all(np.array_equal(a, b) for a, b in zip(rewritten.slices, encoding.slices)), "cell rewrite changed a load"
 
 
 def diagnosed_patterns(text, count):
@@ -208,6 +315,17 @@ def shape_stream(args, patterns):
                 chains = np.arange(64 * cluster, min(64 * cluster + 64, cube.chain_count))
                 cube.care[row, chains] = 1
                 cube.value[row, chains] = rng.random(len(chains)) < 0.5
+    if getattr(args, "striped_fail", 0):
+        # a share of clusters sent failed with random bytes in the even blocks
+        # and no care bit in the odd ones, so that raw and held blocks alternate
+        for cube in patterns:
+            forced = rng.random((cube.chain_length, clusters_per_slice(cube.chain_count))) < args.striped_fail / 100
+            force_failures(cube, forced)
+            for row, cluster in np.argwhere(forced):
+                chains = np.arange(64 * cluster, min(64 * cluster + 64, cube.chain_count))
+                even = (chains - 64 * cluster) // 8 % 2 == 0
+                cube.care[row, chains] = even
+                cube.value[row, chains] = even & (rng.random(len(chains)) < 0.5)
     if args.end_groups:
         # every run stops at a pattern end, so the last group of a pattern ends there
         for cube in patterns[1:]:
@@ -267,6 +385,93 @@ def stream_shapes(result):
     return shapes
 
 
+def hold_shapes(result, bits):
+    """Counts of the hold corners that the hold cases are named after, read
+    from the decoded stream: hold groups by where they lie, hold blocks by the
+    block count of their failed cluster, hold blocks between two raw blocks
+    whose bits lie in different channel words, patterns with holds in an LOS launch
+    slice, in a diagnosis pattern or after an LBIST phase, the groups of each
+    Cell index, and the cycles in which the slices of the longest hold group
+    become ready."""
+    decoded = result.decoded
+    masks = decoded.block_masks if decoded.block_masks is not None else np.zeros(0, dtype=np.uint8)
+    records = list(decoded.records) + ([decoded.partial] if decoded.partial is not None else [])
+    lbist = result.config.lbist_patterns
+    profiles = result.profiles
+    ready = result.timing.ready_cycles
+    shapes = dict(hold_groups=0, mid_pattern=0, across_slice=0, across_pattern=0, after_swap=0, first_cluster=0,
+                  hold_blocks=0, blocks_by_count={}, straddling_hold_blocks=0, launch_slices=0,
+                  diagnose_patterns=0, topup_patterns=0, groups_by_index={}, longest_group_ready=None)
+    slices_before = [sum(p.length for p in result.patterns[:lbist + n]) for n in range(len(records))]
+
+    pattern = -1
+    placed = start = 0
+    index = None
+    blocks = []
+    longest = 0
+    for position, bank, action in stream_walk(bits, decoded.actions):
+        kind = action.kind
+        if kind == decoder.HEADER:
+            pattern += 1
+            start = placed
+        elif kind == decoder.CELL:
+            index = codeword_index(bits, position, profiles[bank])
+        elif kind in (decoder.LENGTH, decoder.CONTINUATION) and action.command > 0:
+            run = action.command
+            if kind == decoder.LENGTH:
+                shapes["groups_by_index"][index] = shapes["groups_by_index"].get(index, 0) + 1
+            record = records[pattern]
+            per_slice = clusters_per_slice(record.chain_count)
+            first, last = (placed - start) // per_slice, (placed - start + run - 1) // per_slice
+            if placed < len(masks) and masks[placed] == HELD_CLUSTER:
+                shapes["hold_groups"] += 1
+                shapes["mid_pattern"] += first > 0 and last < record.chain_length - 1
+                shapes["across_slice"] += first != last
+                shapes["across_pattern"] += kind == decoder.CONTINUATION
+                shapes["first_cluster"] += placed == 0
+                shapes["after_swap"] += bool(record.swap and pattern > 0 and first == 0
+                                             and records[pattern - 1].chain_count != record.chain_count)
+                if run > longest and slices_before[pattern] + last < len(ready):
+                    longest = run
+                    shapes["longest_group_ready"] = [ready[slices_before[pattern] + first],
+                                                     ready[slices_before[pattern] + last]]
+            placed += run
+        elif kind == decoder.FAIL_CELL:
+            blocks = []
+        elif kind in decoder.BLOCK_KINDS:
+            prof = profiles[bank]
+            block = codeword_index(bits, position, prof)
+            raw = block == prof.fail_block
+            held = bool(prof.hold_block_enable) and block == prof.hold_block
+            blocks.append((position, action.bits - 8 * raw, held, raw))
+            if kind == decoder.LAST_BLOCK:
+                held_count = sum(held for _, _, held, _ in blocks)
+                if held_count:
+                    shapes["hold_blocks"] += held_count
+                    shapes["blocks_by_count"][len(blocks)] = shapes["blocks_by_count"].get(len(blocks), 0) + 1
+                # the raw bits just before and after the hold block lie in different channel words
+                for before, middle, after in zip(blocks, blocks[1:], blocks[2:]):
+                    at, length, held, _ = middle
+                    crosses = (at - 1) // WORD_BITS != (at + length) // WORD_BITS
+                    shapes["straddling_hold_blocks"] += held and crosses and before[3] and after[3]
+                placed += 1
+
+    for number, record in enumerate(records):
+        if record.clusters is None:
+            continue
+        begin, end = record.clusters
+        if not masks[begin:end].any():
+            continue
+        per_slice = clusters_per_slice(record.chain_count)
+        shapes["diagnose_patterns"] += bool(record.diagnose)
+        shapes["topup_patterns"] += lbist > 0
+        los = result.patterns[lbist + number].descriptor.los
+        shapes["launch_slices"] += bool(los and masks[end - per_slice:end].any())
+    shapes["groups_by_index"] = {str(k): v for k, v in sorted(shapes["groups_by_index"].items())}
+    shapes["blocks_by_count"] = {str(k): v for k, v in sorted(shapes["blocks_by_count"].items())}
+    return {k: int(v) if isinstance(v, (bool, np.integer)) else v for k, v in shapes.items()}
+
+
 def flip_expect(encoding):
     """Flip an enabled expected bit in shift 1 of the first compare pattern."""
     index = next(i for i, words in enumerate(encoding.expect) if words)
@@ -322,8 +527,7 @@ def register_writes(config, profiles, result):
     for shadow in profiles[1:2]:
         writes += shadow.registers()
         writes.append((profile.REG_PROFILE_CTRL, profile.PROFILE_COMMIT))
-    tap, inverted = config.lbist_cell
-    writes.append((profile.REG_LBIST, config.lbist_patterns | tap << 16 | inverted << 22 | config.lbist_capture << 24))
+    writes.append((profile.REG_LBIST, config.lbist_word()))
     if getattr(config, "watchdog", 0):
         writes.append((profile.REG_WATCHDOG, config.watchdog))
     writes.append((profile.REG_SE_TIMING, config.setup | config.hold << 8 | config.pipe << SE_TIMING_PIPE_LSB))
@@ -446,11 +650,33 @@ def write_chain(args):
     return result
 
 
-def top_operations(config, profiles, result, pops=False):
+def refused_commit(first, chain_count=None):
+    """Shadow writes of the first profile with hold_block equal to fail_block,
+    and their commit, which must be refused. A chain count given here is
+    written too, and is checked first."""
+    fail = first.fail_cluster | first.fail_block << 8 | first.fail_block << profile.HOLD_BLOCK_LSB
+    fail |= 1 << profile.HOLD_BLOCK_ENABLE_BIT
+    geometry = (chain_count if chain_count is not None else first.chain_count) | first.chain_length << 16
+    writes = {profile.REG_FAIL: fail, profile.REG_GEOMETRY: geometry}
+    reason = profile.REFUSE_CHAIN_COUNT if chain_count is not None else profile.REFUSE_HOLD_BLOCK
+    ops = [f"write {address:03x} {writes.get(address, data):08x}" for address, data in first.registers()]
+    ops.append(f"write {profile.REG_PROFILE_CTRL:03x} {profile.PROFILE_COMMIT:08x}")
+    status = reason << REFUSAL_REASON_LSB | LAST_COMMIT_REFUSED
+    ops.append(f"poll {profile.REG_PROFILE_STATUS:03x} {status:08x} {REFUSAL_MASK:08x}")
+    return ops
+
+
+def top_operations(config, profiles, result, pops=False, refused=False):
     """Register operations before the start and checks after done. With pops,
     every failure-log entry is read and popped after a session without error
-    too, where otherwise only the oldest is read."""
+    too, where otherwise only the oldest is read. With refused, commits with
+    hold_block equal to fail_block are refused before the first profile is
+    active, where CTRL.start is refused too, and again once it is active,
+    which keeps it."""
     setup = []
+    if refused:
+        setup += refused_commit(profiles[0], chain_count=0) + refused_commit(profiles[0])
+        setup.append(f"refused {profile.REG_CTRL:03x} {profile.CTRL_START:08x}")
     for address, data in register_writes(config, profiles, result):
         if address == REG_TP_CTRL:
             setup += tp_ctrl_checks()
@@ -458,6 +684,12 @@ def top_operations(config, profiles, result, pops=False):
         if address == profile.REG_PROFILE_CTRL:
             state = 2 if data == profile.PROFILE_COMMIT else 0
             setup.append(f"poll {profile.REG_PROFILE_STATUS:03x} {state:08x} 00000003")
+            if refused and data == profile.PROFILE_COMMIT:
+                # an accepted commit clears the refused flag
+                setup.append(f"read {profile.REG_PROFILE_STATUS:03x} {state:08x} {LAST_COMMIT_REFUSED | 3:08x}")
+            if refused and data == profile.PROFILE_ACTIVATE:
+                setup += refused_commit(profiles[0])
+                refused = False
 
     timing = result.timing
     final = [f"poll {0x002:03x} 00000004 00000004"]
@@ -663,7 +895,8 @@ def write_top(args):
     words = to_words(encoding.bits)
 
     diagnosis = diagnosis_options(args)
-    setup, final = top_operations(config, encoding.profiles, result, pops=diagnosis)
+    setup, final = top_operations(config, encoding.profiles, result, pops=diagnosis,
+                                  refused=getattr(args, "refused_commit", False))
     write_lines(out / "config.txt", setup)
     write_lines(out / "final.txt", final)
     write_lines(out / "stream.txt", [f"{tick} {word:04x}" for (tick, _), word in zip(timing.taken_ticks, words)])
@@ -695,7 +928,8 @@ def write_top(args):
                    "fail_log": [list(m) for m in result.expect_mismatches],
                    "x_chains": args.resolved_x_chains, "shapes": stream_shapes(result),
                    "tp_entries": result.tp_entries, "tp_vectors": result.tp_vectors, "tp_stream": result.tp_stream,
-                   "tp_changes": [list(change) for change in result.tp_changes]})
+                   "tp_changes": [list(change) for change in result.tp_changes],
+                   "holds": hold_shapes(result, encoding.bits)})
     if diagnosis:
         status.update(diagnosis_status(result))
     (out / "status.json").write_text(json.dumps(status, indent=1) + "\n")
@@ -735,6 +969,9 @@ def case_parser():
         sub.add_argument("--cubes", choices=("uniform", "cone"), help="take the cubes of a seeded 2% set")
         sub.add_argument("--fail-every", type=int, default=4, help="slice spacing of --fail-last")
         sub.add_argument("--dense-fail", type=int, default=0, help="percent of clusters sent failed")
+        sub.add_argument("--raw-fail", type=int, default=0, help="percent of clusters sent failed with random bytes")
+        sub.add_argument("--striped-fail", type=int, default=0,
+                         help="percent of clusters sent failed with random bytes in even blocks only")
         sub.add_argument("--end-groups", action="store_true", help="end every pattern with a whole group")
         sub.add_argument("--split-swap", action="store_true", help="run a group across the swap header")
         sub.add_argument("--code-bits", type=int, default=MAX_LENGTH,
@@ -753,6 +990,15 @@ def case_parser():
                          help="TP_CTRL as written, the LBIST phase count P")
         sub.add_argument("--tp-entries", default="",
                          help="comma-separated header test-point entries, cycled over the stream patterns")
+        sub.add_argument("--toggle-fill", action="store_true",
+                         help="toggle-aware fill: the encoder holds clusters and blocks where the cube allows")
+        sub.add_argument("--toggle-budget", type=float,
+                         help="load toggle budget B of the toggle-aware encoder, a fraction of the load pairs")
+        sub.add_argument("--lbist-hold", type=int, default=0, choices=range(4), help="LBIST.hold, the hold rate k")
+        sub.add_argument("--hold-beside-last-cell", action="store_true",
+                         help="move the first profile's hold entry to index 30 and a used inverted cell to 31")
+        sub.add_argument("--hold-entry-bits", default="",
+                         help="TAP:INVERTED written into every hold entry, bits that the core ignores")
         if name == "top":
             sub.add_argument("--tp-status-reads", type=int, default=0,
                              help="timed TP_STATUS reads in the session, each in the middle of a vector hold")
@@ -765,6 +1011,8 @@ def case_parser():
                                   "or comma-separated chains whose bit is set")
             sub.add_argument("--defect", default=DIAGNOSIS_DEFAULTS["defect"],
                              help="flip a captured cell, as PATTERN:CHAIN:CELL (comma-separated for several)")
+            sub.add_argument("--refused-commit", action="store_true",
+                             help="refuse commits of a profile whose hold block equals its fail block first")
         sub.add_argument("--out", required=True)
     return parser
 

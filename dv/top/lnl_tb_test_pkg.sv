@@ -11,6 +11,9 @@ package lnl_tb_test_pkg;
   localparam logic [31:0] IDCODE = 32'h1A4E_1C01;
   localparam logic [31:0] BLOCK_ID = 32'h4C4E_4C31;
   localparam logic [11:0] CLEARED_COUNTERS[5] = '{12'h004, 12'h005, 12'h006, 12'h007, 12'h00B};
+  localparam logic [11:0] REG_LBIST = 12'h008;
+  localparam int unsigned LBIST_HOLD_LSB = 28;
+  localparam logic [31:0] LBIST_HOLD_MASK = 32'h3000_0000;
 
   class lnl_tb_test;
     virtual lnl_tb_if pins;
@@ -187,6 +190,7 @@ package lnl_tb_test_pkg;
         case (reset_kind)
           "core": return;
           "access": access_during_session();
+          "lbist_hold": lbist_hold_in_session(the_case);
           "request": reset_during_request();
           default: begin
             if (reset_kind == "trst") jtag.reset_trst();
@@ -217,6 +221,43 @@ package lnl_tb_test_pkg;
              "only %0d of %0d stream words were driven", words_driven, the_case.stream_word.size()
              ));
       end
+    endtask
+
+    // LBIST as the case writes it
+    function logic [31:0] lbist_written(lnl_tb_case the_case);
+      logic [31:0] written;
+      written = '0;
+      foreach (the_case.config_ops[n]) begin
+        if (the_case.config_ops[n].kind == OP_WRITE && the_case.config_ops[n].addr == REG_LBIST)
+          written = the_case.config_ops[n].data;
+      end
+      return written;
+    endfunction
+
+    // LBIST.hold: reset value, every k written and read back, a write refused
+    // while the session runs and taken after it
+    task lbist_hold_register(int event_offset);
+      logic [31:0] written;
+      logic [31:0] value;
+      written = lbist_written(the_case);
+      jtag.run_op('{kind: OP_READ, addr: REG_LBIST, data: 32'h0, mask: LBIST_HOLD_MASK});
+      for (int k = 0; k < 4; k++) begin
+        value = written & ~LBIST_HOLD_MASK | 32'(k) << LBIST_HOLD_LSB;
+        jtag.run_op('{kind: OP_WRITE, addr: REG_LBIST, data: value, mask: '0});
+        jtag.run_op('{kind: OP_READ, addr: REG_LBIST, data: value, mask: '1});
+      end
+      run_session(the_case, event_offset, "lbist_hold");
+      value = written ^ 32'(1) << LBIST_HOLD_LSB;
+      jtag.run_op('{kind: OP_WRITE, addr: REG_LBIST, data: value, mask: '0});
+      jtag.run_op('{kind: OP_READ, addr: REG_LBIST, data: value, mask: '1});
+    endtask
+
+    task lbist_hold_in_session(lnl_tb_case the_case);
+      logic [31:0] written;
+      written = lbist_written(the_case);
+      jtag.run_op('{kind: OP_REFUSED, addr: REG_LBIST, data: written ^ 32'(1) << LBIST_HOLD_LSB,
+                  mask: 32'h0});
+      jtag.run_op('{kind: OP_READ, addr: REG_LBIST, data: written, mask: '1});
     endtask
 
     // Locked and read-only writes are answered with an error while the session runs
@@ -411,6 +452,7 @@ package lnl_tb_test_pkg;
           run_session(third_case, -1, "");
         end
         "restart_after_done": restart_after_done();
+        "lbist_hold_register": lbist_hold_register(event_offset);
         "hold_write_after_done": hold_write_after_done();
         "reset_access": begin
           core_reset();

@@ -6,7 +6,7 @@ import pytest
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
-from lnl_model import cases, toggles  # noqa: E402
+from lnl_model import cases, power, toggles  # noqa: E402
 from lnl_model.capture import XSourceCapture  # noqa: E402
 from lnl_model.session import run_session  # noqa: E402
 
@@ -147,3 +147,12 @@ def test_recirculating_passes_cover_every_pass_but_the_last():
     pulses = [pulse for pulse, _, unload in result.timing.shifts if unload and unload[0] == 1]
     for number, (first, last) in enumerate(passes):
         assert (first, last) == (pulses[number * pattern.length], pulses[(number + 1) * pattern.length - 1])
+
+
+# make power counts plain sessions of one geometry its own way, over a window
+# of each chain's bit sequence
+@pytest.mark.parametrize("name", ["plain", "lbist_overlap", "x_chains"])
+def test_toggles_match_the_power_figures(name):
+    result = session(*SESSIONS[name])
+    counts, _ = power.shift_toggles(result)
+    assert counts.tolist() == [count for _, count in toggles.session_toggles(result)]

@@ -1,5 +1,6 @@
 """Hold groups, hold blocks and the LBIST hold rate of the tester build against reference-model cases."""
 
+import hashlib
 import json
 import pathlib
 import sys
@@ -14,6 +15,8 @@ from dv import sim  # noqa: E402
 from dv.top import lnl_tb_cases, lnl_tb_run  # noqa: E402
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_holds.json").read_text())
+# Figures of the release 1.3 case as the release 1.3 model wrote them
+RELEASE_1_3 = CASES.pop("release_1_3_figures")
 CASE_DIR = sim.BUILD_ROOT / "top" / "holds"
 
 VALUE_FLAGS = ("lbist", "setup", "hold", "pipe", "watchdog", "abort_cycle", "capture_codes", "swap_geometry",
@@ -268,10 +271,22 @@ def test_top_lbist_hold_rate(design, name):
     run(design, case_dir)
 
 
-# A release 1.3 stream, with no hold entry and no hold block, and LBIST at k = 0
-@pytest.mark.parametrize("name", marked("holds_c193_l12_lbist_k0"))
+def digest(paths):
+    return hashlib.sha256(b"".join(path.read_bytes() for path in paths)).hexdigest()[:16]
+
+
+# A release 1.3 stream, with no hold entry and no hold block, and LBIST at k = 0,
+# written and run as release 1.3 wrote and ran it
+@pytest.mark.parametrize("name", marked(RELEASE_1_3["case"]))
 def test_top_release_1_3_stream_unchanged(design, name):
     case_dir = case(name)
+    status = status_of(case_dir)
+    patterns = CASES[name]["lbist"] + CASES[name]["patterns"]
+    seen = dict(case=name, cycles=status["cycles"], misr=status["misr"], lbist_misr=status["lbist_misr"],
+                stream_bits=status["stream_bits"], stream=digest([case_dir / "stream.txt"]),
+                loads=digest([case_dir / f"load_{n}.txt" for n in range(patterns)]),
+                events=digest([case_dir / "events.txt"]))
+    assert seen == RELEASE_1_3
     writes = config_writes(case_dir)
     assert not any(data & 0x80808080 for address, data in writes if REG_CELL <= address < REG_CELL + 8)
     assert not any(data >> 16 for address, data in writes if address == REG_FAIL)

@@ -20,9 +20,9 @@ RELEASE_1_3 = CASES.pop("release_1_3_figures")
 CASE_DIR = sim.BUILD_ROOT / "top" / "holds"
 
 VALUE_FLAGS = ("lbist", "setup", "hold", "pipe", "watchdog", "abort_cycle", "capture_codes", "swap_geometry",
-               "diagnose", "dense_fail", "raw_fail", "striped_fail", "lbist_hold", "toggle_budget", "hold_entry_bits",
+               "diagnose", "dense_fail", "raw_fail", "striped_fail", "lbist_hold", "budget", "hold_entry_bits",
                "cubes")
-SWITCHES = ("swap", "compare", "split_swap", "toggle_fill", "hold_beside_last_cell", "refused_commit", "fail_last")
+SWITCHES = ("swap", "compare", "split_swap", "toggle_aware", "hold_beside_last_cell", "refused_commit", "fail_last")
 
 ERROR_TIMEOUT = 5
 ERROR_ABORT = 6

@@ -149,10 +149,10 @@ def make_session(args):
 def encoder_options(args):
     """Options of the toggle-aware encoder, passed only when a case asks for them."""
     options = {}
-    if getattr(args, "toggle_fill", False):
+    if getattr(args, "toggle_aware", False):
         options["toggle_aware"] = True
-    if getattr(args, "toggle_budget", None) is not None:
-        options["budget"] = args.toggle_budget
+    if getattr(args, "budget", None) is not None:
+        options["budget"] = args.budget
     return options
 
 
@@ -990,9 +990,9 @@ def case_parser():
                          help="TP_CTRL as written, the LBIST phase count P")
         sub.add_argument("--tp-entries", default="",
                          help="comma-separated header test-point entries, cycled over the stream patterns")
-        sub.add_argument("--toggle-fill", action="store_true",
+        sub.add_argument("--toggle-aware", action="store_true",
                          help="toggle-aware fill: the encoder holds clusters and blocks where the cube allows")
-        sub.add_argument("--toggle-budget", type=float,
+        sub.add_argument("--budget", type=float,
                          help="load toggle budget B of the toggle-aware encoder, a fraction of the load pairs")
         sub.add_argument("--lbist-hold", type=int, default=0, choices=range(4), help="LBIST.hold, the hold rate k")
         sub.add_argument("--hold-beside-last-cell", action="store_true",

@@ -149,10 +149,61 @@ def test_recirculating_passes_cover_every_pass_but_the_last():
         assert (first, last) == (pulses[number * pattern.length], pulses[(number + 1) * pattern.length - 1])
 
 
-# make power counts plain sessions of one geometry its own way, over a window
-# of each chain's bit sequence
+def window_counts(result):
+    """Counts of a plain session of one geometry from windows of each chain's
+    bit sequence: the cells from the scan-out end back to cell 0, then every
+    bit the following shifts bring in. A shift changes exactly the cells whose
+    neighbour towards scan_in differs, so its count is the number of differing
+    neighbours in a window of chain_length + 1 bits. Every cell is unknown at
+    the session start."""
+    config = result.config
+    assert config.chains.plain, "the window count takes a partition without links or defects"
+    lengths = {pattern.length for pattern in result.patterns}
+    assert len(lengths) == 1, "the window count takes patterns of one chain length"
+    length = lengths.pop()
+    assert not any(pattern.diagnose for pattern in result.patterns), "diagnosis unloads are not counted here"
+    chains = result.loaded_chain_counts[0]
+    assert all(count == chains for count in result.loaded_chain_counts)
+
+    values = np.zeros((length, chains), dtype=bool)
+    known = np.zeros((length, chains), dtype=bool)
+    counts = []
+    scan_in = []
+
+    def run_series():
+        nonlocal values, known
+        if not scan_in:
+            return
+        sequence = np.concatenate([values, np.array(scan_in, dtype=bool)])
+        sure = np.concatenate([known, np.ones((len(scan_in), chains), dtype=bool)])
+        differ = ((sequence[1:] != sequence[:-1]) & sure[1:] & sure[:-1]).sum(axis=1)
+        total = np.concatenate([[0], np.cumsum(differ)])
+        shifts = np.arange(len(scan_in))
+        counts.extend((total[shifts + length] - total[shifts]).tolist())
+        values, known = sequence[len(scan_in):], sure[len(scan_in):]
+        scan_in.clear()
+
+    zeros = np.zeros(chains, dtype=bool)
+    for _, load, unload in result.timing.shifts:
+        if load is not None:
+            pattern, shift = load
+            scan_in.append(np.asarray(result.slices[pattern][shift][:chains], dtype=bool))
+        else:
+            shift = None
+            scan_in.append(zeros)
+        if load is not None and shift == length - 1:
+            run_series()
+            captured, unknown = result.captured[pattern]
+            values = np.asarray(captured, dtype=bool)[:, :chains].copy()
+            known = ~np.asarray(unknown, dtype=bool)[:, :chains]
+    run_series()
+    return counts
+
+
+# Plain sessions of one geometry, counted a second way
 @pytest.mark.parametrize("name", ["plain", "lbist_overlap", "x_chains"])
-def test_toggles_match_the_power_figures(name):
+def test_toggles_match_window_counts(name):
     result = session(*SESSIONS[name])
-    counts, _ = power.shift_toggles(result)
-    assert counts.tolist() == [count for _, count in toggles.session_toggles(result)]
+    assert window_counts(result) == [count for _, count in toggles.session_toggles(result)]
+    counts, owners = power.shift_toggles(result)
+    assert len(counts) == len(owners) == len(result.timing.shifts)

@@ -11,6 +11,7 @@ from . import cubes
 from .cloud import cloud_capture
 from .encoder import STALL_TARGET, load_toggles
 from .session import SessionConfig, build_stream, run_session
+from .toggles import session_toggles
 
 BUDGET = 0.20
 STREAM_MODES = (
@@ -23,60 +24,10 @@ OUT = pathlib.Path(__file__).resolve().parents[3] / "build" / "power" / "power.t
 
 
 def shift_toggles(result):
-    """Cells that change at every shift pulse, and the pattern each pulse belongs to.
-
-    The chains are followed as one sequence per chain: the cells from the
-    scan-out end back to cell 0, then every bit that the following shifts
-    bring in. A shift changes exactly the cells whose neighbour towards
-    scan_in differs, so its count is the number of differing neighbours in a
-    window of chain_length + 1 bits of that sequence. Every cell is unknown at
-    the session start. A pulse belongs to the pattern it loads, or to the one
-    it unloads when it loads none.
-    """
-    config = result.config
-    assert config.chains.plain, "the power figures take a partition without links or defects"
-    lengths = {pattern.length for pattern in result.patterns}
-    assert len(lengths) == 1, "the power figures take patterns of one chain length"
-    length = lengths.pop()
-    assert not any(pattern.diagnose for pattern in result.patterns), "diagnosis unloads are not counted here"
-    chains = result.loaded_chain_counts[0]
-    assert all(count == chains for count in result.loaded_chain_counts)
-
-    values = np.zeros((length, chains), dtype=bool)
-    known = np.zeros((length, chains), dtype=bool)
-    counts, owners = [], []
-    scan_in, owner = [], []
-
-    def run_series():
-        nonlocal values, known
-        if not scan_in:
-            return
-        sequence = np.concatenate([values, np.array(scan_in, dtype=bool)])
-        sure = np.concatenate([known, np.ones((len(scan_in), chains), dtype=bool)])
-        differ = ((sequence[1:] != sequence[:-1]) & sure[1:] & sure[:-1]).sum(axis=1)
-        total = np.concatenate([[0], np.cumsum(differ)])
-        shifts = np.arange(len(scan_in))
-        counts.extend((total[shifts + length] - total[shifts]).tolist())
-        owners.extend(owner)
-        values, known = sequence[len(scan_in):], sure[len(scan_in):]
-        scan_in.clear()
-        owner.clear()
-
-    zeros = np.zeros(chains, dtype=bool)
-    for _, load, unload in result.timing.shifts:
-        if load is not None:
-            pattern, shift = load
-            scan_in.append(np.asarray(result.slices[pattern][shift][:chains], dtype=bool))
-        else:
-            pattern, shift = unload[0], None
-            scan_in.append(zeros)
-        owner.append(pattern)
-        if load is not None and shift == length - 1:
-            run_series()
-            captured, unknown = result.captured[pattern]
-            values = np.asarray(captured, dtype=bool)[:, :chains].copy()
-            known = ~np.asarray(unknown, dtype=bool)[:, :chains]
-    run_series()
+    """Cells that change at every shift pulse, and the pattern each pulse
+    belongs to: the pattern it loads, or the one it unloads when it loads none."""
+    counts = [count for _, count in session_toggles(result)]
+    owners = [load[0] if load is not None else unload[0] for _, load, unload in result.timing.shifts]
     return np.array(counts, dtype=np.int64), np.array(owners, dtype=np.int64)
 
 

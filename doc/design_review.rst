@@ -742,3 +742,94 @@ budget cases through it. The rows keep the review's numbering.
        stream and its responses equal those of the same case without a
        table), and
        test_top_infield_test_points.py::test_infield_tp_release_1_2_stream_after_lbist.
+
+Review of the toggle-aware fill
+-------------------------------
+
+The fourth later-work feature lets the stream hold clusters and blocks and
+the LBIST phase hold blocks at a programmed rate, so that loads carry fewer
+transitions. One reviewer read the requirements, the plan and the
+specification of the block as built, and worked the ordinary, limit and
+budget cases through it. The rows keep the review's numbering.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 31
+     - The plan counted scan_in changes per shift. A transition toggles one
+       cell at every later shift, so at 256 x 1,024 a pattern that changes 50
+       chains at every shift meets a per-shift budget of 51 and ends its load
+       with about 51,000 toggling cells, while one shift that changes all 256
+       chains breaks it and toggles only 256 cells afterwards. The response's
+       transitions, about half the flops after a random-pattern capture, were
+       left out, so a figure for LBIST at k = 3 hid a peak equal to k = 0.
+     - Serious
+     - The budget is on the pattern's count of differing neighbouring load
+       pairs, which bounds the load's part of every shift. The specification
+       defines the shift toggle count over whole chains, load and response.
+       The model predicts it at every pulse (toggles.py), the partition model
+       counts it with its own X flags from the cloud's cones, and ``make
+       power`` reports both figures.
+     - Every top-level case of both builds compares the partition's count
+       with the model's at every shift pulse and fails on a missing or extra
+       pulse (test_top_holds.py, test_top_infield_holds.py and every older
+       top-level test). test_model_toggles.py checks the prediction against
+       a per-cell loop and a second count over chain windows, and ``make
+       power`` gives both figures for every fill mode and every k.
+   * - 32
+     - Uniform set, 256 chains, a per-shift budget of 51. About one
+       pseudorandom cluster fits per slice, so about 1,000 clusters per
+       pattern become failed clusters with held fill. Most of their blocks
+       have no care bit and must equal a random held byte, which a
+       dictionary byte matches about one time in eight, so they go raw at
+       about 70 bits a cluster. About 70,000 bits per pattern against the
+       16,384 that a pattern's ticks bring is a stall above 300%.
+     - Serious
+     - A hold block in Block mode (no raw bits, resolved by the command
+       former, merged in the assembler by a block mask) makes a held X block
+       one codeword. The encoder spends the budget only while the cycle
+       predictor keeps the set within the 20% stall target, and reports the
+       patterns left over it.
+     - ``make power`` and ``make stall`` in every stream mode (the stall
+       target holds in each), test_model_encoder_toggle.py
+       ::test_stall_check_stops_the_spending,
+       ::test_no_spending_when_the_stream_already_stalls_too_much and
+       ::test_budget_within_the_predicted_stall, and the hold-block cases of
+       test_top_holds.py::test_top_hold_blocks and the in-field build
+   * - 33
+     - The refill rule replaced only pseudorandom clusters. A slice with two
+       failed clusters whose X blocks took dictionary byte 0x00 against
+       random held bytes toggles about 56 chains, above the budget, with
+       nothing left to replace. About one slice in five has two or more
+       failed clusters, so the forced count was undefined.
+     - Minor
+     - A cluster's forced minimum is its care bits that differ from the held
+       values. Any cluster above it may be refilled, failed ones included, in
+       a fixed order: most toggles saved per added stream bit, then position.
+     - test_model_encoder_toggle.py::test_refill_to_the_forced_minimum,
+       ::test_refilled_failed_clusters_carry_held_bits and
+       ::test_over_budget_report, and the over-budget and forced columns of
+       ``make power``
+   * - 34
+     - A top-up stream encoded after 4,096 LBIST patterns at k = 2 holds a
+       care bit 1 on chain 70 from the last LBIST slice. Run with N = 0 or
+       after k = 0, chain 70 gets another bit, the targeted fault goes
+       untested, and goldens recomputed from the same stream still pass, so
+       the care-bit invariant breaks silently.
+     - Minor
+     - The last-slice register is cleared again in the reseed cycle after the
+       last LBIST cluster, so every stream starts from zeros whatever the
+       LBIST phase did.
+     - test_top_holds.py::test_top_hold_first_cluster_after_lbist (the same
+       hold stream after N = 0, 2, 3 and 5 at k = 0, 2 and 3, with identical
+       stream-phase loads) and the in-field equivalent,
+       test_model_lbist_hold.py::test_stream_loads_do_not_depend_on_lbist_phase,
+       test_slice_assembler_holds.py::test_start_clears_last_slice, the
+       assembler checker's assertion that the register is zero after a start
+       and after the reseed, and formal/lnl_slice_merge.sby

@@ -205,13 +205,15 @@ define gate_reset
 	  ! grep -q 'TEST FAILED' build/gate/$(1).log
 endef
 
-# Tester netlist: reset and IDCODE in Icarus, then three sessions in
-# Verilator, the second with X chains and compare unloads, the third a
-# diagnosis unload with a planted defect
+# Tester netlist: reset and IDCODE in Icarus, then sessions in Verilator: one
+# chain, X chains with compare unloads, a diagnosis unload with a planted
+# defect, LOS with test-point changes, hold groups and hold blocks across a
+# swap, and LBIST at hold rate 2
 gate: $(NETLIST) cloud
 	$(call gate_reset,lnl_tb_gate_reset,$(NETLIST),$(F_TESTER))
 	$(PY) dv/gate/run_top_case.py top_c1_l8_single_chain top_c255_l16_dense_failed_clusters \
-	  diag_c200_l128_defect tp_los_length_one_entry_changes \
+	  diag_c200_l128_defect tp_los_length_one_entry_changes holds_c77_l12_blocks_c93 \
+	  holds_c193_l12_lbist_k2 \
 	  --masked top_c255_l16_dense_failed_clusters \
 	  $(addprefix --model ,$(GATE_MODELS))
 

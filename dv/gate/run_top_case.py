@@ -36,11 +36,12 @@ def macro_models(file_list):
 
 
 def tester_case(name):
-    """A case of test_top_sessions.py, test_top_diagnosis.py or test_top_test_points.py."""
+    """A case of test_top_sessions.py, test_top_diagnosis.py, test_top_test_points.py or test_top_holds.py."""
     import test_top_diagnosis
+    import test_top_holds
     import test_top_sessions
     import test_top_test_points
-    for tests in (test_top_sessions, test_top_diagnosis, test_top_test_points):
+    for tests in (test_top_sessions, test_top_diagnosis, test_top_test_points, test_top_holds):
         if name in tests.CASES:
             spec = tests.CASES[name]
             return spec, tests.write_case(spec, OUT / "cases" / name)

@@ -46,12 +46,15 @@ def marked(*names):
     return [pytest.param(name, marks=known(name)) for name in names]
 
 
+def write_case(spec, out):
+    return lnl_tb_cases.write_model_case(spec, out, VALUE_FLAGS, SWITCHES)
+
+
 def case(name, suffix="", **changes):
     """A named case, or a variant of it with changed options, written once per run."""
     label = f"{name}_{suffix}" if suffix else name
     spec = {**CASES[name], **changes}
-    return sim.shared(f"top_holds_{label}",
-                      lambda: lnl_tb_cases.write_model_case(spec, CASE_DIR / label, VALUE_FLAGS, SWITCHES))
+    return sim.shared(f"top_holds_{label}", lambda: write_case(spec, CASE_DIR / label))
 
 
 @pytest.fixture(scope="module")

@@ -563,6 +563,107 @@ a halt one cycle before, in and after a first load (the first of these
 only in the unit test, because the sequencer decides nothing while stop is
 high). formal/lnl_test_points.sby proves the same properties on the unit.
 
+Shift-power limiting at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both testbenches compare the shift toggle count at every shift pulse. The
+partition model keeps its own unknown flag for every cell, set by a capture
+from a chain whose cone holds an X source or an unknown cell (the cones come
+from the cloud's gate table, not from the model), and passed on by a
+recirculating diagnosis pass. It counts the cells that change at each pulse
+over the partition's chains and compares the count with the case's
+toggles.txt, which the model's toggles.py writes, and it fails on a missing
+or extra pulse. Every older top-level case does this too, so release 1.3
+streams are checked against the same rule. The hold cases also assert, from
+the model's decoded stream, that the holds they name are really in it.
+
+The findings named below are the rows of the design review's section Review
+of the toggle-aware fill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement
+     - Shown by
+     - Target
+   * - Hold groups in mid-pattern, across a slice and a pattern boundary,
+       after a swap that changes the chain count, and at 1, 64, 65 and 200
+       chains
+     - test_top_holds.py::test_top_hold_groups, test_model_holds.py,
+       test_slice_assembler_holds.py::test_hold_groups_at_each_chain_count
+       and ::test_geometry_change_keeps_upper_chains
+     - ``make test``
+   * - A hold as the first cluster of a session and after an LBIST phase, the
+       same stream loads after N = 0, 2, 3 and 5 at k = 0, 2 and 3 (finding
+       34)
+     - test_top_holds.py::test_top_hold_first_cluster_after_lbist,
+       test_model_lbist_hold.py::test_stream_loads_do_not_depend_on_lbist_phase
+     - ``make test``
+   * - Hold blocks in failed clusters of 1 to 8 blocks, beside raw blocks,
+       and with the raw bits around a hold block in different channel words
+     - test_top_holds.py::test_top_hold_blocks,
+       ::test_top_hold_block_counts_reached and
+       ::test_top_hold_block_straddling_words, test_decode_chain.py
+     - ``make test``
+   * - A hold entry beside the last selectable inverted cell, and hold
+       entries with tap and polarity bits set
+     - test_top_holds.py::test_top_hold_beside_last_cell and
+       ::test_top_hold_entry_tap_and_polarity_ignored
+     - ``make test``
+   * - Commit refused with reason 7, with no profile active and with one
+       active
+     - test_top_holds.py::test_top_hold_block_commit_refused,
+       test_profile_tables.py, test_model_holds.py::test_commit_refusal_reasons_and_order
+     - ``make test``
+   * - LOS with hold groups in the launch slice at Q = 0 and 4
+     - test_top_holds.py::test_top_hold_in_launch_slice
+     - ``make test``
+   * - A diagnosis pattern and top-up patterns with holds
+     - test_top_holds.py::test_top_hold_topup_and_diagnosis
+     - ``make test``
+   * - A timeout, an abort and a core reset in a hold group, each followed by
+       a session that starts from zeros with a hold
+     - test_top_holds.py::test_top_stop_in_hold_group and
+       ::test_top_core_reset_in_hold_group,
+       test_slice_assembler_holds.py::test_start_clears_last_slice
+     - ``make test``
+   * - LBIST at k = 1, 2 and 3 with the model's golden signatures, and k = 0
+       equal to release 1.3
+     - test_top_holds.py::test_top_lbist_hold_rate,
+       test_model_lbist_hold.py, test_slice_assembler_holds.py::test_lbist_hold_rates
+     - ``make test``
+   * - A release 1.3 stream with LBIST at k = 0 gives release 1.3's
+       configuration, stream, loads, events and signatures
+     - test_top_holds.py::test_top_release_1_3_stream_unchanged,
+       test_model_holds.py::test_release_13_session_is_bit_exact,
+       test_model_encoder_toggle.py::test_toggle_off_is_release_13
+     - ``make test``
+   * - LBIST.hold reset value, each k read back, a write refused in a session
+       and taken after it, VERSION 0x00010004
+     - test_top_holds.py::test_top_lbist_hold_register, test_regfile.py,
+       test_tap.py, test_top_version.py, test_regs_header.py
+     - ``make test``
+   * - Shift toggle count of every pulse equal to the model's, in every
+       top-level case (finding 31)
+     - every top-level test of both builds, test_model_toggles.py
+     - ``make test``
+   * - Encoder: hold selection, hold blocks, forced minima, refill and the
+       stall check of the budget (findings 32 and 33)
+     - test_model_encoder_toggle.py
+     - ``make test``
+   * - Power figures of both cube sets in three fill modes and of LBIST at
+       k = 0 to 3, with the stall target met in every stream mode
+     - ``make power`` (not in CI)
+     - ``make power``
+
+The assembler checker asserts that a held block equals the last-slice
+register at its position, that a generated block equals the PRPG or the
+literal, that the register is zero after a reset, a start and the reseed and
+changes only where a cluster was placed and below the width, and that the
+LBIST mask is zero at k = 0. Its cover points take a hold group (also on a
+short last cluster), a literal with hold blocks, held LBIST blocks at k = 1,
+2 and 3, and a held block in the reseed cluster.
+
 Formal properties
 ~~~~~~~~~~~~~~~~~
 

@@ -164,9 +164,12 @@ stall:
 .PHONY: session-time
 
 # In-field session of 4,096 LBIST patterns plus top-up at 256 by 1,024, checked
-# against the model's cycle count (long run, outside make test)
+# against the model's cycle count (long run, outside make test). SESSION_HOLD
+# sets the LBIST hold rate k.
+SESSION_HOLD ?= 0
+
 session-time:
-	$(PY) dv/top_infield/session_time.py
+	$(PY) dv/top_infield/session_time.py --lbist-hold $(SESSION_HOLD)
 
 .PHONY: gate gate-infield
 

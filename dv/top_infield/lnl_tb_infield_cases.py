@@ -36,12 +36,24 @@ SESSION_DEFAULTS = dict(chains=256, length=64, patterns=4, lbist=0, swap=False, 
                         setup=4, hold=4, pipe=0, capture="cloud", x_chains="", error=None, error_pattern=None,
                         flip_expect=False, flip_words="", cubes=None, fail_every=4, dense_fail=0, raw_fail=0,
                         end_groups=False, split_swap=False, watchdog=0, abort_cycle=None, probe=0,
-                        swap_geometry="", tp_table="", tp_phases=1, tp_entries="", **cases.DIAGNOSIS_DEFAULTS)
+                        swap_geometry="", tp_table="", tp_phases=1, tp_entries="", lbist_hold=0,
+                        **cases.DIAGNOSIS_DEFAULTS)
+
+
+def tool_defaults():
+    """Every option of the model's case tool with its default, so that a spec
+    can name an option that the tool gains later."""
+    options = vars(cases.case_parser().parse_args(["top", "--seed", "0", "--out", "unused"]))
+    return {k: v for k, v in options.items() if k not in ("command", "seed", "out")}
+
+
+TOOL_DEFAULTS = tool_defaults()
 
 
 def session_args(spec):
     """The model's case options for a spec of top_infield.json."""
-    options = {k: spec.get(k, v) for k, v in SESSION_DEFAULTS.items() if k not in ("watchdog", "abort_cycle")}
+    defaults = {**TOOL_DEFAULTS, **SESSION_DEFAULTS}
+    options = {k: spec.get(k, v) for k, v in defaults.items() if k not in ("watchdog", "abort_cycle")}
     return argparse.Namespace(seed=spec["seed"], watchdog=0, abort_cycle=None, **options)
 
 
@@ -98,9 +110,40 @@ def mid_session_cycle(clean, fraction):
     return runs[int(len(runs) * fraction)] + 1
 
 
+# PROFILE_STATUS fields
+SHADOW_STATE_MASK = 0x3
+LAST_COMMIT_REFUSED = 1 << 8
+REFUSAL_REASON_LSB = 12
+REFUSAL_MASK = 0xF << REFUSAL_REASON_LSB | LAST_COMMIT_REFUSED | SHADOW_STATE_MASK
+REASON_CHAIN_COUNT = 5
+REASON_HOLD_BLOCK = 7
+LBIST_HOLD_LSB = 28
+HOLD_BLOCK_LSB = 16
+HOLD_BLOCK_ENABLE = 1 << 24
+
+
+def refused_commits(first):
+    """Two commits of the first profile refused before its own commit: with
+    hold_block equal to fail_block and chain_count 0 (the chain count is checked
+    first), then with the geometry put right. No profile is active, so
+    CTRL.start is refused after them."""
+    fail = first.fail_cluster | first.fail_block << 8 | first.fail_block << HOLD_BLOCK_LSB | HOLD_BLOCK_ENABLE
+    geometry = first.chain_count | first.chain_length << 16
+    writes = [(address, fail if address == profile.REG_FAIL else data) for address, data in first.registers()]
+    ops = [f"write {address:03x} {data:08x}" for address, data in writes]
+    for reason, chain_count in ((REASON_CHAIN_COUNT, 0), (REASON_HOLD_BLOCK, first.chain_count)):
+        status = reason << REFUSAL_REASON_LSB | LAST_COMMIT_REFUSED
+        ops += [f"write {profile.REG_GEOMETRY:03x} {geometry & ~0x1FF | chain_count:08x}",
+                f"write {profile.REG_PROFILE_CTRL:03x} {profile.PROFILE_COMMIT:08x}",
+                f"poll {profile.REG_PROFILE_STATUS:03x} {status:08x} {REFUSAL_MASK:08x}"]
+    ops.append(f"refused {profile.REG_CTRL:03x} {profile.CTRL_START:08x}")
+    return ops
+
+
 def operations(config, profiles, golden, setup, spec):
     """APB operations before the start (no CTRL.start)."""
-    ops = []
+    ops = refused_commits(profiles[0]) if spec.get("refused_commit") else []
+    refusals = len(ops)
     writes = [w for w in cases.register_writes(config, profiles, golden)
               if w != (profile.REG_CTRL, profile.CTRL_START)]
     # WATCHDOG keeps its value across sessions, so a case that names it writes it, zero included
@@ -113,8 +156,10 @@ def operations(config, profiles, golden, setup, spec):
     tp_writes.append((REG_TP_CTRL, spec.get("tp_phases", 1)))
     writes = [w for w in writes if w[0] not in dict(tp_writes)] + tp_writes
     for address, data in writes:
-        if address == profile.REG_LBIST and config.lbist_only:
-            data |= infield.LBIST_ONLY
+        if address == profile.REG_LBIST:
+            data |= getattr(config, "lbist_hold", 0) << LBIST_HOLD_LSB
+            if config.lbist_only:
+                data |= infield.LBIST_ONLY
         if address == profile.REG_PROFILE_CTRL and data == profile.PROFILE_ACTIVATE and spec.get("activate_late"):
             if len(profiles) > 1:
                 raise ValueError("a late activate needs a case without a second profile")
@@ -123,6 +168,10 @@ def operations(config, profiles, golden, setup, spec):
         if address == profile.REG_PROFILE_CTRL:
             state = 2 if data == profile.PROFILE_COMMIT else 0
             ops.append(f"poll {profile.REG_PROFILE_STATUS:03x} {state:08x} 00000003")
+            if refusals and data == profile.PROFILE_COMMIT:
+                # the accepted commit clears the refused flag
+                ops.append(f"read {profile.REG_PROFILE_STATUS:03x} {state:08x} {LAST_COMMIT_REFUSED | 3:08x}")
+                refusals = 0
     return ops
 
 
@@ -236,7 +285,9 @@ def make_session(spec):
     if key not in _sessions:
         if len(_sessions) >= SESSION_MEMO_LIMIT:
             _sessions.clear()
-        _, config, encoding, capture = cases.make_session(session_args(spec))
+        args = session_args(spec)
+        _, config, encoding, capture = cases.make_session(args)
+        config.lbist_hold = args.lbist_hold
         _sessions[key] = (config, encoding, memo_capture(capture, key))
     config, encoding, capture = _sessions[key]
     return copy.deepcopy(config), copy.deepcopy(encoding), capture

@@ -20,6 +20,7 @@ package lnl_tb_infield_test_pkg;
   localparam logic [11:0] REG_PROFILE_CTRL = 12'h040;
   localparam logic [11:0] REG_PROFILE_STATUS = 12'h041;
   localparam logic [11:0] REG_UNMAPPED = 12'h003;
+  localparam logic [11:0] REG_LBIST = 12'h008;
   localparam logic [11:0] REG_SE_TIMING = 12'h009;
   localparam logic [11:0] REG_STREAM_BURST = 12'h053;
   localparam logic [11:0] REG_STREAM_TIMING = 12'h054;
@@ -31,7 +32,7 @@ package lnl_tb_infield_test_pkg;
   localparam logic [11:0] REG_TP_CTRL = 12'h070;
   localparam logic [11:0] REG_TP_STATUS = 12'h071;
   localparam int unsigned TP_ENTRIES = 8;
-  localparam logic [31:0] VERSION = 32'h0001_0003;
+  localparam logic [31:0] VERSION = 32'h0001_0004;
   // A TP_CTRL write above 8 sets 8
   localparam logic [31:0] TP_CTRL_OVER = 32'h9;
   localparam logic [31:0] TP_CTRL_CLAMPED = 32'h8;
@@ -40,6 +41,9 @@ package lnl_tb_infield_test_pkg;
   localparam logic [31:0] CTRL_CLEAR_STATUS = 32'h4;
   localparam logic [31:0] PROFILE_ACTIVATE = 32'h2;
   localparam logic [31:0] STATUS_RUNNING = 32'h2;
+  // LBIST fields: N, cell tap and polarity, capture code, hold rate k and only
+  localparam logic [31:0] LBIST_FIELDS = 32'hBF7F_FFFF;
+  localparam int unsigned LBIST_HOLD_LSB = 28;
 
   class lnl_tb_infield_test;
     virtual lnl_tb_infield_if pins;
@@ -578,6 +582,44 @@ package lnl_tb_infield_test_pkg;
       finish_session(first);
     endtask
 
+    // LBIST.hold resets to 0, takes every k before a session, refuses a
+    // write while the session runs and takes one again after done
+    task lbist_hold_register(int offset);
+      apb_result_t result;
+      logic [31:0] configured;
+      logic [31:0] changed;
+      apb.read_reg(REG_LBIST, result);
+      expect_result("LBIST after reset", result, 1'b0, 32'h0, '1);
+      for (int k = 0; k < 4; k++) begin
+        changed = 32'(k) << LBIST_HOLD_LSB | 32'h0000_0005;
+        apb.write_reg(REG_LBIST, changed, result);
+        expect_result($sformatf("LBIST write with hold %0d", k), result, 1'b0, '0, '0);
+        apb.read_reg(REG_LBIST, result);
+        expect_result($sformatf("LBIST with hold %0d", k), result, 1'b0, changed, '1);
+      end
+
+      configured = 32'h0;
+      foreach (first.config_ops[n]) begin
+        if (first.config_ops[n].kind == OP_WRITE && first.config_ops[n].addr == REG_LBIST)
+          configured = first.config_ops[n].data & LBIST_FIELDS;
+      end
+      changed = configured ^ 32'h3 << LBIST_HOLD_LSB;
+      start_session(first);
+      wait_cycle(start_cycle + offset);
+      apb.write_reg(REG_LBIST, changed, result);
+      expect_result("LBIST write in a session", result, 1'b1, '0, '0);
+      apb.read_reg(REG_LBIST, result);
+      expect_result("LBIST after the refused write", result, 1'b0, configured, '1);
+      apb.read_reg(REG_STATUS, result);
+      expect_result("STATUS after the LBIST write", result, 1'b0, STATUS_RUNNING, 32'h1F);
+      finish_session(first);
+
+      apb.write_reg(REG_LBIST, changed, result);
+      expect_result("LBIST write after done", result, 1'b0, '0, '0);
+      apb.read_reg(REG_LBIST, result);
+      expect_result("LBIST after done", result, 1'b0, changed, '1);
+    endtask
+
     // Start of a case whose configuration is already in place, with the
     // sm_start pulse or the CTRL.start pready in cycle pulse. The session
     // before is checked as the tail up to the cycle before the new start.
@@ -721,6 +763,7 @@ package lnl_tb_infield_test_pkg;
         "reset_capture": reset_in_session("capture", event_offset);
         "reset_apb": reset_in_session("apb", event_offset);
         "register_rules": register_rules(event_offset);
+        "lbist_hold_register": lbist_hold_register(event_offset);
         "stream_locks": stream_locks(event_offset);
         "apb_pins": apb_pins(event_offset);
         "tag_reuse_sm": tag_reuse("sm");

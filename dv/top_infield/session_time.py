@@ -27,15 +27,16 @@ def main(argv=None):
     parser.add_argument("--chains", type=int, default=256)
     parser.add_argument("--length", type=int, default=1024)
     parser.add_argument("--seed", type=int, default=31)
+    parser.add_argument("--lbist-hold", type=int, default=0, choices=range(4), help="LBIST.hold, the hold rate k")
     args = parser.parse_args(argv)
 
     spec = dict(seed=args.seed, chains=args.chains, length=args.length, patterns=args.topup,
-                lbist=args.lbist, cubes=args.set, light=True)
+                lbist=args.lbist, cubes=args.set, light=True, lbist_hold=args.lbist_hold)
     case_dir = sim.BUILD_ROOT / "top_infield" / "session_time"
     began = time.time()
     result = lnl_tb_infield_cases.write_case(spec, case_dir)
-    print(f"model: {args.lbist} LBIST + {args.topup} {args.set} top-up patterns at {args.chains} x "
-          f"{args.length}: {result.cycles} cycles ({result.cycles / CLOCK_HZ * 1e3:.2f} ms), "
+    print(f"model: {args.lbist} LBIST patterns at k = {args.lbist_hold} + {args.topup} {args.set} top-up "
+          f"patterns at {args.chains} x {args.length}: {result.cycles} cycles ({result.cycles / CLOCK_HZ * 1e3:.2f} ms), "
           f"{'pass' if result.passed else 'fail'}, predicted in {time.time() - began:.0f} s")
 
     began = time.time()

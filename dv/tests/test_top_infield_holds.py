@@ -285,6 +285,7 @@ def check_case_files(name, outcome):
     lbist = spec.get("lbist", 0)
     complete = sum(outcome.complete)
     loads = read_loads(name, complete)
+    assert all(len(pattern.masks) == pattern.clusters for pattern in outcome.walk.patterns[:complete - lbist])
     if lbist:
         assert loads[:lbist] == lbist_loads(config_writes(name), lbist)
     check_stream_merge(outcome.walk, loads[lbist:])

@@ -331,6 +331,9 @@ def write_case(spec, directory):
     write_lines(out / "stream.txt", [])
     write_lines(out / "locks.txt", infield.lock_operations(setup))
     cases.write_partition(out, config)
+    if not light:
+        # a light case keeps no shifts, so the partition counts its pulses only
+        cases.write_toggles(out, session)
 
     first = session.patterns[0]
     events = [f"geometry {session.loaded_chain_counts[0]} {first.length}"]

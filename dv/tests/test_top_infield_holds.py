@@ -262,12 +262,13 @@ def generate(name, spec):
     timing = result.timing
     lbist = spec.get("lbist", 0)
     slices = [pattern.length for pattern in session.patterns]
+    kept = not spec.get("light", False)
     return name, SimpleNamespace(
         error_code=result.error_code, error_cycle=timing.error_cycle, passed=result.passed, cycles=result.cycles,
         misr_final=session.misr_final, misr_lbist=session.misr_lbist, walk=walk,
         stream=hashlib.sha256(np.asarray(encoding.bits, dtype=np.uint8).tobytes()).hexdigest()[:16],
-        stream_bits=len(encoding.bits), loads=loads_digest(session.loaded),
-        stream_loads=loads_digest(session.loaded[lbist:]), action_cycles=list(timing.action_cycles),
+        stream_bits=len(encoding.bits), loads=loads_digest(session.loaded) if kept else None,
+        stream_loads=loads_digest(session.loaded[lbist:]) if kept else None, action_cycles=list(timing.action_cycles),
         ready_cycles=list(timing.ready_cycles), lbist_slices=sum(slices[:lbist]), slices=slices,
         complete=[pattern.complete for pattern in session.patterns])
 

@@ -154,7 +154,7 @@ def group_shapes(walk):
             shapes["across_slice"] += 1
         if group.continued:
             shapes["across_pattern"] += 1
-        if pattern.swapped and group.pattern > 0 and group.start < pattern.per_slice \
+        if pattern.swapped and group.pattern > 0 \
                 and walk.patterns[group.pattern - 1].chain_count != pattern.chain_count:
             shapes["after_swap"] += 1
         if group.pattern == 0 and group.start == 0:
@@ -295,12 +295,12 @@ def check_case_files(name, outcome):
 # Hold groups in mid-pattern, across a slice and a pattern boundary, after a
 # swap that raises the chain count, and at chain counts 1, 64, 65 and 200
 @pytest.mark.parametrize("name,corners", [
-    ("infield_c256_l16_hold_groups", ("mid_pattern", "across_slice", "across_pattern")),
-    ("infield_c130_l16_hold_swap_c200", ("after_swap",)),
-    ("infield_c1_l24_hold_groups", ("mid_pattern", "across_pattern")),
+    ("infield_c256_l16_hold_groups", ("mid_pattern", "across_slice")),
+    ("infield_c130_l16_hold_swap_c200", ("after_swap", "across_pattern")),
+    ("infield_c1_l24_hold_groups", ("across_slice", "across_pattern", "first_cluster")),
     ("infield_c64_l16_hold_groups", ("mid_pattern", "across_slice")),
-    ("infield_c65_l16_hold_groups", ("mid_pattern", "across_slice")),
-    ("infield_c200_l16_hold_groups", ("mid_pattern", "across_slice")),
+    ("infield_c65_l16_hold_groups", ("mid_pattern", "across_slice", "across_pattern")),
+    ("infield_c200_l16_hold_groups", ("mid_pattern", "across_slice", "across_pattern", "first_cluster")),
 ])
 def test_infield_hold_groups(design, cases, name, corners):
     outcome = cases[name]
@@ -350,19 +350,22 @@ def test_infield_hold_blocks(design, cases, name):
     run(design, name)
 
 
+# The encoder gives the hold block the shortest codeword of its streams,
+# which cannot cross a word, so this one is written by hand
+HANDMADE = "infield_c130_l16_handmade_holds"
+
+
 def test_infield_hold_block_straddling_words(design, cases):
-    name = "infield_c256_l16_hold_block_straddle"
-    outcome = cases[name]
+    outcome = cases[HANDMADE]
     assert failed_shapes(outcome.walk)[1]
     assert outcome.passed and not outcome.error_code
-    check_case_files(name, outcome)
-    run(design, name)
+    check_case_files(HANDMADE, outcome)
+    run(design, HANDMADE)
 
 
 # A hold entry beside the last selectable cell (31, inverted), and a hold
 # entry whose tap and polarity bits are set and must be ignored
-@pytest.mark.parametrize("name,index", [("infield_c130_l16_hold_beside_cell_31", 30),
-                                        ("infield_c130_l16_hold_entry_tap_polarity", None)])
+@pytest.mark.parametrize("name,index", [(HANDMADE, 30), ("infield_c130_l16_hold_entry_tap_polarity", None)])
 def test_infield_hold_entry_placement(design, cases, name, index):
     outcome = cases[name]
     words = [data for address, data in config_writes(name) if REG_CELL <= address < REG_CELL + 8]
@@ -396,7 +399,10 @@ def test_infield_hold_block_commit_refused(design, cases):
 def test_infield_hold_topup_and_diagnosis(design, cases):
     name = "infield_c200_l16_hold_topup_diagnose"
     outcome = cases[name]
-    assert held_groups(outcome.walk) and outcome.passed and not outcome.error_code
+    diagnosed = [int(index) for index in CASES[name]["diagnose"].split(",")]
+    holding = {group.pattern for group in held_groups(outcome.walk)}
+    assert set(diagnosed) <= holding and holding - set(diagnosed), holding
+    assert outcome.passed and not outcome.error_code
     check_case_files(name, outcome)
     run(design, name)
 

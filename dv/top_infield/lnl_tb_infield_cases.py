@@ -15,7 +15,8 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from lnl_model import cases, infield, profile  # noqa: E402
 from lnl_model import session as session_module  # noqa: E402
-from lnl_model.bits import to_words  # noqa: E402
+from lnl_model.bits import BitWriter, to_words  # noqa: E402
+from lnl_model.encoder import Encoding  # noqa: E402
 
 DEFAULT_STREAM = dict(base=0x12_3456_7F40, burst=16, outstanding=4, period=16, delay=64, drain=1024,
                       extra_words=0)
@@ -37,7 +38,7 @@ SESSION_DEFAULTS = dict(chains=256, length=64, patterns=4, lbist=0, swap=False, 
                         flip_expect=False, flip_words="", cubes=None, fail_every=4, dense_fail=0, raw_fail=0,
                         end_groups=False, split_swap=False, watchdog=0, abort_cycle=None, probe=0,
                         swap_geometry="", tp_table="", tp_phases=1, tp_entries="", lbist_hold=0,
-                        **cases.DIAGNOSIS_DEFAULTS)
+                        hold_entry_cell="", handmade_stream=False, **cases.DIAGNOSIS_DEFAULTS)
 
 
 def tool_defaults():
@@ -244,6 +245,91 @@ def write_lines(path, lines):
     path.write_text("".join(line + "\n" for line in lines))
 
 
+# Hand-made hold stream: 32 symbols of 5 bits, so that index 31 is used
+HANDMADE_BITS = 5
+HANDMADE_SYMBOLS = 32
+HANDMADE_INVERTED = 31
+HANDMADE_HOLD = 30
+HANDMADE_FAIL_CLUSTER = 29
+HANDMADE_FAIL_BLOCK = 28
+HANDMADE_HOLD_BLOCK = 27
+# Static mask for every pattern, which covers the cloud's X chains
+HANDMADE_MASK_MODE = 3
+
+
+def handmade_profile(args, rng):
+    """A full code with the hold entry beside the inverted cell at index 31."""
+    len_count = [0] * 17
+    len_count[HANDMADE_BITS] = HANDMADE_SYMBOLS
+    cells = [(int(rng.integers(0, 64)), int(rng.integers(0, 2))) for _ in range(HANDMADE_SYMBOLS)]
+    cells[HANDMADE_INVERTED] = (int(rng.integers(0, 64)), 1)
+    cells[HANDMADE_HOLD] = (0, 0)
+    hold = [False] * HANDMADE_SYMBOLS
+    hold[HANDMADE_HOLD] = True
+    return profile.Profile(len_count=len_count, cells=cells, fail_cluster=HANDMADE_FAIL_CLUSTER,
+                           log2_len=[i % 4 for i in range(HANDMADE_SYMBOLS)],
+                           dictionary=[int(rng.integers(0, 256)) for _ in range(HANDMADE_SYMBOLS)],
+                           fail_block=HANDMADE_FAIL_BLOCK, chain_count=args.chains, chain_length=args.length,
+                           hold=hold, hold_block=HANDMADE_HOLD_BLOCK, hold_block_enable=True)
+
+
+def handmade_encoding(args):
+    """A stream written step by step rather than encoded: groups of cell 31,
+    hold groups beside it and failed clusters whose blocks alternate raw and
+    held, so that held blocks between raw blocks fall across stream words.
+    Groups may run into the next pattern, except from the last one."""
+    rng = np.random.default_rng(args.seed + 4099)
+    table = handmade_profile(args, rng)
+    widths = profile.cluster_widths(table.chain_count)
+    total = table.chain_length * len(widths)
+    writer = BitWriter()
+    headers, positions = [], []
+    leftover = 0
+    for number in range(args.patterns):
+        last = number == args.patterns - 1
+        header = profile.Header(seq=number & 0xFF, capture_code=number % len(cases.DESCRIPTORS),
+                                mask_mode=HANDMADE_MASK_MODE, last=last)
+        headers.append(header)
+        positions.append(len(writer))
+        writer.raw(header.word(), 32)
+        placed = min(leftover, total)
+        leftover -= placed
+        step = 0
+        while placed < total:
+            kind = ("inverted", "hold", "failed", "other", "hold", "failed")[step % 6]
+            step += 1
+            if kind == "failed":
+                writer.codeword(HANDMADE_FAIL_CLUSTER, HANDMADE_BITS)
+                for block in range(-(-widths[placed % len(widths)] // 8)):
+                    if block % 2:
+                        writer.codeword(HANDMADE_HOLD_BLOCK, HANDMADE_BITS)
+                    else:
+                        writer.codeword(HANDMADE_FAIL_BLOCK, HANDMADE_BITS)
+                        writer.raw(int(rng.integers(0, 256)), 8)
+                placed += 1
+                continue
+            cell = {"inverted": HANDMADE_INVERTED, "hold": HANDMADE_HOLD}.get(kind, int(rng.integers(0, 27)))
+            room = total - placed
+            lengths = [i for i in range(HANDMADE_SYMBOLS) if not last or 1 << table.log2_len[i] <= room]
+            index = lengths[int(rng.integers(0, len(lengths)))]
+            writer.codeword(cell, HANDMADE_BITS)
+            writer.codeword(index, HANDMADE_BITS)
+            size = 1 << table.log2_len[index]
+            placed += min(size, room)
+            leftover = size - min(size, room)
+    return Encoding(bits=writer.array(), profiles=[table], headers=headers, slices=[], expect=[[]] * args.patterns,
+                    header_positions=positions)
+
+
+def set_hold_entry_cells(encoding, text):
+    """Give every hold entry the tap and polarity of TAP:INVERTED, which the core must ignore."""
+    tap, inverted = (int(v) for v in text.split(":"))
+    for table in encoding.profiles:
+        for index, held in enumerate(table.hold):
+            if held:
+                table.cells[index] = (tap, inverted)
+
+
 # The cases of one sweep share their session and differ only in where it
 # stops or which word is faulted, so we keep the session builds and cloud
 # responses of this process and compute each once. A copy of the
@@ -288,6 +374,10 @@ def make_session(spec):
         args = session_args(spec)
         _, config, encoding, capture = cases.make_session(args)
         config.lbist_hold = args.lbist_hold
+        if args.handmade_stream:
+            encoding = handmade_encoding(args)
+        if args.hold_entry_cell:
+            set_hold_entry_cells(encoding, args.hold_entry_cell)
         _sessions[key] = (config, encoding, memo_capture(capture, key))
     config, encoding, capture = _sessions[key]
     return copy.deepcopy(config), copy.deepcopy(encoding), capture

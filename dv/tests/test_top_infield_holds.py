@@ -429,21 +429,26 @@ def stop_cycle(outcome, fraction):
     return ready[int(len(ready) * fraction)]
 
 
+# WATCHDOG keeps its value across sessions, so the session after a stop writes it as 0
+RESTART = f"{HANDOVER[0]}_watchdog_off"
+
+
 def stop_cases():
     outcome = generate(STOP_BASE, CASES[STOP_BASE])[1]
     specs = {f"{STOP_BASE}_watchdog": {**CASES[STOP_BASE], "watchdog": stop_cycle(outcome, 0.25)},
-             f"{STOP_BASE}_abort": {**CASES[STOP_BASE], "abort": stop_cycle(outcome, 0.5)}}
+             f"{STOP_BASE}_abort": {**CASES[STOP_BASE], "abort": stop_cycle(outcome, 0.5)},
+             RESTART: {**CASES[HANDOVER[0]], "watchdog": 0}}
     return outcome, lnl_tb_infield_run.write_cases(specs, generate)
 
 
 @pytest.mark.parametrize("kind,code", [("watchdog", 5), ("abort", 6)])
-def test_infield_stop_in_hold_group(design, cases, kind, code):
+def test_infield_stop_in_hold_group(design, kind, code):
     base, stopped = sim.shared("top_infield_hold_stops", stop_cases)
     outcome = stopped[f"{STOP_BASE}_{kind}"]
     ready = longest_hold_group(base)
     assert outcome.error_code == code and ready[0] <= outcome.error_cycle <= ready[-1]
     # the next session starts from a cleared R with a hold as its first cluster
-    run(design, f"{STOP_BASE}_{kind}", scenario="two_sessions", second=CASE_DIR / HANDOVER[0])
+    run(design, f"{STOP_BASE}_{kind}", scenario="two_sessions", second=CASE_DIR / RESTART)
 
 
 def test_infield_core_reset_in_hold_group(design):

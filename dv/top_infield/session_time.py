@@ -32,7 +32,7 @@ def main(argv=None):
 
     spec = dict(seed=args.seed, chains=args.chains, length=args.length, patterns=args.topup,
                 lbist=args.lbist, cubes=args.set, light=True, lbist_hold=args.lbist_hold)
-    case_dir = sim.BUILD_ROOT / "top_infield" / "session_time"
+    case_dir = sim.BUILD_ROOT / "top_infield" / f"session_time_k{args.lbist_hold}"
     began = time.time()
     result = lnl_tb_infield_cases.write_case(spec, case_dir)
     print(f"model: {args.lbist} LBIST patterns at k = {args.lbist_hold} + {args.topup} {args.set} top-up "

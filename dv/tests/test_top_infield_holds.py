@@ -18,6 +18,8 @@ from lnl_model import decoder, prpg  # noqa: E402
 from lnl_model.profile import CLUSTER_WIDTH, MAX_CHAINS, cluster_widths  # noqa: E402
 
 CASES = json.loads((ROOT / "dv" / "tests" / "cases" / "top_infield_holds.json").read_text())
+# Cycles, signatures and digests of infield_c200_l24_release_1_3 as the
+# release 1.3 model gave them
 RELEASE_1_3 = CASES.pop("release_1_3_figures")
 CASE_DIR = lnl_tb_infield_run.CASE_DIR
 
@@ -51,15 +53,11 @@ def cases_marked(names):
 # Stream walk
 
 def cell_holds(profile):
-    """Hold flags of the 32 cell entries."""
-    holds = getattr(profile, "hold", None)
-    if holds is None:
-        holds = [len(cell) > 2 and bool(cell[2]) for cell in profile.cells]
-    return list(holds) + [False] * (32 - len(holds))
+    return list(profile.hold) + [False] * (32 - len(profile.hold))
 
 
 def hold_block_index(profile):
-    return profile.hold_block if getattr(profile, "hold_block_enable", False) else None
+    return profile.hold_block if profile.hold_block_enable else None
 
 
 def stream_value(bits, position, width):

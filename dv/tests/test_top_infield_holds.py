@@ -254,7 +254,7 @@ def loads_digest(loaded):
 def generate(name, spec):
     """Write one case; return what the tests assert on."""
     result = lnl_tb_infield_cases.write_case(spec, CASE_DIR / name)
-    _, encoding, _, _, _, _, _ = lnl_tb_infield_cases.predict_case(spec)
+    _, encoding, _ = lnl_tb_infield_cases.make_session(spec)
     session = result.session
     walk = stream_holds(encoding.bits, encoding.profiles, session.decoded.actions)
     timing = result.timing
@@ -266,7 +266,7 @@ def generate(name, spec):
         misr_final=session.misr_final, misr_lbist=session.misr_lbist, walk=walk,
         stream=hashlib.sha256(np.asarray(encoding.bits, dtype=np.uint8).tobytes()).hexdigest()[:16],
         stream_bits=len(encoding.bits), loads=loads_digest(session.loaded) if kept else None,
-        stream_loads=loads_digest(session.loaded[lbist:]) if kept else None, action_cycles=list(timing.action_cycles),
+        stream_loads=loads_digest(session.loaded[lbist:]) if kept else None,
         ready_cycles=list(timing.ready_cycles), lbist_slices=sum(slices[:lbist]), slices=slices,
         complete=[pattern.complete for pattern in session.patterns])
 
@@ -381,13 +381,13 @@ def test_infield_hold_entry_placement(design, cases, name, index):
 
 
 # Commits refused for the chain count (reason 5) and then for hold_block equal
-# to fail_block (reason 7), CTRL.start refused with no committed profile, and
-# the session once the profile is put right
+# to fail_block (reason 7), CTRL.start refused with no committed profile, the
+# profile put right and activated, a refused commit that keeps it, and the session
 def test_infield_hold_block_commit_refused(design, cases):
     name = "infield_c130_l12_refused_commit"
     lines = (CASE_DIR / name / "config.txt").read_text().splitlines()
-    polls = [line for line in lines if line.startswith("poll 041")]
-    assert polls[:2] == ["poll 041 00005100 0000f103", "poll 041 00007100 0000f103"], polls
+    refusals = [line.split()[2] for line in lines if line.startswith("poll 041") and line.endswith("0000f103")]
+    assert refusals == ["00005100", "00007100", "00007100"], refusals
     assert "refused 001 00000001" in lines
     assert cases[name].passed
     run(design, name)

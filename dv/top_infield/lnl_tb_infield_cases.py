@@ -37,8 +37,8 @@ SESSION_DEFAULTS = dict(chains=256, length=64, patterns=4, lbist=0, swap=False, 
                         setup=4, hold=4, pipe=0, capture="cloud", x_chains="", error=None, error_pattern=None,
                         flip_expect=False, flip_words="", cubes=None, fail_every=4, dense_fail=0, raw_fail=0,
                         end_groups=False, split_swap=False, watchdog=0, abort_cycle=None, probe=0,
-                        swap_geometry="", tp_table="", tp_phases=1, tp_entries="", lbist_hold=0,
-                        hold_entry_cell="", handmade_stream=False, **cases.DIAGNOSIS_DEFAULTS)
+                        swap_geometry="", tp_table="", tp_phases=1, tp_entries="", handmade_stream=False,
+                        **cases.DIAGNOSIS_DEFAULTS)
 
 
 def tool_defaults():
@@ -111,40 +111,16 @@ def mid_session_cycle(clean, fraction):
     return runs[int(len(runs) * fraction)] + 1
 
 
-# PROFILE_STATUS fields
-SHADOW_STATE_MASK = 0x3
-LAST_COMMIT_REFUSED = 1 << 8
-REFUSAL_REASON_LSB = 12
-REFUSAL_MASK = 0xF << REFUSAL_REASON_LSB | LAST_COMMIT_REFUSED | SHADOW_STATE_MASK
-REASON_CHAIN_COUNT = 5
-REASON_HOLD_BLOCK = 7
-LBIST_HOLD_LSB = 28
-HOLD_BLOCK_LSB = 16
-HOLD_BLOCK_ENABLE = 1 << 24
-
-
-def refused_commits(first):
-    """Two commits of the first profile refused before its own commit: with
-    hold_block equal to fail_block and chain_count 0 (the chain count is checked
-    first), then with the geometry put right. No profile is active, so
-    CTRL.start is refused after them."""
-    fail = first.fail_cluster | first.fail_block << 8 | first.fail_block << HOLD_BLOCK_LSB | HOLD_BLOCK_ENABLE
-    geometry = first.chain_count | first.chain_length << 16
-    writes = [(address, fail if address == profile.REG_FAIL else data) for address, data in first.registers()]
-    ops = [f"write {address:03x} {data:08x}" for address, data in writes]
-    for reason, chain_count in ((REASON_CHAIN_COUNT, 0), (REASON_HOLD_BLOCK, first.chain_count)):
-        status = reason << REFUSAL_REASON_LSB | LAST_COMMIT_REFUSED
-        ops += [f"write {profile.REG_GEOMETRY:03x} {geometry & ~0x1FF | chain_count:08x}",
-                f"write {profile.REG_PROFILE_CTRL:03x} {profile.PROFILE_COMMIT:08x}",
-                f"poll {profile.REG_PROFILE_STATUS:03x} {status:08x} {REFUSAL_MASK:08x}"]
-    ops.append(f"refused {profile.REG_CTRL:03x} {profile.CTRL_START:08x}")
-    return ops
-
-
 def operations(config, profiles, golden, setup, spec):
     """APB operations before the start (no CTRL.start)."""
-    ops = refused_commits(profiles[0]) if spec.get("refused_commit") else []
-    refusals = len(ops)
+    # Commits refused for the chain count and the hold block before the first
+    # profile is active, with CTRL.start refused too, and again once it is
+    # active, which keeps it
+    refused = bool(spec.get("refused_commit"))
+    ops = []
+    if refused:
+        ops += cases.refused_commit(profiles[0], chain_count=0) + cases.refused_commit(profiles[0])
+        ops.append(f"refused {profile.REG_CTRL:03x} {profile.CTRL_START:08x}")
     writes = [w for w in cases.register_writes(config, profiles, golden)
               if w != (profile.REG_CTRL, profile.CTRL_START)]
     # WATCHDOG keeps its value across sessions, so a case that names it writes it, zero included
@@ -157,10 +133,8 @@ def operations(config, profiles, golden, setup, spec):
     tp_writes.append((REG_TP_CTRL, spec.get("tp_phases", 1)))
     writes = [w for w in writes if w[0] not in dict(tp_writes)] + tp_writes
     for address, data in writes:
-        if address == profile.REG_LBIST:
-            data |= getattr(config, "lbist_hold", 0) << LBIST_HOLD_LSB
-            if config.lbist_only:
-                data |= infield.LBIST_ONLY
+        if address == profile.REG_LBIST and config.lbist_only:
+            data |= infield.LBIST_ONLY
         if address == profile.REG_PROFILE_CTRL and data == profile.PROFILE_ACTIVATE and spec.get("activate_late"):
             if len(profiles) > 1:
                 raise ValueError("a late activate needs a case without a second profile")
@@ -169,10 +143,12 @@ def operations(config, profiles, golden, setup, spec):
         if address == profile.REG_PROFILE_CTRL:
             state = 2 if data == profile.PROFILE_COMMIT else 0
             ops.append(f"poll {profile.REG_PROFILE_STATUS:03x} {state:08x} 00000003")
-            if refusals and data == profile.PROFILE_COMMIT:
-                # the accepted commit clears the refused flag
-                ops.append(f"read {profile.REG_PROFILE_STATUS:03x} {state:08x} {LAST_COMMIT_REFUSED | 3:08x}")
-                refusals = 0
+            if refused and data == profile.PROFILE_COMMIT:
+                # an accepted commit clears the refused flag
+                ops.append(f"read {profile.REG_PROFILE_STATUS:03x} {state:08x} {cases.LAST_COMMIT_REFUSED | 3:08x}")
+            if refused and data == profile.PROFILE_ACTIVATE:
+                ops += cases.refused_commit(profiles[0])
+                refused = False
     return ops
 
 
@@ -321,14 +297,6 @@ def handmade_encoding(args):
                     header_positions=positions)
 
 
-def set_hold_entry_cells(encoding, text):
-    """Give every hold entry the tap and polarity of TAP:INVERTED, which the core must ignore."""
-    tap, inverted = (int(v) for v in text.split(":"))
-    for table in encoding.profiles:
-        for index, held in enumerate(table.hold):
-            if held:
-                table.cells[index] = (tap, inverted)
-
 
 # The cases of one sweep share their session and differ only in where it
 # stops or which word is faulted, so we keep the session builds and cloud
@@ -373,11 +341,8 @@ def make_session(spec):
             _sessions.clear()
         args = session_args(spec)
         _, config, encoding, capture = cases.make_session(args)
-        config.lbist_hold = args.lbist_hold
         if args.handmade_stream:
             encoding = handmade_encoding(args)
-        if args.hold_entry_cell:
-            set_hold_entry_cells(encoding, args.hold_entry_cell)
         _sessions[key] = (config, encoding, memo_capture(capture, key))
     config, encoding, capture = _sessions[key]
     return copy.deepcopy(config), copy.deepcopy(encoding), capture

@@ -229,6 +229,9 @@ package lnl_tb_infield_test_pkg;
       apb_result_t result;
       int pulse;
       string kind;
+      if (!the_case.light && !the_case.toggles_given) begin
+        $fatal(1, "TEST FAILED: %s has no toggles.txt", the_case.directory);
+      end
       if (active_infield != null && start_cycle >= 0)
         previous_end_cycle = start_cycle + active_infield.end_of_session;
       active_case = the_case;
@@ -321,6 +324,7 @@ package lnl_tb_infield_test_pkg;
       end else begin
         expect_equal("rotations checked", 64'(rotations_checked),
                      64'(the_case.rotate_checks.size()));
+        check_toggle_total(the_case);
       end
 
       // IRQ_STATUS clears by writing ones, and irq follows a cycle later. The

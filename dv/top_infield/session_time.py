@@ -36,8 +36,9 @@ def main(argv=None):
     began = time.time()
     result = lnl_tb_infield_cases.write_case(spec, case_dir)
     print(f"model: {args.lbist} LBIST patterns at k = {args.lbist_hold} + {args.topup} {args.set} top-up "
-          f"patterns at {args.chains} x {args.length}: {result.cycles} cycles ({result.cycles / CLOCK_HZ * 1e3:.2f} ms), "
-          f"{'pass' if result.passed else 'fail'}, predicted in {time.time() - began:.0f} s")
+          f"patterns at {args.chains} x {args.length}: {result.cycles} cycles "
+          f"({result.cycles / CLOCK_HZ * 1e3:.2f} ms), {'pass' if result.passed else 'fail'}, "
+          f"predicted in {time.time() - began:.0f} s")
 
     began = time.time()
     design = lnl_tb_infield_run.build_design()

@@ -15,7 +15,8 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from lnl_model import cases, infield, profile  # noqa: E402
 from lnl_model import session as session_module  # noqa: E402
-from lnl_model.bits import to_words  # noqa: E402
+from lnl_model.bits import BitWriter, to_words  # noqa: E402
+from lnl_model.encoder import Encoding  # noqa: E402
 
 DEFAULT_STREAM = dict(base=0x12_3456_7F40, burst=16, outstanding=4, period=16, delay=64, drain=1024,
                       extra_words=0)
@@ -36,12 +37,24 @@ SESSION_DEFAULTS = dict(chains=256, length=64, patterns=4, lbist=0, swap=False, 
                         setup=4, hold=4, pipe=0, capture="cloud", x_chains="", error=None, error_pattern=None,
                         flip_expect=False, flip_words="", cubes=None, fail_every=4, dense_fail=0, raw_fail=0,
                         end_groups=False, split_swap=False, watchdog=0, abort_cycle=None, probe=0,
-                        swap_geometry="", tp_table="", tp_phases=1, tp_entries="", **cases.DIAGNOSIS_DEFAULTS)
+                        swap_geometry="", tp_table="", tp_phases=1, tp_entries="", handmade_stream=False,
+                        **cases.DIAGNOSIS_DEFAULTS)
+
+
+def tool_defaults():
+    """Every option of the model's case tool with its default, so that a spec
+    can name an option that the tool gains later."""
+    options = vars(cases.case_parser().parse_args(["top", "--seed", "0", "--out", "unused"]))
+    return {k: v for k, v in options.items() if k not in ("command", "seed", "out")}
+
+
+TOOL_DEFAULTS = tool_defaults()
 
 
 def session_args(spec):
     """The model's case options for a spec of top_infield.json."""
-    options = {k: spec.get(k, v) for k, v in SESSION_DEFAULTS.items() if k not in ("watchdog", "abort_cycle")}
+    defaults = {**TOOL_DEFAULTS, **SESSION_DEFAULTS}
+    options = {k: spec.get(k, v) for k, v in defaults.items() if k not in ("watchdog", "abort_cycle")}
     return argparse.Namespace(seed=spec["seed"], watchdog=0, abort_cycle=None, **options)
 
 
@@ -100,7 +113,14 @@ def mid_session_cycle(clean, fraction):
 
 def operations(config, profiles, golden, setup, spec):
     """APB operations before the start (no CTRL.start)."""
+    # Commits refused for the chain count and the hold block before the first
+    # profile is active, with CTRL.start refused too, and again once it is
+    # active, which keeps it
+    refused = bool(spec.get("refused_commit"))
     ops = []
+    if refused:
+        ops += cases.refused_commit(profiles[0], chain_count=0) + cases.refused_commit(profiles[0])
+        ops.append(f"refused {profile.REG_CTRL:03x} {profile.CTRL_START:08x}")
     writes = [w for w in cases.register_writes(config, profiles, golden)
               if w != (profile.REG_CTRL, profile.CTRL_START)]
     # WATCHDOG keeps its value across sessions, so a case that names it writes it, zero included
@@ -123,6 +143,12 @@ def operations(config, profiles, golden, setup, spec):
         if address == profile.REG_PROFILE_CTRL:
             state = 2 if data == profile.PROFILE_COMMIT else 0
             ops.append(f"poll {profile.REG_PROFILE_STATUS:03x} {state:08x} 00000003")
+            if refused and data == profile.PROFILE_COMMIT:
+                # an accepted commit clears the refused flag
+                ops.append(f"read {profile.REG_PROFILE_STATUS:03x} {state:08x} {cases.LAST_COMMIT_REFUSED | 3:08x}")
+            if refused and data == profile.PROFILE_ACTIVATE:
+                ops += cases.refused_commit(profiles[0])
+                refused = False
     return ops
 
 
@@ -195,6 +221,83 @@ def write_lines(path, lines):
     path.write_text("".join(line + "\n" for line in lines))
 
 
+# Hand-made hold stream: 32 symbols of 5 bits, so that index 31 is used
+HANDMADE_BITS = 5
+HANDMADE_SYMBOLS = 32
+HANDMADE_INVERTED = 31
+HANDMADE_HOLD = 30
+HANDMADE_FAIL_CLUSTER = 29
+HANDMADE_FAIL_BLOCK = 28
+HANDMADE_HOLD_BLOCK = 27
+# Static mask for every pattern, which covers the cloud's X chains
+HANDMADE_MASK_MODE = 3
+
+
+def handmade_profile(args, rng):
+    """A full code with the hold entry beside the inverted cell at index 31."""
+    len_count = [0] * 17
+    len_count[HANDMADE_BITS] = HANDMADE_SYMBOLS
+    cells = [(int(rng.integers(0, 64)), int(rng.integers(0, 2))) for _ in range(HANDMADE_SYMBOLS)]
+    cells[HANDMADE_INVERTED] = (int(rng.integers(0, 64)), 1)
+    cells[HANDMADE_HOLD] = (0, 0)
+    hold = [False] * HANDMADE_SYMBOLS
+    hold[HANDMADE_HOLD] = True
+    return profile.Profile(len_count=len_count, cells=cells, fail_cluster=HANDMADE_FAIL_CLUSTER,
+                           log2_len=[i % 4 for i in range(HANDMADE_SYMBOLS)],
+                           dictionary=[int(rng.integers(0, 256)) for _ in range(HANDMADE_SYMBOLS)],
+                           fail_block=HANDMADE_FAIL_BLOCK, chain_count=args.chains, chain_length=args.length,
+                           hold=hold, hold_block=HANDMADE_HOLD_BLOCK, hold_block_enable=True)
+
+
+def handmade_encoding(args):
+    """A stream written step by step rather than encoded: groups of cell 31,
+    hold groups beside it and failed clusters whose blocks alternate raw and
+    held, so that held blocks between raw blocks fall across stream words.
+    Groups may run into the next pattern, except from the last one."""
+    rng = np.random.default_rng(args.seed + 4099)
+    table = handmade_profile(args, rng)
+    widths = profile.cluster_widths(table.chain_count)
+    total = table.chain_length * len(widths)
+    writer = BitWriter()
+    headers, positions = [], []
+    leftover = 0
+    for number in range(args.patterns):
+        last = number == args.patterns - 1
+        header = profile.Header(seq=number & 0xFF, capture_code=number % len(cases.DESCRIPTORS),
+                                mask_mode=HANDMADE_MASK_MODE, last=last)
+        headers.append(header)
+        positions.append(len(writer))
+        writer.raw(header.word(), 32)
+        placed = min(leftover, total)
+        leftover -= placed
+        step = 0
+        while placed < total:
+            kind = ("inverted", "hold", "failed", "other", "hold", "failed")[step % 6]
+            step += 1
+            if kind == "failed":
+                writer.codeword(HANDMADE_FAIL_CLUSTER, HANDMADE_BITS)
+                for block in range(-(-widths[placed % len(widths)] // 8)):
+                    if block % 2:
+                        writer.codeword(HANDMADE_HOLD_BLOCK, HANDMADE_BITS)
+                    else:
+                        writer.codeword(HANDMADE_FAIL_BLOCK, HANDMADE_BITS)
+                        writer.raw(int(rng.integers(0, 256)), 8)
+                placed += 1
+                continue
+            cell = {"inverted": HANDMADE_INVERTED, "hold": HANDMADE_HOLD}.get(kind, int(rng.integers(0, 27)))
+            room = total - placed
+            lengths = [i for i in range(HANDMADE_SYMBOLS) if not last or 1 << table.log2_len[i] <= room]
+            index = lengths[int(rng.integers(0, len(lengths)))]
+            writer.codeword(cell, HANDMADE_BITS)
+            writer.codeword(index, HANDMADE_BITS)
+            size = 1 << table.log2_len[index]
+            placed += min(size, room)
+            leftover = size - min(size, room)
+    return Encoding(bits=writer.array(), profiles=[table], headers=headers, slices=[], expect=[[]] * args.patterns,
+                    header_positions=positions)
+
+
+
 # The cases of one sweep share their session and differ only in where it
 # stops or which word is faulted, so we keep the session builds and cloud
 # responses of this process and compute each once. A copy of the
@@ -236,7 +339,10 @@ def make_session(spec):
     if key not in _sessions:
         if len(_sessions) >= SESSION_MEMO_LIMIT:
             _sessions.clear()
-        _, config, encoding, capture = cases.make_session(session_args(spec))
+        args = session_args(spec)
+        _, config, encoding, capture = cases.make_session(args)
+        if args.handmade_stream:
+            encoding = handmade_encoding(args)
         _sessions[key] = (config, encoding, memo_capture(capture, key))
     config, encoding, capture = _sessions[key]
     return copy.deepcopy(config), copy.deepcopy(encoding), capture
@@ -280,6 +386,9 @@ def write_case(spec, directory):
     write_lines(out / "stream.txt", [])
     write_lines(out / "locks.txt", infield.lock_operations(setup))
     cases.write_partition(out, config)
+    if not light:
+        # a light case keeps no shifts, so the partition counts its pulses only
+        cases.write_toggles(out, session)
 
     first = session.patterns[0]
     events = [f"geometry {session.loaded_chain_counts[0]} {first.length}"]

@@ -1329,7 +1329,8 @@ the unchanged RTL, at least 10 minutes) is an error, never a kill. Every
 module of the two builds gets one row per 60 lines of its file, rounded up,
 at least one and at most the lines that take a fault. A feature also draws
 rows from the lines it changed, one per 20 changed lines that take a fault
-(``draw.sh SEED --since REV``, from dv/tests/cases/mutants_changed_lines_draw.seed),
+(``draw.sh SEED --since REV``, from a seed file of the feature in dv/tests/cases,
+such as mutants_changed_lines_draw.seed), whitespace-only changes aside,
 half from control and half from datapath lines like the quota. At most one row in
 twenty, and never more than two, may be waived as equivalent, each with its
 reasoning. Rows are drawn with shuf by dv/mutants/draw.sh from the seeds in
@@ -1646,6 +1647,29 @@ file's package and configuration module, and m51's wrapper connects the
 sequencer's test-point port. The table holds 139 rows: 121 killed, 14
 proved equivalent, 2 that do not build (m73, m124) and 2 gone (m32, m129).
 ``mutants.py check`` passes.
+
+Release 1.4 changed the slice assembler, the command former, the profile
+tables, the decode queues and the configuration module. The rows on their
+lines were followed onto the lines that now hold their text, and m30, m47
+and m88, whose text now stands on two lines, were put on the same statement
+by hand. m17's statement was only realigned, so its old and new text took
+the new spacing. m102's line is gone, because the former now keeps the
+whole cell entry of a group, and the row is marked gone. New rows were drawn
+with dv/tests/cases/mutants_holds_draw.seed and ``--since 728c64b``: m153
+(command former) and m154 (profile tables). The assembler's merge had no row
+at first, because its only counted changed line was m17's realigned one, so
+changed lines are now counted with whitespace ignored and m155 was drawn
+from the merge mask. The quota draw added none. m153 was killed by
+test_decode_controller.py::test_decode_controller[group_past_last], m154 by
+test_profile_tables.py::test_profile_tables and m155 by
+test_slice_assembler_holds.py::test_lbist_hold_rates. The 22 moved rows that
+are not equivalent ran in their CI form (``mutants.py run --catching-only
+--record``) and all were killed. Every proof reads the package, which
+changed, so all 13 equivalent rows were proved again, the longest in 124 s
+(m51). m83's wrapper now compares the former's group entry and literal hold
+flags. The table holds 142 rows: 124 killed, 13 proved equivalent, 2 that do
+not build (m73, m124) and 3 gone (m32, m102, m129). ``mutants.py check``
+passes.
 
 The ids m130 and m131 were drawn on four branches at once, for six
 different faults. The merges kept the AXI reader's three rows as m130 to

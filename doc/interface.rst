@@ -290,6 +290,11 @@ times 2^(16 - l) is at most 2^16, the symbol count (sum of len_count) is 1 to
 32, every log2_len below the symbol count is at most 12, both fail indices are
 below the symbol count, the geometry is in range, and hold_block differs from
 fail_block when hold_block_enable is set. A commit takes at most 24 cycles.
+At its end PROFILE_STATUS shows the outcome until the next commit ends: an
+accepted commit leaves the shadow ready with bit 8 clear and reason 0, and a
+refused one leaves the shadow empty, with its contents kept, bit 8 set and
+the reason of the first check that failed. An enabled hold_block at or above
+the symbol count is accepted, and no codeword can then stand for it.
 
 The pseudorandom generator
 --------------------------

@@ -589,7 +589,8 @@ of the toggle-aware fill.
    * - Hold groups in mid-pattern, across a slice and a pattern boundary,
        after a swap that changes the chain count, and at 1, 64, 65 and 200
        chains
-     - test_top_holds.py::test_top_hold_groups, test_model_holds.py,
+     - test_top_holds.py::test_top_hold_groups,
+       test_top_infield_holds.py::test_infield_hold_groups, test_model_holds.py,
        test_slice_assembler_holds.py::test_hold_groups_at_each_chain_count
        and ::test_geometry_change_keeps_upper_chains
      - ``make test``
@@ -597,52 +598,73 @@ of the toggle-aware fill.
        same stream loads after N = 0, 2, 3 and 5 at k = 0, 2 and 3 (finding
        34)
      - test_top_holds.py::test_top_hold_first_cluster_after_lbist,
+       test_top_infield_holds.py::test_infield_hold_first_cluster_after_lbist,
        test_model_lbist_hold.py::test_stream_loads_do_not_depend_on_lbist_phase
      - ``make test``
    * - Hold blocks in failed clusters of 1 to 8 blocks, beside raw blocks,
        and with the raw bits around a hold block in different channel words
      - test_top_holds.py::test_top_hold_blocks,
        ::test_top_hold_block_counts_reached and
-       ::test_top_hold_block_straddling_words, test_decode_chain.py
+       ::test_top_hold_block_straddling_words,
+       test_top_infield_holds.py::test_infield_hold_blocks,
+       ::test_infield_hold_block_counts_reached and
+       ::test_infield_hold_block_straddling_words (a hand-written stream whose
+       hold blocks sit between raw blocks across AXI words),
+       test_decode_chain.py
      - ``make test``
    * - A hold entry beside the last selectable inverted cell, and hold
        entries with tap and polarity bits set
      - test_top_holds.py::test_top_hold_beside_last_cell and
-       ::test_top_hold_entry_tap_and_polarity_ignored
+       ::test_top_hold_entry_tap_and_polarity_ignored,
+       test_top_infield_holds.py::test_infield_hold_entry_placement
      - ``make test``
    * - Commit refused with reason 7, with no profile active and with one
        active
      - test_top_holds.py::test_top_hold_block_commit_refused,
+       test_top_infield_holds.py::test_infield_hold_block_commit_refused,
        test_profile_tables.py, test_model_holds.py::test_commit_refusal_reasons_and_order
      - ``make test``
    * - LOS with hold groups in the launch slice at Q = 0 and 4
      - test_top_holds.py::test_top_hold_in_launch_slice
      - ``make test``
    * - A diagnosis pattern and top-up patterns with holds
-     - test_top_holds.py::test_top_hold_topup_and_diagnosis
+     - test_top_holds.py::test_top_hold_topup_and_diagnosis,
+       test_top_infield_holds.py::test_infield_hold_topup_and_diagnosis
      - ``make test``
    * - A timeout, an abort and a core reset in a hold group, each followed by
        a session that starts from zeros with a hold
      - test_top_holds.py::test_top_stop_in_hold_group and
        ::test_top_core_reset_in_hold_group,
+       test_top_infield_holds.py::test_infield_stop_in_hold_group and
+       ::test_infield_core_reset_in_hold_group,
        test_slice_assembler_holds.py::test_start_clears_last_slice
      - ``make test``
    * - LBIST at k = 1, 2 and 3 with the model's golden signatures, and k = 0
        equal to release 1.3
      - test_top_holds.py::test_top_lbist_hold_rate,
-       test_model_lbist_hold.py, test_slice_assembler_holds.py::test_lbist_hold_rates
+       test_top_infield_holds.py::test_infield_lbist_hold_rate (with an
+       LBIST-only session at k = 3), test_model_lbist_hold.py, test_slice_assembler_holds.py::test_lbist_hold_rates
      - ``make test``
    * - A release 1.3 stream with LBIST at k = 0 gives release 1.3's
        configuration, stream, loads, events and signatures
      - test_top_holds.py::test_top_release_1_3_stream_unchanged,
+       test_top_infield_holds.py::test_infield_release_1_3_stream_unchanged,
        test_model_holds.py::test_release_13_session_is_bit_exact,
        test_model_encoder_toggle.py::test_toggle_off_is_release_13
      - ``make test``
    * - LBIST.hold reset value, each k read back, a write refused in a session
        and taken after it, VERSION 0x00010004
-     - test_top_holds.py::test_top_lbist_hold_register, test_regfile.py,
+     - test_top_holds.py::test_top_lbist_hold_register,
+       test_top_infield_holds.py::test_infield_lbist_hold_register,
+       test_regfile.py,
        test_tap.py, test_top_version.py, test_regs_header.py
      - ``make test``
+   * - A key-on session at k = 2 with its cycle count equal to the model's,
+       and the full 4,096-pattern session at k = 0 and 2
+     - test_top_infield_holds.py::test_infield_keyon_session_at_k2,
+       dv/top_infield/session_time.py (16,882,165 cycles at k = 0 and at
+       k = 2, equal to the model)
+     - ``make test``, ``make session-time SESSION_HOLD=2``
    * - Shift toggle count of every pulse equal to the model's, in every
        top-level case (finding 31)
      - every top-level test of both builds, test_model_toggles.py

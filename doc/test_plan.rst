@@ -1771,6 +1771,21 @@ Formal proofs
   schedule every proof has a core, and the longest took 74 s (see Targets,
   CI and sign-off). The test-point proof takes about 2 s.
 
+- The decode account proof got slower with the hold bits: 129 s alone and
+  157 s two at a time, against 59 s before. In one run of ``make formal``
+  at two jobs beside five layout runs, its induction step passed the 600 s
+  limit. In CI it has a core of its own.
+
+- The merge proof (formal/lnl_slice_merge.sby) takes the placement strobe,
+  the slot pointers and the phase from the design, and sees the reseed as
+  the change from the LBIST to the stream phase. At depth 4 a fault that
+  writes the register past the width ends undecided (the induction fails),
+  which is a failure, not a pass, but gives no trace. The decode chain proof
+  ties the block mask the former pushes to the assembler's merge for one free
+  command, and which codewords set that mask is left to the decode account
+  proof. Deriving the mask from the codewords inside the chain proof did not
+  finish step 6 in 15 minutes.
+
 Planted-fault runs
 ~~~~~~~~~~~~~~~~~~
 
@@ -1878,6 +1893,30 @@ Testbench and model
 - The sequencer's checker asserts that an LBIST launch is never held for its
   commit, not that an LBIST launch tick never stalls. The latter is checked
   by the top-level LBIST LOS cases at 256 chains.
+
+- The shift toggle count leaves out every pair with an unknown cell, and
+  every cell is unknown at the session start. While a load of one chain count
+  overlaps the unload of another, the partition counts the geometry of the
+  last pattern that captured, and a scan-in bit counts as known only on
+  chains below the count of the next pattern to capture. These readings are
+  the testbench's and the model's, and the specification does not state
+  them. Inverting links count as the physical change of each cell.
+
+- The encoder gives the hold block a 1-bit codeword, so its own streams never
+  put a hold-block codeword across a channel or AXI word. The tester case
+  for that corner has raw blocks on both sides of the hold block in
+  different channel words, and the in-field case is a hand-written stream.
+
+- The encoder keeps one hold entry in every toggle-aware profile, in one of
+  the 31 cell slots, and ends hold runs where the chain count changes, which
+  is stricter than the specification needs. On the uniform set the 20% budget
+  is not reached: all 16 patterns stay over it once the stall check stops the
+  spending, and their forced minima explain 1.0% of the pairs
+  (``make power``).
+
+- The commit accepts an enabled hold block at or above the symbol count, as
+  the specification says, and the model compares a Block codeword with
+  fail_block before hold_block, which only a refused profile could show.
 
 Long runs and gate level
 ~~~~~~~~~~~~~~~~~~~~~~~~

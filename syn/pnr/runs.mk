@@ -194,9 +194,11 @@ lnl_command_former_FEEDS := {stage *_push} {stage *_data} {prof.active *_data}
 # The command pop is decided in the cycle from the queue head and the
 # session. The fill forecast adds up the clusters of the command FIFO's
 # head, next entry and count, and the LBIST geometry sets the slice size.
+# The hold bits of the command and its next entry took the pins past the
+# edge of a 45% die (1,991 pins for 1,960 places), so the die is larger.
 lnl_slice_assembler_MODULE := lnl_slice_assembler
 lnl_slice_assembler_LIST := tester
-lnl_slice_assembler_UTIL := 45
+lnl_slice_assembler_UTIL := 38
 lnl_slice_assembler_PORTS := {slice.take 0.85} {cmd.pop 0.55} {cmd.count 0.3} \
   {cmd.next_cmd 0.3} {slice.fill_cycles 0.65}
 lnl_slice_assembler_FEEDS := {* cmd.pop} {cmd.* slice.fill_cycles} \

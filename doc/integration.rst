@@ -749,6 +749,42 @@ In each subsection below, "this tree" means the tree of the release or
 sign-off that the subsection names, and the run times are those of runs that
 shared the machine, so they are upper bounds.
 
+Release 1.4 runs
+~~~~~~~~~~~~~~~~
+
+Layout runs of the changed units (``make pnr`` and ``make pnr-infield`` runs,
+each started with ``make pnr-run-<run> PNR_CORES=2`` and read by
+syn/signoff.py), on the RTL of ab12ba6, which is this tree's. Up to five
+runs shared the machine with each other, the syntheses, simulations and CI,
+so their run times and memory are upper bounds.
+
+=====================  ===============  ========  ============  ===========  ===  =======  ========  ===========
+Run                    Cells after CTS  Area um2  Setup WNS WC  Hold WNS BC  DRC  Antenna  Run time  Peak memory
+=====================  ===============  ========  ============  ===========  ===  =======  ========  ===========
+lnl_profile_tables     16,827           2,302.8   +121.8 ps     +22.4 ps     0    0        59.7 min  5.6 GB
+lnl_regfile_tester     11,954           1,575.0   +67.6 ps      +18.1 ps     0    0        54.5 min  4.3 GB
+lnl_regfile_infield    12,817           1,704.9   +29.0 ps      +20.6 ps     0    0        49.0 min  6.2 GB
+lnl_decode_queues      10,433           1,819.2   +30.5 ps      +11.5 ps     0    0        30.1 min  3.8 GB
+lnl_command_former     4,575            463.0     +130.8 ps     +16.6 ps     0    0        14.9 min  2.0 GB
+@ASM@
+=====================  ===============  ========  ============  ===========  ===  =======  ========  ===========
+
+The assembler's first run stopped at pin placement: the command's hold flag
+and block mask, in the head and in the next entry, took its pins to 1,991
+against 1,960 places on the edge of a 45% die. Its run now uses 38%
+utilization, and the other runs used the run table before that change, which
+differs only in the assembler's line.
+
+The decode loop blocks did not change. Their synthesized netlists, from the
+flow's own synthesis step on this tree and on release 1.3's tree (728c64b),
+are identical except for the source-file attributes, in both builds. The
+in-field block was laid out again on 728c64b and signed off with the release
+1.3 figures below (23,445 cells, setup +20.2 ps with the loop at +111.3 ps,
+hold +16.7 ps, 0 DRC and 0 antenna, 122.0 min and 9.6 GB beside the other
+work). The tester block's run was stopped in its detailed route to free the
+machine for the changed units, so its figures are those of release 1.3 on an
+identical netlist.
+
 Release 1.3 runs
 ~~~~~~~~~~~~~~~~
 

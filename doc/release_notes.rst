@@ -13,6 +13,139 @@ The releases are listed newest first. In a release's section, "this tree"
 means the tree of that release, and each figure names the make target that
 measured it.
 
+Release 1.4
+-----------
+
+Release 1.4 adds shift-power limiting by toggle-aware fill. The slice
+assembler keeps a 256-bit last-slice register with the last bit placed for
+every chain, and every placement merges generated and held bits per 8-chain
+block. In the stream, bit 7 of a cell entry marks a hold entry whose groups
+are held whole, and PROF_FAIL gains a hold-block index with an enable bit,
+whose Block codeword stands for the held byte of a failed cluster with no raw
+bits. Commit refuses an enabled hold block equal to fail_block with reason 7.
+In the LBIST phase, LBIST.hold (bits 29:28) sets k, and block b refreshes
+when cells 40 + b, 48 + b and 56 + b of the generating state, the first k of
+them, are all 1. The register is cleared at the start and at the reseed after
+the last LBIST cluster, so a stream never depends on the LBIST phase before
+it. VERSION reads 0x00010004, and IDCODE is unchanged. The feature changed the
+profile tables, the command former (hold flag and block mask in each
+command), the decode queues (a command FIFO entry 9 bits wider, still in two
+register-file macros), the assembler and the configuration module. The
+decode loop did not change. A stream without hold entries or hold block and
+an LBIST phase at k = 0 run exactly as in release 1.3.
+
+The reference model decodes holds and keeps the register, its encoder has a
+toggle-aware mode with an optional budget on each pattern's differing
+neighbouring load pairs, and it predicts the shift toggle count of every
+pulse, which the partition model of both testbenches counts and compares.
+
+The figures below were measured on the RTL of commit ab12ba6, which is this
+tree's, unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Required
+     - Measured
+     - Measured by
+   * - Schedule with holds
+     - zero deviation on every port, and the shift toggle count of every
+       pulse equal to the model's
+     - 0 cycles of deviation and 0 toggle-count mismatches in the 30 tests of
+       test_top_holds.py and the 31 of test_top_infield_holds.py, and every
+       older top-level case now also compares the toggle count at every
+       pulse
+     - ``make test``
+   * - Stall overhead, 256 x 1,024, 16 patterns, streams without holds
+     - at most 20%, unchanged
+     - uniform set 7.9% by the model (1,369 / 17,408) and 8.4% on the tester
+       build with 8 LOS launches (1,454 / 17,408 at Q = 0 and 4), cone set
+       1.4% by the model (238 / 17,408), the same as release 1.3's model on
+       728c64b
+     - ``make stall``
+   * - Stall overhead with toggle-aware fill
+     - at most 20%
+     - uniform 4.2%, and 20.0% (19.99%) at a 20% budget, where the stall
+       check stops the spending; cone 2.2% in both modes
+     - ``make power``
+   * - Session time, 4,096 LBIST patterns plus 8 top-up patterns, 256 x 1,024
+     - the model's count to the cycle, at k = 0 and k = 2
+     - 16,882,165 cycles at k = 0 and at k = 2, equal to the model and to
+       release 1.3
+     - ``make session-time``, ``make session-time SESSION_HOLD=2``
+   * - Clock, tester build, flat
+     - 333 MHz at the slow corner
+     - +866 ps worst setup after synthesis, decoder loop +866 ps (window to
+       decode controller +928 ps), assembler placement +1,980 ps, 113,201
+       cells, 10,770 flops, 14,789 um2
+     - ``make synth``
+   * - Clock, in-field build, flat
+     - 333 MHz at the slow corner
+     - +785 ps worst setup after synthesis, decoder loop +788 ps (window to
+       decode controller +857 ps), assembler placement +1,976 ps, 127,462
+       cells, 13,006 flops, 16,435 um2
+     - ``make synth-infield``
+   * - Gate level, tester netlist
+     - reset from X, one top-level test with holds
+     - reset from X passes, and the four earlier cases, holds_c77_l12_blocks_c93
+       (hold groups and hold blocks across a swap, 134,409 checks) and
+       holds_c193_l12_lbist_k2 (LBIST at k = 2, 146,581 checks) pass with
+       0 errors
+     - ``make gate``
+   * - Gate level, in-field netlist
+     - the same
+     - reset from X with APB reads passes, and infield_c130_l24_stream
+       passes with 32,546 checks and 0 errors
+     - ``make gate-infield``
+   * - Planted faults of the changed units
+     - every row killed or proved
+     - m153 to m155 drawn from the changed lines and killed, 22 moved rows
+       killed by their catching tests, all 13 proofs proved again
+     - ``mutants.py run``, ``mutants.py prove``
+
+Shift power at 256 x 1,024 over the 16 patterns of each cube set and 16
+LBIST patterns (``make power``). The figures are results, not targets. The
+shift toggle count is per pulse, over whole chains, load and response.
+
+==================  =================  ===================  ===================  =====  =================
+Set and fill        Load toggle rate   Shift toggles, mean  Shift toggles, peak  Stall  Stream bits per
+                    (mean / worst)                                                      pattern
+==================  =================  ===================  ===================  =====  =================
+uniform, random     48.8% / 49.0%      116,900              128,517              7.9%   17,811
+uniform, toggle     31.4% / 32.3%      81,071               91,420               4.2%   17,171
+uniform, B = 20%    23.4% / 24.4%      63,505               76,077               20.0%  19,922
+cone, random        47.2% / 48.0%      114,048              125,723              1.4%   14,262
+cone, toggle        8.0% / 14.4%       22,410               41,812               2.2%   14,795
+cone, B = 20%       8.0% / 14.4%       22,410               41,812               2.2%   14,795
+LBIST, k = 0        50.0% / 50.2%      118,811              131,586              0      none
+LBIST, k = 1        24.9% / 25.5%      73,998               93,430               0      none
+LBIST, k = 2        12.4% / 13.1%      42,677               60,643               0      none
+LBIST, k = 3        6.3% / 7.0%        23,455               36,916               0      none
+==================  =================  ===================  ===================  =====  =================
+
+At the 20% budget every uniform pattern stays over it, because the stall
+check stops the refills first, and their forced minima explain only 1.0% of
+their pairs. No cone pattern is over it.
+
+What was run on release 1.4
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+@CI@
+- The unit, model and top-level tests of each branch before it was merged,
+  and the hold tests of both builds again on the merged tree.
+- ``make synth``, ``make synth-infield``, ``make gate``, ``make gate-infield``,
+  ``make stall``, ``make session-time`` at k = 0 and 2 and ``make power``,
+  with the figures above.
+- ``make formal RECORD=1`` at two jobs beside five layout runs, where 57 of
+  58 tasks passed and the decode account proof passed its 600 s limit; alone
+  it then passed in 129 s (see the Test plan, section Known issues).
+- The layout runs of the Lunel-LBIST integration guide, section Release 1.4
+  runs, read by syn/signoff.py.
+- Not run on this tree: ``make mutants`` as a whole, ``make synth-hier``, the
+  layout of the units that did not change, and a hold case on the in-field
+  netlist.
+
 Release 1.3, test and CI update
 -------------------------------
 

@@ -77,6 +77,11 @@ clock-gate cell mapping, which `make synth` checks.
   CODE_BITS parameter lets the layout run it at a reduced code length.
 - Slice assembler at one cluster per cycle into a two-slice ping-pong, with
   LBIST fill from the PRPG.
+- Shift-power limiting by toggle-aware fill: a last-slice register and a
+  per-block merge in the assembler, hold entries and a hold block in the
+  profile for the stream, and an LBIST hold rate k from 0 to 3. The model's
+  encoder has a toggle-aware mode with an optional budget, and `make power`
+  reports the load toggle rate and the shift toggle count.
 - Scan sequencer with load and unload overlap, whole-tick stalls, scan-enable
   setup and hold of 4 to 64 cycles, LOS, and a scan-enable tree of 0 to 4
   flop stages (SE_TIMING.pipe, Q) whose edges it drives Q cycles early.
@@ -96,29 +101,30 @@ clock-gate cell mapping, which `make synth` checks.
   safety-manager port (in-field build).
 - Test-point control of 16 registered group enables (tp_enable) from a table
   of eight entries and an LBIST phase count, or by header bits 20:18.
-- Release 1.3 in the VERSION register (0x03F, 0x00010003) and the IDCODE
+- Release 1.4 in the VERSION register (0x03F, 0x00010004) and the IDCODE
   version field, and a C register header checked against the RTL package.
 
 ## Measured results
 
-Release 1.3 was measured on commit e73dd42, whose RTL is this tree's, unless
-the table says otherwise.
+Release 1.4 was measured on the RTL of commit ab12ba6, which is this tree's,
+unless the table says otherwise.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Schedule with test points | tp_enable on the model's value in every cycle, every other port as before | 0 cycles of deviation in the 20 tests of test_top_test_points.py (tester build) and the 12 of test_top_infield_test_points.py, and in the 36 directed stops of both builds and the tester's links case in test_top_tp_stops.py. Every other top-level case also checks tp_enable at 0, and the partition shows scan_out 0 to 3 cycles late | `make test` |
-| Stall overhead, 256 x 1,024, 16 patterns | at most 20% | uniform set 8.4% (1,454 / 17,408 at Q = 0 and 4), cone set 1.5% (267 / 17,408 at Q = 0, 266 at Q = 4), equal to release 1.2 (on c2c977c, whose RTL is this tree's) | `make stall` |
-| Session time, 4,096 LBIST patterns plus 8 top-up patterns, 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles, equal to the model and to release 1.2 (on c2c977c) | `make session-time` |
-| Clock, tester build, flat | 333 MHz at the slow corner | +835 ps worst setup after synthesis, decoder loop +837 ps (window to decode controller +906 ps), 111,371 cells, 10,400 flops, 14,505 um2 | `make synth` |
-| Clock, in-field build, flat | 333 MHz at the slow corner | +830 ps worst setup after synthesis, decoder loop +830 ps (window to decode controller +879 ps), 124,051 cells, 12,636 flops, 16,037 um2 | `make synth-infield` |
-| Gate level, tester netlist | reset from X, one top-level test | reset from X passes with tp_enable known and 0, and top_c1_l8_single_chain (83,568 checks), top_c255_l16_dense_failed_clusters (126,742 checks), diag_c200_l128_defect (283,987 checks) and tp_los_length_one_entry_changes (104,946 checks) pass with 0 errors, on the netlist of e73dd42 with the testbench of e9a2361 | `make gate` |
-| Gate level, in-field netlist | the same | reset from X with APB reads passes with tp_enable known and 0, and infield_c130_l24_stream passes with 32,377 checks and 0 errors | `make gate-infield` |
-| CI on a clean clone | at most 30 minutes on 8 cores, every proof under half its 600 s limit | 1,589 s and 1,543 s (25.7 min) in all on 8 idle cores, on 3714c9c and 234afd4, every stage passed, the longest formal task 73 s and the longest eqy proof 121 s (the runs are in the test plan) | `.ci/run` (`make ci`) |
-| Layout of the decode loop blocks at CODE_BITS 7 | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | tester block 24,102 cells, setup +29.9 ps (loop +190.4 ps), hold +15.3 ps; in-field block 23,445 cells, setup +20.2 ps (loop +111.3 ps), hold +16.7 ps; 0 DRC and 0 antenna in both, on the RTL of 167553c, which is this tree's | `make pnr-run-lnl_decode_loop_tester`, `make pnr-run-lnl_decode_loop_infield` |
-| Planted faults of the changed units | every row killed or proved | m145 to m152 drawn (quota of lnl_test_points and lnl_regfile_config, and the changed lines), six killed against their whole test lists and m149 and m151 proved equivalent; 40 moved rows run with their catching tests (38 killed, m73 and m124 still do not build); all 14 proofs proved again | `make mutants` rows, `mutants.py prove` |
+| Schedule with holds | zero deviation on every port, and the shift toggle count of every pulse equal to the model's | 0 cycles of deviation and 0 toggle-count mismatches in the 30 tests of test_top_holds.py and the 31 of test_top_infield_holds.py. Every other top-level case also compares the toggle count at every pulse | `make test` |
+| Stall overhead, 256 x 1,024, 16 patterns | at most 20% | streams without holds: uniform 7.9% by the model and 8.4% on the tester build (1,454 / 17,408 at Q = 0 and 4), cone 1.4%, as release 1.3's model gives. Toggle-aware fill: uniform 4.2%, and 20.0% (19.99%) at a 20% budget, cone 2.2% | `make stall`, `make power` |
+| Session time, 4,096 LBIST patterns plus 8 top-up patterns, 256 x 1,024 | the model's count to the cycle | 16,882,165 cycles at k = 0 and at k = 2, equal to the model and to release 1.3 | `make session-time` |
+| Shift power, 256 x 1,024 (results, not targets) | none | load toggle rate 48.8% with pseudorandom fill, 31.4% toggle-aware and 23.4% at a 20% budget on the uniform set, 8.0% toggle-aware on the cone set; LBIST 50.0%, 24.9%, 12.4% and 6.3% at k = 0 to 3 | `make power` |
+| Clock, tester build, flat | 333 MHz at the slow corner | +866 ps worst setup after synthesis, decoder loop +866 ps, assembler placement +1,980 ps, 113,201 cells, 10,770 flops, 14,789 um2 | `make synth` |
+| Clock, in-field build, flat | 333 MHz at the slow corner | +785 ps worst setup after synthesis, decoder loop +788 ps, assembler placement +1,976 ps, 127,462 cells, 13,006 flops, 16,435 um2 | `make synth-infield` |
+| Gate level, tester netlist | reset from X, one top-level test | reset from X passes, and six cases pass with 0 errors, among them holds_c77_l12_blocks_c93 (hold groups and hold blocks) and holds_c193_l12_lbist_k2 (LBIST at k = 2) | `make gate` |
+| Gate level, in-field netlist | the same | reset from X with APB reads passes, and infield_c130_l24_stream passes with 32,546 checks and 0 errors | `make gate-infield` |
+@CI@
+@PNR@
+| Planted faults of the changed units | every row killed or proved | m153 to m155 drawn and killed, 22 moved rows killed, all 13 proofs proved again | `mutants.py run`, `mutants.py prove` |
 
 Its layout runs, its CI run and what was not run are in the
-[Lunel-LBIST release notes, Release 1.3](doc/release_notes.rst#release-1-3),
+[Lunel-LBIST release notes, Release 1.4](doc/release_notes.rst#release-1-4),
 with every earlier release.
 
 ## Build and test
@@ -161,7 +167,9 @@ and the measured run times in the
 
 ## Known issues
 
-- The requirements' later work is built as far as the test-point control registers, and shift-power limiting by toggle-aware fill, several partitions with a tester-channel allocator and the packetized streaming scan network are not built.
+- The requirements' later work is built as far as shift-power limiting by toggle-aware fill, and several partitions with a tester-channel allocator and the packetized streaming scan network are not built.
+- The shift toggle count leaves out pairs with an unknown cell, every cell being unknown at the start, and counts the geometry of the last pattern that captured while loads of another chain count overlap ([Test plan, Testbench and model][tp-bench]).
+- The encoder's hold block has a 1-bit codeword, so hold blocks across channel or AXI words are tested with raw blocks around them and a hand-written stream, and at a 20% budget every uniform pattern stays over it once the stall check stops the refills ([Test plan, Testbench and model][tp-bench]).
 - The loop blocks are laid out at CODE_BITS 7, not 16, because a full-size block's route does not fit the machine, and at that length the in-field block is tested against the model's data only and longer codes are not flagged ([Integration guide, Synthesis and layout][ig-layout]).
 - The compactor's hold repair adds 1,131 buffers, because scan_out has a minimum delay of 0 against a compactor flop and reaches it through one gate ([Integration guide, Synthesis and layout][ig-layout]).
 - The in-field session controller's first run missed setup by 4.4 ps on the draining flag's path to busy, so that budget moved from 0.45 to 0.55 of the period ([Integration guide, Synthesis and layout][ig-layout]).

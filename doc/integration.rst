@@ -766,7 +766,7 @@ lnl_regfile_tester     11,954           1,575.0   +67.6 ps      +18.1 ps     0  
 lnl_regfile_infield    12,817           1,704.9   +29.0 ps      +20.6 ps     0    0        49.0 min  6.2 GB
 lnl_decode_queues      10,433           1,819.2   +30.5 ps      +11.5 ps     0    0        30.1 min  3.8 GB
 lnl_command_former     4,575            463.0     +130.8 ps     +16.6 ps     0    0        14.9 min  2.0 GB
-@ASM@
+lnl_slice_assembler    6,336            893.4     +144.1 ps     +19.0 ps     0    0        18.7 min  3.0 GB
 =====================  ===============  ========  ============  ===========  ===  =======  ========  ===========
 
 The assembler's first run stopped at pin placement: the command's hold flag

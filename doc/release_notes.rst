@@ -131,7 +131,17 @@ their pairs. No cone pattern is over it.
 What was run on release 1.4
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-@CI@
+- ``.ci/run`` in a fresh clone of commit 652be10 (this tree but for the
+  assembler's layout utilization and documents) with CI=true and an empty
+  HOME, on 8 cores while two layout runs and a gate-level run still shared
+  the machine for part of it: 1,734 s in ``make ci`` and 1,748 s in all.
+  lint and elab passed, formal 58 of 58 tasks with the longest, the decode
+  account proof, at 267 s of 600 s, the coverage pass 1,662 passed and 5
+  opt-in tests skipped with 99.4% of lines (2,003 of 2,016), 98.5% of
+  branches (1,000 of 1,015) and 295 of 295 cover points, and the planted
+  faults 142 rows: 124 killed, 13 proved, 0 waived, 2 no-build, 3 gone and
+  0 survived, the longest proof 93 s. It was run once, not on an idle
+  machine.
 - The unit, model and top-level tests of each branch before it was merged,
   and the hold tests of both builds again on the merged tree.
 - ``make synth``, ``make synth-infield``, ``make gate``, ``make gate-infield``,

@@ -119,8 +119,8 @@ unless the table says otherwise.
 | Clock, in-field build, flat | 333 MHz at the slow corner | +785 ps worst setup after synthesis, decoder loop +788 ps, assembler placement +1,976 ps, 127,462 cells, 13,006 flops, 16,435 um2 | `make synth-infield` |
 | Gate level, tester netlist | reset from X, one top-level test | reset from X passes, and six cases pass with 0 errors, among them holds_c77_l12_blocks_c93 (hold groups and hold blocks) and holds_c193_l12_lbist_k2 (LBIST at k = 2) | `make gate` |
 | Gate level, in-field netlist | the same | reset from X with APB reads passes, and infield_c130_l24_stream passes with 32,546 checks and 0 errors | `make gate-infield` |
-@CI@
-@PNR@
+| CI on a clean clone | at most 30 minutes on 8 cores, every proof under half its 600 s limit | 1,748 s in all on 8 cores with layout runs beside it for part of the run, on 652be10, every stage passed, the longest formal task 267 s and the longest eqy proof 93 s | `.ci/run` (`make ci`) |
+| Layout of the changed units | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | profile tables, both register files, decode queues, command former and slice assembler signed off, with setup WNS from +29.0 ps (in-field register file) to +144.1 ps and hold WNS from +11.5 ps; 0 DRC and 0 antenna. The loop blocks' netlists equal release 1.3's, and the in-field block signed off again with release 1.3's figures | `make pnr-run-<run>` for each |
 | Planted faults of the changed units | every row killed or proved | m153 to m155 drawn and killed, 22 moved rows killed, all 13 proofs proved again | `mutants.py run`, `mutants.py prove` |
 
 Its layout runs, its CI run and what was not run are in the

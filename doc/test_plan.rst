@@ -885,6 +885,15 @@ planted-fault rows (CPU)                    113.5 min   83.4 min    76.5 min
 ``make ci`` in all                          1,792 s     1,576 s     1,531 s
 ==========================================  ==========  ==========  ==========
 
+Release 1.4 added the hold tests, the toggle count of every top-level
+case, three proofs and three rows. Its one ``.ci/run``, on 652be10 on 8
+cores with layout runs and a gate-level run beside it for part of the time,
+took 1,748 s in all: lint and elab 13 s, formal done (58 of 58) at 352 s
+with the decode account proof the longest at 267 s, the coverage pass done
+at 1,243 s with pytest at 876 s, 77.7 CPU minutes of planted-fault rows, and
+``make ci`` 1,734 s. These times are upper bounds, because the machine was
+not idle, and the tables below are those of the three release 1.3 runs.
+
 Run 1 missed the half hour by 12 s, and the -O0 build of the rows was added
 for run 2. Every formal task ran within CI's schedule as follows, against
 its 600 s limit. The longest took 74 s.

@@ -11,8 +11,14 @@ set_clock_uncertainty -hold 20 [get_clocks {clk tck}]
 
 # clk and tck meet only in the TAP handshake. Request and acknowledge cross
 # through two-stage synchronizers, and the data beside each stays stable while
-# its strobe is high, so no path between the two clocks is timed.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+# its strobe is high. The bridge copies the request's write bit, address and
+# data one clk period after the synchronizer's first flop can have caught the
+# request, so every path between the two clocks is held to one clk period
+# without clock latency, in both directions. Hold is not checked across.
+set_max_delay -ignore_clock_latency $clk_period -from [get_clocks tck] -to [get_clocks clk]
+set_max_delay -ignore_clock_latency $clk_period -from [get_clocks clk] -to [get_clocks tck]
+set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
+set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
 
 # Domain clocks
 # Each domain clock is a generated clock of clk at the output of its clock

@@ -36,9 +36,10 @@ COLUMNS = [
     ("setup TNS WC", "setup tns WC"),
     ("setup WNS BC", "setup wns BC"),
     ("setup TNS BC", "setup tns BC"),
+    ("hold WNS WC", "hold wns WC"),
+    ("hold TNS WC", "hold tns WC"),
     ("hold WNS BC", "hold wns BC"),
     ("hold TNS BC", "hold tns BC"),
-    ("worst hold", "worst hold"),
     ("DRC", "DRC"),
     ("antenna", "antenna"),
     ("run time min", "run time"),
@@ -127,19 +128,17 @@ def run_row(run):
     if row["cells"] > CELL_LIMIT:
         failures.append(f"{row['cells']} cells after CTS, over {CELL_LIMIT}")
 
-    # Routed timing, setup at both corners and hold at the fast one
+    # Routed timing, setup and hold at both corners
     for key in ("setup wns WC", "setup tns WC", "setup wns BC", "setup tns BC",
-                "hold wns BC", "hold tns BC", "hold wns WC"):
+                "hold wns WC", "hold tns WC", "hold wns BC", "hold tns BC"):
         if field(final, key, final_path) == "none":
             failures.append(f"{key}: no constrained path")
             row[key] = None
             continue
         row[key] = number(final, key, final_path)
-    for key in ("setup wns WC", "setup wns BC", "hold wns BC"):
+    for key in ("setup wns WC", "setup wns BC", "hold wns WC", "hold wns BC"):
         if row[key] is not None and row[key] < 0:
             failures.append(f"{key} {row[key]:.1f} ps")
-    holds = [row[key] for key in ("hold wns BC", "hold wns WC") if row[key] is not None]
-    row["worst hold"] = min(holds) if holds else None
     if "loop" in final:
         if final["loop"] != "not in this run":
             raise Missing(f"{final_path}: loop: {final['loop']}")

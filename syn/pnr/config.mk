@@ -23,8 +23,8 @@ export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# Slow corner for setup, fast corner for hold. The register file has one
-# liberty view, which serves at both corners.
+# Setup and hold are repaired and signed off at both corners. The register
+# file has one liberty view, which serves at both.
 REGFILE = fakeregfile_64x64
 export CORNER = WC
 export CORNERS = WC BC

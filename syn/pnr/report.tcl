@@ -43,8 +43,10 @@ proc lnl_report { stage } {
   }
   report_checks -path_delay max -scenes WC -fields {slew cap fanout} -group_path_count 5 \
     > $::env(REPORTS_DIR)/lnl_${stage}_setup_WC.rpt
-  report_checks -path_delay min -scenes BC -group_path_count 5 \
-    > $::env(REPORTS_DIR)/lnl_${stage}_hold_BC.rpt
+  foreach scene {WC BC} {
+    report_checks -path_delay min -scenes $scene -group_path_count 5 \
+      > $::env(REPORTS_DIR)/lnl_${stage}_hold_$scene.rpt
+  }
 
   # Counts
   set cells 0

@@ -97,14 +97,20 @@ foreach port [get_ports -quiet $clock_ports] {
 # period and hold for 0.05, and tdo, which leaves on the falling edge, must
 # be valid 0.3 before the next rising edge and hold for 0.05. clk and tck
 # meet only in the TAP handshake, whose request and acknowledge cross through
-# two-stage synchronizers while the data beside each stays stable, so no path
-# between the two clocks is timed.
+# two-stage synchronizers while the data beside each stays stable. The bridge
+# copies the request's fields one clk period after the synchronizer's first
+# flop can have caught the request, so every path between the two clocks is
+# held to one clk period without clock latency, and hold is not checked
+# across.
 set tck_names {}
 if { [llength [get_ports -quiet tck]] > 0 } {
   create_clock -name tck -period $tck_period [get_ports tck]
   set_clock_uncertainty -setup 50 [get_clocks tck]
   set_clock_uncertainty -hold 20 [get_clocks tck]
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+  set_max_delay -ignore_clock_latency $clk_period -from [get_clocks tck] -to [get_clocks clk]
+  set_max_delay -ignore_clock_latency $clk_period -from [get_clocks clk] -to [get_clocks tck]
+  set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
 
   set tck_reference [lnl_reference tck]
   set tck_inputs [get_ports {tms tdi trst_n}]

@@ -1,7 +1,7 @@
 // Tester channel deserializer. We register the channels once a tick, look for
 // the sync word while the session is armed, and bank every tick of a running
-// session in the 128-word stream FIFO while it has room. A tick that finds the
-// FIFO full is dropped, which the reference model predicts.
+// session in the 128-word stream FIFO while it has room. An LBIST-only session
+// has no stream, so it banks nothing. A tick that finds the FIFO full is dropped.
 //
 // The FIFO keeps four words to a row. The head row and the row after it sit in
 // flops, so the four oldest words can leave in one cycle at any alignment,
@@ -96,7 +96,7 @@ module lnl_tester_ingress
 
   // Stream FIFO write
   assign fifo_full = (fifo_count == COUNT_W'(DEPTH));
-  assign stream_open = session.running && !session.stop;
+  assign stream_open = session.running && !session.stop && !session.lbist_only;
   assign fifo_push = stream_open && tick_word && !fifo_full;
   assign taken = fifo_push;
   assign dropped = stream_open && tick_word && fifo_full;

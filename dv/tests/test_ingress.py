@@ -1,4 +1,4 @@
-"""Tester ingress: sampling phase, sync detection, stream FIFO and resets."""
+"""Tester ingress: sampling phase, sync detection, stream FIFO, resets and LBIST-only sessions."""
 
 import pytest
 
@@ -24,8 +24,8 @@ def binary():
                      extra=["--timescale", "1ns/1ps"])
 
 
-def run_case(binary, name, seed=1):
-    out = sim.run(binary, [f"+test={name}", f"+seed={seed}"], seed=seed)
+def run_case(binary, name, seed=1, args=()):
+    out = sim.run(binary, [f"+test={name}", f"+seed={seed}", *args], seed=seed)
     stats = [line for line in out.splitlines() if line.startswith("STATS")]
     assert stats, out[-2000:]
     return dict(item.split("=") for item in stats[-1].split()[1:])
@@ -69,3 +69,14 @@ def test_reset_mid_traffic(binary):
 
 def test_start_clears_fifo(binary):
     run_case(binary, "start_clears", seed=10)
+
+
+@pytest.mark.parametrize("words,seed", [("zero", 11), ("random", 12), ("random", 13)])
+def test_lbist_only_takes_no_word(binary, words, seed):
+    stats = run_case(binary, "lbist_only", seed=seed, args=[f"+words={words}"])
+    assert int(stats["only_taken"]) == 0
+    assert int(stats["only_dropped"]) == 0
+    assert int(stats["only_avail"]) == 0
+    assert int(stats["hits"]) == 2
+    assert int(stats["taken"]) > 0
+    assert int(stats["taken"]) == int(stats["popped"])

@@ -8,6 +8,7 @@ module lnl_tester_ingress_chk
     input logic                                               armed,
     input logic                                               running,
     input logic                                               start,
+    input logic                                               lbist_only,
     input logic [         LNL_CHANNELS-1:0]                   channel_word,
     input logic                                               sync_hit,
     input logic                                               fifo_push,
@@ -85,6 +86,15 @@ module lnl_tester_ingress_chk
   a_empty_after_reset :
   assert property (disable iff (1'b0) rst |=> fifo_count == '0);
 
+  // LBIST-only session. No tick is banked, and the FIFO stays empty from its
+  // clear in cycle S.
+  a_lbist_only_no_tick :
+  assert property (lbist_only |-> !fifo_push && !dropped);
+  a_lbist_only_no_word :
+  assert property (running && lbist_only |-> avail == '0);
+  c_lbist_only_tick :
+  cover property (running && lbist_only && phase == LNL_PHASE_PULSE);
+
   // Coverage
   c_full_tick_dropped :
   cover property (dropped);
@@ -110,6 +120,7 @@ bind lnl_tester_ingress lnl_tester_ingress_chk u_chk (
     .armed       (session.armed),
     .running     (session.running),
     .start       (session.start),
+    .lbist_only  (session.lbist_only),
     .channel_word(channel_word),
     .sync_hit    (sync_hit),
     .fifo_push   (fifo_push),

@@ -42,7 +42,7 @@ module lnl_ingress_tb;
   int unsigned        errors;
 
   // Scoreboard state, updated mid-cycle
-  logic        [15:0] model_fifo       [$];
+  logic        [15:0] model_fifo        [$];
   logic        [15:0] sampled_value;
   logic               model_sampled;
   int unsigned        hits;
@@ -52,6 +52,10 @@ module lnl_ingress_tb;
   int unsigned        full_moves;
   int unsigned        last_hit_cycle;
   int unsigned        last_taken_cycle;
+  int unsigned        first_taken_cycle;
+  int unsigned        only_taken;
+  int unsigned        only_dropped;
+  int unsigned        only_avail;
 
   // Phase counter of the session controller, 0 in the first cycle after reset
   always @(posedge clk) begin
@@ -95,7 +99,7 @@ module lnl_ingress_tb;
     exp_hit = 1'b0;
     exp_taken = 1'b0;
     exp_dropped = 1'b0;
-    open = session.running && !session.stop;
+    open = session.running && !session.stop && !session.lbist_only;
     if (!rst && session.phase == LNL_PHASE_PULSE && model_sampled) begin
       exp_hit = session.armed && !session.running && sampled_value == LNL_SYNC_WORD;
       exp_taken = open && model_fifo.size() < DEPTH;
@@ -114,10 +118,18 @@ module lnl_ingress_tb;
       last_hit_cycle = cycle;
     end
     if (exp_taken) begin
+      if (taken_count == 0) first_taken_cycle = cycle;
       taken_count++;
       last_taken_cycle = cycle;
     end
     if (exp_dropped) dropped_count++;
+
+    // Outputs seen in a running LBIST-only session
+    if (!rst && session.running && session.lbist_only) begin
+      if (taken) only_taken++;
+      if (dropped) only_dropped++;
+      if (words.avail != '0) only_avail++;
+    end
 
     // Lanes hold the oldest words in order
     for (int n = 0; n < int'(exp_avail); n++) begin
@@ -158,6 +170,21 @@ module lnl_ingress_tb;
   // Session start as the controller gives it: start in the phase-3 cycle, running after
   task automatic start_session();
     to_phase(LNL_PHASE_START);
+    session.start <= 1'b1;
+    session.armed <= 1'b0;
+    @(posedge clk);
+    session.start   <= 1'b0;
+    session.running <= 1'b1;
+  endtask
+
+  // Arm, wait for the sync word and start in the phase-3 cycle of its tick
+  task automatic start_on_sync();
+    session.armed <= 1'b1;
+    force_value  = 1'b1;
+    forced_value = LNL_SYNC_WORD;
+    do @(negedge clk); while (!sync_hit);
+    forced_value = 16'h0000;
+    @(posedge clk);
     session.start <= 1'b1;
     session.armed <= 1'b0;
     @(posedge clk);
@@ -299,6 +326,50 @@ module lnl_ingress_tb;
     drain();
   endtask
 
+  task automatic test_lbist_only(input bit zero_words);
+    int unsigned lbist_hit_cycle;
+    int unsigned stream_hit_cycle;
+
+    // LBIST-only session, ending with the window idle for longer than the FIFO lasts
+    session.lbist_only <= 1'b1;
+    start_on_sync();
+    lbist_hit_cycle = last_hit_cycle;
+    force_value = zero_words;
+    for (int i = 0; i < 6; i++) begin
+      ready_percent = $urandom_range(0, 100);
+      cycles($urandom_range(20, 200));
+    end
+    ready_percent = 0;
+    cycles(4 * (DEPTH + 12));
+    if (hits != 1) fail($sformatf("%0d sync hits in the LBIST-only session", hits));
+    if (only_taken != 0) fail($sformatf("%0d ticks taken in the LBIST-only session", only_taken));
+    if (only_dropped != 0)
+      fail($sformatf("%0d ticks dropped in the LBIST-only session", only_dropped));
+    if (only_avail != 0)
+      fail($sformatf("words offered in %0d cycles of the LBIST-only session", only_avail));
+    session.running <= 1'b0;
+    cycles(10);
+
+    // Stream session after it, banking from the tick after its own sync word
+    session.lbist_only <= 1'b0;
+    start_on_sync();
+    stream_hit_cycle = last_hit_cycle;
+    if (stream_hit_cycle == lbist_hit_cycle) fail("no sync hit for the stream session");
+    force_value   = 1'b0;
+    ready_percent = 40;
+    cycles(600);
+    if (taken_count == 0) fail("no tick taken in the stream session");
+    if (first_taken_cycle != stream_hit_cycle + 4)
+      fail($sformatf(
+           "first tick taken in cycle %0d, sync hit in cycle %0d",
+           first_taken_cycle,
+           stream_hit_cycle
+           ));
+    if (popped_count == 0) fail("no word handed over in the stream session");
+    drain();
+    if (popped_count != taken_count) fail("taken and delivered words differ");
+  endtask
+
   task automatic test_start_clears();
     ready_percent = 0;
     start_session();
@@ -321,8 +392,10 @@ module lnl_ingress_tb;
 
   initial begin
     string name;
+    string channel_words;
     int unsigned seed;
     if (!$value$plusargs("test=%s", name)) name = "random_traffic";
+    if (!$value$plusargs("words=%s", channel_words)) channel_words = "random";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     phase_in_reset = 1'b0;
     junk_off_phase = 1'b0;
@@ -338,6 +411,10 @@ module lnl_ingress_tb;
     full_moves = 0;
     last_hit_cycle = 0;
     last_taken_cycle = 0;
+    first_taken_cycle = 0;
+    only_taken = 0;
+    only_dropped = 0;
+    only_avail = 0;
     model_sampled = 1'b0;
     sampled_value = '0;
     chan_in = '0;
@@ -348,6 +425,7 @@ module lnl_ingress_tb;
     session.stop = 1'b0;
     session.lbist_active = 1'b0;
     session.lbist_patterns = '0;
+    session.lbist_only = 1'b0;
     session.lbist_geometry = '0;
     words.room = '0;
     cycle = 0;
@@ -364,11 +442,14 @@ module lnl_ingress_tb;
       "first_cycle_after_reset": test_first_cycle_after_reset();
       "reset_mid_traffic": test_reset_mid_traffic();
       "start_clears": test_start_clears();
+      "lbist_only": test_lbist_only(channel_words == "zero");
       default: fail({"unknown test ", name});
     endcase
     cycles(4);
-    $display("STATS hits=%0d taken=%0d dropped=%0d popped=%0d full_moves=%0d", hits, taken_count,
-             dropped_count, popped_count, full_moves);
+    $display("STATS hits=%0d taken=%0d dropped=%0d popped=%0d full_moves=%0d %s", hits,
+             taken_count, dropped_count, popped_count, full_moves,
+             $sformatf("only_taken=%0d only_dropped=%0d only_avail=%0d", only_taken, only_dropped,
+                       only_avail));
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

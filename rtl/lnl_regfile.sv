@@ -334,15 +334,19 @@ module lnl_regfile
     status_reg.lbist_match = status.lbist_match;
     status_reg.final_match = status.final_match;
 
+    // The log's storage has no reset and keeps popped entries, so its head
+    // slot is shown only while the log holds an entry
     fail_log0_reg = '0;
-    fail_log0_reg.valid = status.fail_log_valid;
-    fail_log0_reg.slice = status.fail_log_head.slice;
-    fail_log0_reg.mismatch = status.fail_log_head.mismatch;
-
     fail_log1_reg = '0;
-    fail_log1_reg.pattern = status.fail_log_head.pattern;
-    fail_log1_reg.pass = status.fail_log_head.pass;
-    fail_log1_reg.diagnose = status.fail_log_head.diagnose;
+    if (status.fail_log_valid) begin
+      fail_log0_reg.valid = 1'b1;
+      fail_log0_reg.slice = status.fail_log_head.slice;
+      fail_log0_reg.mismatch = status.fail_log_head.mismatch;
+
+      fail_log1_reg.pattern = status.fail_log_head.pattern;
+      fail_log1_reg.pass = status.fail_log_head.pass;
+      fail_log1_reg.diagnose = status.fail_log_head.diagnose;
+    end
 
     fail_log_status_reg = '0;
     fail_log_status_reg.dropped = status.fail_log_dropped;

@@ -17,6 +17,7 @@ module lnl_regfile_chk
     input logic                                  refuse,
     input logic                                  ack,
     input logic                                  error,
+    input logic            [ LNL_REG_DATA_W-1:0] rdata,
     input logic                                  session_busy,
     input logic                                  session_locked,
     input logic                                  stream_locked,
@@ -33,6 +34,8 @@ module lnl_regfile_chk
     input logic                                  abort_req,
     input logic                                  clear_req,
     input logic                                  fail_log_pop,
+    input logic                                  read_request,
+    input logic                                  fail_log_valid,
     input logic                                  ctrl_start_write,
     input logic                                  write_ok,
     input logic                                  accepted_write,
@@ -128,6 +131,15 @@ module lnl_regfile_chk
   assert property (@(posedge clk) disable iff (inactive) profile_write |=> error != $past(
       profile_accepted && shadow_empty
   ));
+
+  // FAIL_LOG0 and FAIL_LOG1 of an empty log read zero
+  logic fail_log_read;
+  assign fail_log_read = read_request
+      && ((addr == LNL_REG_FAIL_LOG0) || (addr == LNL_REG_FAIL_LOG1));
+
+  a_fail_log_empty_zero :
+  assert property (@(posedge clk) disable iff (inactive)
+      fail_log_read && !fail_log_valid |=> rdata == '0);
 
   // Locked configuration
   a_locked :
@@ -255,6 +267,8 @@ module lnl_regfile_chk
   c_pulse_refused_draining :
   cover property (@(posedge clk) disable iff (inactive) INFIELD && !start_allowed && draining
       && !session_busy);
+  c_fail_log_read_empty :
+  cover property (@(posedge clk) disable iff (inactive) fail_log_read && !fail_log_valid);
   c_polarity_write :
   cover property (@(posedge clk) disable iff (inactive) polarity_write);
   c_polarity_write_locked :
@@ -327,6 +341,7 @@ bind lnl_regfile lnl_regfile_chk #(
     .refuse          (bus.refuse),
     .ack             (bus.ack),
     .error           (bus.error),
+    .rdata           (bus.rdata),
     .session_busy    (session_busy),
     .session_locked  (session_locked),
     .stream_locked   (stream_locked),
@@ -343,6 +358,8 @@ bind lnl_regfile lnl_regfile_chk #(
     .abort_req       (abort_req),
     .clear_req       (clear_req),
     .fail_log_pop    (fail_log_pop),
+    .read_request    (read_req),
+    .fail_log_valid  (status.fail_log_valid),
     .ctrl_start_write(write_req && (area == AREA_CTRL) && new_ctrl.start_session),
     .write_ok        (write_ok),
     .accepted_write  (accepted_write),

@@ -1,5 +1,7 @@
 // Register file testbench: register map, refusals, locking, strobes, profile
-// forwarding and, in the in-field build, the stream and interrupt registers
+// forwarding and, in the in-field build, the stream and interrupt registers.
+// With +fail_log it runs only the failure log register checks, on a failure log
+// instance.
 `timescale 1ns / 1ps
 module tb_regfile #(
     parameter bit INFIELD = 1'b0
@@ -30,6 +32,7 @@ module tb_regfile #(
   lnl_profile_cfg_if prof_cfg ();
   lnl_cfg_t           cfg;
   lnl_status_t        status;
+  lnl_status_t        dut_status;
   logic               start_req;
   logic               abort_req;
   logic               clear_req;
@@ -48,7 +51,7 @@ module tb_regfile #(
       .bus          (bus),
       .prof_cfg     (prof_cfg),
       .cfg          (cfg),
-      .status       (status),
+      .status       (dut_status),
       .stream_cfg   (stream_cfg),
       .reader_status(reader_status),
       .start_pin    (start_pin),
@@ -59,6 +62,43 @@ module tb_regfile #(
       .fail_log_pop (fail_log_pop),
       .irq          (irq)
   );
+
+  // Failure log. With +fail_log the register file reads the log's own
+  // fields, and otherwise the stand-in status.
+  logic                                     log_attached = 1'b0;
+  logic                                     log_push = 1'b0;
+  lnl_fail_entry_t                          log_entry = '0;
+  logic                                     log_clear = 1'b0;
+  logic                                     log_valid;
+  lnl_fail_entry_t                          log_head;
+  logic            [LNL_FAIL_LOG_CNT_W-1:0] log_count;
+  logic                                     log_overflow;
+  logic            [                  15:0] log_dropped;
+
+  lnl_fail_log u_fail_log (
+      .clk       (clk),
+      .rst       (rst),
+      .clear     (log_clear),
+      .push      (log_push),
+      .push_entry(log_entry),
+      .pop       (fail_log_pop),
+      .valid     (log_valid),
+      .head      (log_head),
+      .count     (log_count),
+      .overflow  (log_overflow),
+      .dropped   (log_dropped)
+  );
+
+  always_comb begin
+    dut_status = status;
+    if (log_attached) begin
+      dut_status.fail_log_valid = log_valid;
+      dut_status.fail_log_head = log_head;
+      dut_status.fail_log_count = log_count;
+      dut_status.fail_log_overflow = log_overflow;
+      dut_status.fail_log_dropped = log_dropped;
+    end
+  end
 
   // Profile tables stand-in
   logic [31:0] shadow_mem           [256];
@@ -379,6 +419,111 @@ module tb_regfile #(
     return INFIELD && (addr >= LNL_REG_STREAM_BASE_LO) && (addr <= LNL_REG_STREAM_DRAIN);
   endfunction
 
+  // Failure log entries pushed and not yet popped, oldest first
+  localparam int LOG_DEPTH = 16;
+  lnl_fail_entry_t logged[$];
+
+  // FAIL_LOG0 and FAIL_LOG1 of an entry at the head of the log
+  function automatic logic [31:0] fail_log0_word(input lnl_fail_entry_t entry);
+    return {1'b1, 5'd0, 10'(entry.slice), 16'(entry.mismatch)};
+  endfunction
+
+  function automatic logic [31:0] fail_log1_word(input lnl_fail_entry_t entry);
+    return {11'd0, entry.diagnose, 4'(entry.pass), entry.pattern};
+  endfunction
+
+  // Random entries, one per cycle. Pushes into a full log are dropped.
+  task automatic log_entries(input int count);
+    for (int n = 0; n < count; n++) begin
+      @(negedge clk);
+      log_entry = lnl_fail_entry_t'({$urandom, $urandom});
+      log_push  = 1'b1;
+      if (logged.size() < LOG_DEPTH) logged.push_back(log_entry);
+    end
+    @(negedge clk);
+    log_push = 1'b0;
+  endtask
+
+  // Each entry read at the head and popped with CTRL bit 3
+  task automatic pop_every_entry();
+    while (logged.size() != 0) begin
+      lnl_fail_entry_t entry;
+      entry = logged.pop_front();
+      read_expect(LNL_REG_FAIL_LOG0, fail_log0_word(entry));
+      read_expect(LNL_REG_FAIL_LOG1, fail_log1_word(entry));
+      write_ok(LNL_REG_CTRL, 32'h8);
+    end
+  endtask
+
+  task automatic log_reads_zero(input string when);
+    logic        error;
+    logic [31:0] rdata;
+    for (int k = 0; k < 2; k++) begin
+      access (1'b0, LNL_REG_FAIL_LOG0 + 12'(k), '0, error, rdata);
+      check($sformatf("FAIL_LOG%0d error %s", k, when), error, 1'b0);
+      check($sformatf("FAIL_LOG%0d %s", k, when), rdata, 32'h0);
+    end
+  endtask
+
+  task automatic log_entry_count(input string when, input int want);
+    logic        error;
+    logic [31:0] rdata;
+    access (1'b0, LNL_REG_FAIL_LOG_STATUS, '0, error, rdata);
+    check($sformatf("FAIL_LOG_STATUS entries %s", when), rdata[4:0], want);
+  endtask
+
+  // FAIL_LOG0 and FAIL_LOG1 read zero while the log holds no entry: after a
+  // core reset from random storage, after every entry is popped, after a
+  // clear and after a reset with entries logged
+  task automatic fail_log_empty();
+    repeat (2) @(negedge clk);
+    rst = 1'b0;
+    log_reads_zero("after reset");
+    read_expect(LNL_REG_FAIL_LOG_STATUS, 32'h0);
+
+    log_entries(LOG_DEPTH + 2);
+    read_expect(LNL_REG_FAIL_LOG_STATUS, 32'h0002_0110);
+    pop_every_entry();
+    log_reads_zero("after every entry is popped");
+    log_entry_count("after every entry is popped", 0);
+    write_ok(LNL_REG_CTRL, 32'h8);
+    log_reads_zero("after a pop of the empty log");
+
+    // The read pointer stops away from the first slot
+    for (int round = 0; round < 4; round++) begin
+      log_entries($urandom_range(LOG_DEPTH - 1, 1));
+      pop_every_entry();
+      log_reads_zero($sformatf("after every entry of round %0d is popped", round));
+      log_entry_count($sformatf("after round %0d", round), 0);
+    end
+
+    // A session start clears the log
+    log_entries(5);
+    @(negedge clk);
+    log_clear = 1'b1;
+    @(negedge clk);
+    log_clear = 1'b0;
+    logged.delete();
+    log_reads_zero("after a clear");
+    log_entry_count("after a clear", 0);
+
+    log_entries(7);
+    @(negedge clk);
+    rst = 1'b1;
+    repeat (2) @(negedge clk);
+    rst = 1'b0;
+    logged.delete();
+    log_reads_zero("after a reset with entries logged");
+    read_expect(LNL_REG_FAIL_LOG_STATUS, 32'h0);
+  endtask
+
+  task automatic finish_test();
+    repeat (4) @(negedge clk);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  endtask
+
   // Interrupt model. A source bit is set at the end of every cycle in which its
   // event holds; an IRQ_STATUS write of one clears it at the end of the ack
   // cycle unless the event holds there; irq follows IRQ_STATUS AND IRQ_ENABLE
@@ -415,8 +560,8 @@ module tb_regfile #(
           && bus.wdata[0] && rule_allows && !start_pin;
       done_rise = status.done && !done_prev;
       events = {
-        status.fail_log_overflow,
-        status.fail_log_valid,
+        dut_status.fail_log_overflow,
+        dut_status.fail_log_valid,
         done_rise && (status.error != LNL_ERR_NONE),
         status.fail && !fail_prev,
         done_rise
@@ -530,6 +675,12 @@ module tb_regfile #(
       for (int a = 'h050; a <= 'h058; a++) unmapped.push_back(12'(a));
       unmapped.push_back(LNL_REG_IRQ_ENABLE);
       unmapped.push_back(LNL_REG_IRQ_STATUS);
+    end
+
+    if ($test$plusargs("fail_log")) begin
+      log_attached = 1'b1;
+      fail_log_empty();
+      finish_test();
     end
 
     // Answer flops in reset, then a request in the first cycle out of reset,
@@ -753,11 +904,15 @@ module tb_regfile #(
     status.fail_log_head.pattern = 16'hFFFF;
     read_expect(LNL_REG_FAIL_LOG1, 32'h0010_FFFF);
     status.fail_log_head.pass = 4'h5;
-    status.fail_log_valid = 1'b0;
     status.fail_log_head.slice = 10'h3FF;
     status.fail_log_head.mismatch = 16'h0000;
-    read_expect(LNL_REG_FAIL_LOG0, 32'h03FF_0000);
+    read_expect(LNL_REG_FAIL_LOG0, 32'h83FF_0000);
     read_expect(LNL_REG_FAIL_LOG1, 32'h0015_FFFF);
+
+    // An empty log reads zero whatever its head slot holds
+    status.fail_log_valid = 1'b0;
+    read_expect(LNL_REG_FAIL_LOG0, 32'h0000_0000);
+    read_expect(LNL_REG_FAIL_LOG1, 32'h0000_0000);
     status.fail_log_head = '0;
     read_expect(LNL_REG_FAIL_LOG1, 32'h0000_0000);
     if (INFIELD) begin
@@ -1451,10 +1606,7 @@ module tb_regfile #(
       errors++;
     end
 
-    repeat (4) @(negedge clk);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
   initial begin

@@ -291,8 +291,12 @@ module lnl_session_controller
         pass        <= verdict_pass;
         fail        <= !verdict_pass;
       end
+      // Pass and fail are cleared here too, because an abort while armed has
+      // no cycle S to clear them
       if (state == SESSION_STOPPING) begin
         done  <= 1'b1;
+        pass  <= 1'b0;
+        fail  <= 1'b0;
         error <= stop_code;
       end
     end

@@ -16,3 +16,17 @@ def binary(request):
 def test_session_controller(binary, seed):
     out = sim.run(binary, seed=seed)
     assert "sessions run:" in out
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+def test_abort_while_armed_clears_outcome(binary, seed):
+    """An abort while armed after a pass or a fail ends with error 6 and neither bit."""
+    out = sim.run(binary, ["+scenario=abort_armed_outcome"], seed=seed)
+    assert "sessions run:" in out
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+def test_abort_while_armed_after_clear(binary, seed):
+    """CTRL.clear status, start and an abort while armed raise done once, with no assertion."""
+    out = sim.run(binary, ["+scenario=abort_armed_after_clear"], seed=seed)
+    assert "sessions run:" in out

@@ -52,9 +52,10 @@ module lnl_session_controller_chk
 
   assign done_rise = done && !done_q && !reset_q;
 
-  // Done seen since the last start
+  // Done seen since the session was armed. An abort while armed has no
+  // start, so the armed cycles open the session.
   always_ff @(posedge clk) begin
-    if (rst || start) begin
+    if (rst || armed) begin
       done_in_session <= 1'b0;
     end else if (done_rise) begin
       done_in_session <= 1'b1;

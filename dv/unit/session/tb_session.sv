@@ -439,8 +439,8 @@ module tb_session #(
     // Nothing counts once the session has ended
     response_fail = 1'b0;
     repeat (8) begin
-      shift_tick  = 1'b1;
-      stall_tick  = 1'b1;
+      shift_tick = 1'b1;
+      stall_tick = 1'b1;
       end_pattern();
       step();
     end
@@ -508,13 +508,15 @@ module tb_session #(
     expect_bit("lbist_match of an LBIST only session", lbist_match, lbist_good);
   endtask
 
-  // A session stopped by an error in cycle e
-  task automatic check_stop(int unsigned e, lnl_error_e code);
+  // A session stopped by an error in cycle e. Done is still high in e + 1
+  // when done_held is set, for an abort while armed with done of the session
+  // before not cleared.
+  task automatic check_stop(int unsigned e, lnl_error_e code, bit done_held = 1'b0);
     go_to(e + 1);
     check_halt(e);
     expect_bit("stop in e + 1", session.stop, 1'b1);
     expect_bit("ended in e + 1", session.ended, 1'b1);
-    expect_bit("done in e + 1", done, 1'b0);
+    expect_bit("done in e + 1", done, done_held);
     in_session_model = 1'b0;
     step();
     expect_bit("done in e + 2", done, 1'b1);
@@ -558,8 +560,8 @@ module tb_session #(
         : LNL_ERR_FRAMING;
     cfg.watchdog = ((first == RAISE_TIMEOUT) || (second == RAISE_TIMEOUT)) ?
         32'($urandom_range(5, 40)) : '0;
-    tally_shifts   = 0;
-    tally_stalls   = 0;
+    tally_shifts = 0;
+    tally_stalls = 0;
     tally_patterns = 0;
     start_session(cycle + $urandom_range(0, 3), s);
     e = (cfg.watchdog != 0) ? s + cfg.watchdog : cycle + $urandom_range(1, 40);
@@ -599,8 +601,8 @@ module tb_session #(
     code = (kind == RAISE_DECODE) ? LNL_ERR_FRAMING : (kind == RAISE_STREAM) ? LNL_ERR_BUS :
         (kind == RAISE_TIMEOUT) ? LNL_ERR_TIMEOUT : LNL_ERR_ABORT;
     cfg.watchdog = (kind == RAISE_TIMEOUT) ? 32'($urandom_range(10, 60)) : '0;
-    tally_shifts   = 0;
-    tally_stalls   = 0;
+    tally_shifts = 0;
+    tally_stalls = 0;
     tally_patterns = 0;
     start_session(cycle + $urandom_range(0, 3), s);
     e = (kind == RAISE_TIMEOUT) ? s + cfg.watchdog : cycle + $urandom_range(8, 50);
@@ -617,8 +619,12 @@ module tb_session #(
     end
     check_stop(e, code);
     if (patterns !== tally_patterns) begin
-      report_error($sformatf("patterns %0d in e + 2 with a last pulse in e + %0d, expected %0d",
-                             patterns, offset, tally_patterns));
+      report_error($sformatf(
+                   "patterns %0d in e + 2 with a last pulse in e + %0d, expected %0d",
+                   patterns,
+                   offset,
+                   tally_patterns
+                   ));
     end
 
     // Nothing later counts
@@ -656,9 +662,83 @@ module tb_session #(
     step();
   endtask
 
+  // CTRL.abort while armed after a session that ended with pass or fail, and
+  // after CTRL.clear status when clear is set. The abort stops with code 6 and
+  // neither pass nor fail. The tester build aborts lead cycles before its
+  // sync hit, with no cycle S, so the match bits keep their values. The
+  // in-field build is armed only in S, which clears them.
+  task automatic abort_while_armed(bit final_good, bit clear, int unsigned lead);
+    int unsigned e;
+    int unsigned sync;
+    logic        lbist_before;
+    logic        final_before;
+    normal_session(1, 1, final_good, 1'b0);
+    if (clear) begin
+      clear_req = 1'b1;
+      step();
+      expect_bit("done after clear", done, 1'b0);
+      expect_bit("pass after clear", pass, 1'b0);
+      expect_bit("fail after clear", fail, 1'b0);
+    end
+    lbist_before = lbist_match;
+    final_before = final_match;
+    if (INFIELD) begin
+      start_pulse = 1'b1;
+      origin = cycle + 2;
+      in_session_model = 1'b1;
+      step();
+      expect_bit("start", session.start, 1'b1);
+      lbist_before = 1'b0;
+      final_before = 1'b0;
+    end else begin
+      start_req = 1'b1;
+      step();
+      sync = next_phase(cycle + lead, 2);
+      go_to(sync - lead);
+      expect_bit("armed before the abort", armed, 1'b1);
+      sync_hit = (lead == 0);
+      in_session_model = 1'b1;
+    end
+    abort_req = 1'b1;
+    e = cycle;
+    check_stop(e, LNL_ERR_ABORT, !INFIELD && !clear);
+    expect_bit("lbist_match after the abort", lbist_match, lbist_before);
+    expect_bit("final_match after the abort", final_match, final_before);
+    expect_bit("armed after the abort", armed, 1'b0);
+
+    // A later sync hit starts nothing
+    if (!INFIELD) begin
+      go_to(next_phase((sync > cycle) ? sync : cycle, 2));
+      sync_hit = 1'b1;
+      step();
+      step();
+      expect_bit("start after the abort", session.start, 1'b0);
+      expect_bit("armed after the abort", armed, 1'b0);
+      expect_bit("done after the abort", done, 1'b1);
+    end
+  endtask
+
+  // Scenarios that a test can run alone
+  task automatic run_scenario(string name);
+    if (name == "abort_armed_outcome") begin
+      abort_while_armed(1'b1, 1'b0, 20);
+      abort_while_armed(1'b0, 1'b0, 20);
+      abort_while_armed(1'b1, 1'b0, 0);
+      abort_while_armed(1'b0, 1'b0, $urandom_range(1, 30));
+    end else if (name == "abort_armed_after_clear") begin
+      abort_while_armed(1'b1, 1'b1, 20);
+      normal_session(2, 1, 1, 0);
+      abort_while_armed(1'b0, 1'b1, 0);
+      normal_session(2, 1, 0, 0);
+    end else begin
+      report_error($sformatf("unknown scenario %s", name));
+    end
+  endtask
+
   int unsigned s;
   int unsigned e;
   int unsigned w;
+  string       scenario;
 
   initial begin
     errors           = 0;
@@ -693,6 +773,23 @@ module tb_session #(
     expect_bit("done after reset", done, 1'b0);
     expect_bit("ended after reset", session.ended, 1'b0);
 
+    if ($value$plusargs("scenario=%s", scenario)) begin
+      run_scenario(scenario);
+    end else begin
+      full_flow();
+    end
+
+    step();
+    if (halt_cycles.size() != 0) report_error($sformatf("halt in cycles %p", halt_cycles));
+    if (errors == 0) begin
+      $display("sessions run: %0d", sessions);
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+  // Every scenario in turn
+  task automatic full_flow();
     // Sync hits with no start request
     repeat (5) begin
       go_to(next_phase(cycle + 1, 2));
@@ -752,6 +849,10 @@ module tb_session #(
     lbist_only_session(0, 1);
     lbist_only_session(1, 0);
     lbist_only_session(0, 0);
+
+    // Abort while armed after pass, after fail and after a clear
+    run_scenario("abort_armed_outcome");
+    run_scenario("abort_armed_after_clear");
 
     // Clear while running has no effect, after the session it clears
     cfg.watchdog = '0;
@@ -918,7 +1019,7 @@ module tb_session #(
 
       // The start pin is ignored while the register file refuses a start
       start_allowed = 1'b0;
-      start_pulse = 1'b1;
+      start_pulse   = 1'b1;
       step();
       start_allowed = 1'b1;
       expect_bit("start while refused", session.start, 1'b0);
@@ -996,15 +1097,7 @@ module tb_session #(
     expect_bit("armed after reset", armed, 1'b0);
     expect_bit("start after reset", session.start, 1'b0);
     normal_session(0, 1, 1, 0);
-
-    step();
-    if (halt_cycles.size() != 0) report_error($sformatf("halt in cycles %p", halt_cycles));
     if (sessions < 40) report_error("too few sessions");
-    if (errors == 0) begin
-      $display("sessions run: %0d", sessions);
-      $display("TEST PASSED");
-    end
-    $finish;
-  end
+  endtask
 
 endmodule

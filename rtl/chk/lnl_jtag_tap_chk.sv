@@ -2,8 +2,11 @@
 module lnl_jtag_tap_chk
   import lnl_pkg::*;
 (
+    input logic                      clk,
+    input logic                      rst,
     input logic                      tck,
     input logic                      trst_n,
+    input logic                      rst_n,
     input logic                      tck_rst,
     input logic                      tms,
     input logic [               3:0] state,
@@ -17,17 +20,30 @@ module lnl_jtag_tap_chk
     input logic                      access_refuse
 );
 
-  // Synchronizer outputs are random until the first reset reaches them, and
-  // $past looks one edge back, so we also wait one edge after every reset
-  bit   reset_seen = 1'b0;
+  // Every check looks one tck edge back, and with trst_n tied high nothing
+  // in the tck domain is known before its first edge, which may come long
+  // after the core reset. So the history counts as seen only from the first
+  // tck edge after a core reset has ended. The end is taken on clk, where the
+  // synchronous reset is written at every edge of the reset, so it rises
+  // once after the reset whatever the power-up state, and tck need not run
+  // during the reset.
+  logic core_reset_q;
+  logic core_reset_end;
+  always_ff @(posedge clk) begin
+    core_reset_q <= rst;
+  end
+  assign core_reset_end = core_reset_q && !rst;
+
   logic reset_q;
   always_ff @(posedge tck) begin
     reset_q <= tck_rst;
-    if (tck_rst) begin
-      reset_seen <= 1'b1;
-    end
   end
-  wire inactive = tck_rst || reset_q || !reset_seen;
+
+  // The handshake flops are cleared by the core reset, and $past looks one
+  // edge into it
+  logic history_seen;
+  wire  core_in_reset = !rst_n || rst;
+  wire  inactive = core_in_reset || !history_seen || tck_rst || reset_q;
 
   // IEEE 1149.1 state table, written apart from the design
   localparam logic [3:0] RESET = 4'd0;
@@ -84,20 +100,23 @@ module lnl_jtag_tap_chk
     RESET
   };
 
+  // Previous edge. trst_n puts the controller in Test-Logic-Reset, where tms
+  // high keeps it, so the reset values predict the first edge after trst_n.
   logic [3:0] expected;
   logic       tms_q;
   logic [3:0] state_q;
-  logic       started;
 
-  always_ff @(posedge tck or negedge trst_n) begin
+  always_ff @(posedge tck or negedge trst_n or posedge core_reset_end) begin
     if (!trst_n) begin
-      tms_q   <= 1'b1;
-      state_q <= RESET;
-      started <= 1'b0;
+      tms_q        <= 1'b1;
+      state_q      <= RESET;
+      history_seen <= 1'b1;
+    end else if (core_reset_end) begin
+      history_seen <= 1'b0;
     end else begin
-      tms_q   <= tms;
-      state_q <= state;
-      started <= 1'b1;
+      tms_q        <= tms;
+      state_q      <= state;
+      history_seen <= 1'b1;
     end
   end
 
@@ -107,7 +126,8 @@ module lnl_jtag_tap_chk
   a_state_known :
   assert property (@(posedge tck) disable iff (!trst_n) !$isunknown(state));
   a_state_step :
-  assert property (@(posedge tck) disable iff (!trst_n) started |-> state == expected);
+  assert property (@(posedge tck) disable iff (!trst_n || core_in_reset) history_seen |->
+      state == expected);
 
   // Request handshake, TCK end
   a_request_rise :
@@ -198,8 +218,11 @@ module lnl_jtag_tap_chk
 endmodule
 
 bind lnl_jtag_tap lnl_jtag_tap_chk u_lnl_jtag_tap_chk (
+    .clk          (clk),
+    .rst          (rst),
     .tck          (tck),
     .trst_n       (trst_n),
+    .rst_n        (rst_n),
     .tck_rst      (tck_rst),
     .tms          (tms),
     .state        (state),

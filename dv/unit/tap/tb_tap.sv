@@ -13,7 +13,9 @@ module tb_tap;
   logic clk_run = 1'b1;
   logic tck = 1'b0;
   logic rst_n = 1'b0;
-  logic trst_n = 1'b0;
+  // +trst_tied holds trst_n high from power-up, as on a chip without TRST
+  bit   trst_tied = $test$plusargs("trst_tied") != 0;
+  logic trst_n = $test$plusargs("trst_tied") != 0;
   logic tms = 1'b1;
   logic tdi = 1'b0;
   logic tdo;
@@ -25,7 +27,10 @@ module tb_tap;
     #(CLK_HALF);
     clk = clk_run ? !clk : 1'b0;
   end
-  always #(TCK_HALF) tck = !tck;
+  // +tck_idle stops tck through the core reset of a +trst_tied run
+  bit tck_idle = $test$plusargs("tck_idle") != 0;
+  bit tck_run = !tck_idle;
+  always #(TCK_HALF) tck = tck_run ? !tck : tck;
 
 `ifdef LNL_TB_TOP
   // Whole tester build behind the pins
@@ -308,6 +313,54 @@ module tb_tap;
     check($sformatf("reached %s", model_name(target)), model == target, 1'b1);
   endtask
 
+  task automatic finish_run();
+    repeat (4) @(negedge tck);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  endtask
+
+  // trst_n tied high: the controller keeps its random power-up state through
+  // the core reset, and only five tms-high edges bring it and the model together
+  initial begin
+    logic [63:0] out;
+
+    if (trst_tied) begin
+      void'($urandom(13));
+
+      // Core reset with tck running and tms at random, or with tck stopped
+      // until the reset is released
+      if (tck_idle) begin
+        repeat (20) @(posedge clk);
+        rst_n   = 1'b1;
+        tck_run = 1'b1;
+      end else begin
+        repeat (4) begin
+          @(negedge tck);
+          tms = 1'($urandom);
+        end
+        @(negedge tck);
+        rst_n = 1'b1;
+      end
+
+      // Test-Logic-Reset
+      tms = 1'b1;
+      repeat (5) @(posedge tck);
+      #1ns;
+      model = S_RESET;
+      check_state();
+
+      // IDCODE, then a register read
+      move(1'b0);
+      shift_dr(32, '0, out);
+      check("IDCODE after Test-Logic-Reset", out[31:0], 32'h1A4E_1C01);
+      set_ir(LNL_IR_REG_ACCESS);
+      reg_expect(LNL_REG_ID, 32'h4C4E_4C31);
+      reg_expect(LNL_REG_VERSION, 32'h0001_0004);
+      finish_run();
+    end
+  end
+
   initial begin
     logic [63:0] out;
     logic [DR_W-1:0] captured;
@@ -318,6 +371,7 @@ module tb_tap;
     logic [DR_W-1:0] read_id;
     logic unused;
 
+    wait (!trst_tied);
     void'($urandom(11));
 
     // Both resets from power-up
@@ -569,11 +623,7 @@ module tb_tap;
     release_rst_n = 1'b1;
     repeat (5) move(1'b0);
     reg_expect(LNL_REG_ID, 32'h4C4E_4C31);
-
-    repeat (4) @(negedge tck);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    finish_run();
   end
 
   initial begin

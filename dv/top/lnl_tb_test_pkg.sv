@@ -14,6 +14,22 @@ package lnl_tb_test_pkg;
   localparam logic [11:0] REG_LBIST = 12'h008;
   localparam int unsigned LBIST_HOLD_LSB = 28;
   localparam logic [31:0] LBIST_HOLD_MASK = 32'h3000_0000;
+  localparam logic [11:0] REG_CTRL = 12'h001;
+  localparam logic [11:0] REG_STATUS = 12'h002;
+  localparam logic [11:0] REG_FAIL_LOG0 = 12'h030;
+  localparam logic [11:0] REG_FAIL_LOG1 = 12'h031;
+  localparam logic [11:0] REG_FAIL_LOG_STATUS = 12'h032;
+  localparam logic [31:0] CTRL_START = 32'h1;
+  localparam logic [31:0] CTRL_ABORT = 32'h2;
+  localparam logic [31:0] STATUS_ARMED_RUNNING = 32'h3;
+  localparam logic [31:0] STATUS_DONE = 32'h4;
+  localparam logic [31:0] STATUS_MATCH = 32'h3000;
+  localparam int unsigned ERROR_CODE_LSB = 8;
+  localparam logic [31:0] ERROR_ABORT = 32'h6;
+  // An abort while armed is performed this many cycles after the STATUS read
+  // that sees the core armed, and some 20 cycles before the sync word is compared
+  localparam int unsigned ARMED_ABORT_DELAY = 300;
+  localparam int unsigned ARMED_ABORT_LEAD = 20;
 
   class lnl_tb_test;
     virtual lnl_tb_if pins;
@@ -322,6 +338,69 @@ package lnl_tb_test_pkg;
       end
     endtask
 
+    // The signature-match bits of STATUS that the case's final checks read,
+    // and which of them they check
+    function void final_match(lnl_tb_case ended, output logic [31:0] match,
+                              output logic [31:0] checked);
+      match   = '0;
+      checked = '0;
+      foreach (ended.final_ops[n]) begin
+        if (ended.final_ops[n].kind == OP_READ && ended.final_ops[n].addr == REG_STATUS) begin
+          checked = ended.final_ops[n].mask & STATUS_MATCH;
+          match   = ended.final_ops[n].data & checked;
+        end
+      end
+    endfunction
+
+    // CTRL.start after an ended session and CTRL.abort while the core is still
+    // armed, some 20 cycles before the phase-2 cycle that compares the sync word.
+    // The core must report done with error 6 and neither pass nor fail, keep
+    // the match bits of the ended session, and start nothing on the sync word.
+    task abort_while_armed(lnl_tb_case ended, bit clear_first);
+      logic [31:0] match;
+      logic [31:0] checked;
+      logic [31:0] status_mask;
+      int abort_cycle;
+      int tick;
+      final_match(ended, match, checked);
+      if (checked == '0) begin
+        $fatal(1, "TEST FAILED: %s reads no signature-match bit after its session",
+               ended.directory);
+      end
+      status_mask = ~(STATUS_MATCH & ~checked);
+      session_checks = 1'b0;
+      active_case = null;
+      start_cycle = -1;
+      sync_tick = -1;
+      free_running_checks = 1'b1;
+      if (clear_first) begin
+        clear_status();
+        jtag.run_op('{kind: OP_READ, addr: REG_STATUS, data: match, mask: status_mask});
+      end
+      jtag.run_op('{kind: OP_WRITE, addr: REG_CTRL, data: CTRL_START, mask: '0});
+      jtag.run_op('{kind: OP_READ, addr: REG_STATUS, data: 32'h1, mask: STATUS_ARMED_RUNNING});
+
+      abort_cycle = pins.cycle + ARMED_ABORT_DELAY;
+      tick = (abort_cycle + ARMED_ABORT_LEAD) / 4;
+      sync_tick = tick;
+      $display("abort while armed in cycle %0d, sync word on tick %0d, compared in cycle %0d",
+               abort_cycle, tick, 4 * tick + 3);
+      jtag.run_timed_op('{kind: OP_WRITE, addr: REG_CTRL, data: CTRL_ABORT, mask: '0},
+                        abort_cycle);
+      wait_cycle(4 * tick + 4 + END_MARGIN_CYCLES);
+      jtag.run_op('{kind: OP_READ, addr: REG_STATUS,
+                  data: STATUS_DONE | ERROR_ABORT << ERROR_CODE_LSB | match, mask: status_mask});
+      sync_tick = -1;
+    endtask
+
+    // FAIL_LOG0, FAIL_LOG1 and FAIL_LOG_STATUS of an empty log after a core reset
+    task check_empty_log(string when);
+      $display("failure log read %s", when);
+      jtag.run_op('{kind: OP_READ, addr: REG_FAIL_LOG_STATUS, data: 32'h0, mask: '1});
+      jtag.run_op('{kind: OP_READ, addr: REG_FAIL_LOG0, data: 32'h0, mask: '1});
+      jtag.run_op('{kind: OP_READ, addr: REG_FAIL_LOG1, data: 32'h0, mask: '1});
+    endtask
+
     // A core reset right after Update-DR drops the request, so busy must clear
     task core_reset_during_request();
       logic [63:0] out;
@@ -450,6 +529,25 @@ package lnl_tb_test_pkg;
           run_session(the_case, -1, "");
           run_session(next_case, -1, "");
           run_session(third_case, -1, "");
+        end
+        "abort_while_armed", "clear_then_abort_while_armed": begin
+          bit clear_first;
+          clear_first = scenario == "clear_then_abort_while_armed";
+          run_session(the_case, -1, "");
+          abort_while_armed(the_case, clear_first);
+          run_session(next_case, -1, "");
+          if (third_case != null) begin
+            abort_while_armed(next_case, clear_first);
+            run_session(third_case, -1, "");
+          end
+        end
+        "empty_fail_log": begin
+          check_empty_log("after the power-up reset");
+          run_session(the_case, -1, "");
+          core_reset();
+          check_reset_values();
+          check_empty_log("after a core reset that ends a logging session");
+          run_session(next_case, -1, "");
         end
         "restart_after_done": restart_after_done();
         "lbist_hold_register": lbist_hold_register(event_offset);

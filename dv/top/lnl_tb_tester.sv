@@ -20,10 +20,17 @@ module lnl_tb_tester #(
   bit pending_valid = 0;
   int pending_cycle = 0;
   int pending_start = -1;
+  // +chan_idle=zero drives 0 in place of junk on the ticks after the sync tick
+  bit idle_zero = 0;
 
   initial begin
+    string idle;
     cycle   = -1;
     chan_in = '0;
+    if ($value$plusargs("chan_idle=%s", idle)) begin
+      if (idle == "zero") idle_zero = 1'b1;
+      else if (idle != "junk") $fatal(1, "TEST FAILED: +chan_idle=%s, expected zero or junk", idle);
+    end
   end
 
   function automatic logic [CHANNELS-1:0] junk(bit avoid_sync);
@@ -47,7 +54,7 @@ module lnl_tb_tester #(
       words_driven++;
       return active_case.stream_word[stream_index-1];
     end
-    return junk(1'b0);
+    return idle_zero ? '0 : junk(1'b0);
   endfunction
 
   // Edge n is the n-th rising edge with rst_n sampled high; cycle n follows it

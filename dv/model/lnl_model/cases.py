@@ -89,6 +89,8 @@ def make_session(args):
                            tp_table=tuple(parse_table(getattr(args, "tp_table", ""))),
                            tp_phases=tp_phases(getattr(args, "tp_phases", TP_PHASES_RESET)),
                            lbist_hold=getattr(args, "lbist_hold", 0))
+    if getattr(args, "reset_settings", False):
+        reset_settings(config)
 
     if getattr(args, "cubes", None):
         patterns = cubes.cube_set(args.cubes, args.patterns, args.chains, args.length)
@@ -144,6 +146,18 @@ def make_session(args):
         flip_expect_words(encoding, parse_flips(args.flip_words))
     args.resolved_x_chains = x_chains
     return patterns, config, encoding, capture
+
+
+def reset_settings(config):
+    """Session registers other than the profile and LBIST at their reset
+    values: zero seeds, the reset capture descriptor in every slot, LBIST
+    cell 0 with capture code 0 and no static mask. The golden signatures
+    stay at zero too (see write_top)."""
+    config.stream_seed = config.lbist_seed = 0
+    config.lbist_cell = (0, 0)
+    config.lbist_capture = 0
+    config.descriptors = [profile.DEFAULT_DESCRIPTOR] * 16
+    config.static_mask = 0
 
 
 def encoder_options(args):
@@ -666,13 +680,14 @@ def refused_commit(first, chain_count=None):
     return ops
 
 
-def top_operations(config, profiles, result, pops=False, refused=False):
+def top_operations(config, profiles, result, pops=False, refused=False, empty_reads=False):
     """Register operations before the start and checks after done. With pops,
     every failure-log entry is read and popped after a session without error
     too, where otherwise only the oldest is read. With refused, commits with
     hold_block equal to fail_block are refused before the first profile is
     active, where CTRL.start is refused too, and again once it is active,
-    which keeps it."""
+    which keeps it. With empty_reads, FAIL_LOG0 and FAIL_LOG1 must read zero
+    once the log is empty."""
     setup = []
     if refused:
         setup += refused_commit(profiles[0], chain_count=0) + refused_commit(profiles[0])
@@ -702,7 +717,7 @@ def top_operations(config, profiles, result, pops=False, refused=False):
         final.append(f"read {0x002:03x} {0x4 | timing.error_code << 8:08x} 00000f1f")
         reads = counters + misr_reads_after_error(result)
         final += [f"read {address:03x} {data:08x} ffffffff" for address, data in reads]
-        return setup, final + fail_log_operations(result.expect_mismatches)
+        return setup, final + fail_log_operations(result.expect_mismatches, empty_reads=empty_reads)
     status = 0x4 | (0x8 if result.passed else 0x10) | (result.misr_final == result.golden_final) << 13
     status_mask = 0x3F1F
     if config.lbist_patterns:
@@ -715,7 +730,7 @@ def top_operations(config, profiles, result, pops=False, refused=False):
         reads += [(0x016, result.misr_lbist & 0xFFFFFFFF), (0x017, result.misr_lbist >> 32)]
     if pops:
         final += [f"read {address:03x} {data:08x} ffffffff" for address, data in reads]
-        return setup, final + fail_log_operations(result.expect_mismatches)
+        return setup, final + fail_log_operations(result.expect_mismatches, empty_reads=empty_reads)
     log = result.expect_mismatches[:16]
     reads.append((0x032, len(log) | (1 << 8 if len(result.expect_mismatches) > 16 else 0)
                   | max(0, len(result.expect_mismatches) - 16) << 16))
@@ -747,10 +762,11 @@ def fail_log_words(entry):
     return mismatch | shift << 16 | 1 << 31, pattern | rotation << 16 | diagnose << 20
 
 
-def fail_log_operations(mismatches, entries=16):
+def fail_log_operations(mismatches, entries=16, empty_reads=False):
     """Read FAIL_LOG_STATUS, then read and pop every entry the log holds, oldest
     first, and check that it is empty. The pops leave the overflow flag and
-    the dropped count unchecked, because no rule says whether a pop clears them."""
+    the dropped count unchecked, because no rule says whether a pop clears them.
+    With empty_reads, both entry words of the empty log must read zero."""
     held = mismatches[:entries]
     dropped = max(0, len(mismatches) - entries)
     status = len(held) | (1 << 8 if dropped else 0) | min(dropped, 0xFFFF) << 16
@@ -761,6 +777,8 @@ def fail_log_operations(mismatches, entries=16):
                 f"read {0x031:03x} {second:08x} ffffffff",
                 f"write {0x001:03x} 00000008"]
     ops += [f"read {0x032:03x} 00000000 0000001f", f"read {0x030:03x} 00000000 80000000"]
+    if empty_reads:
+        ops += [f"read {0x030:03x} 00000000 ffffffff", f"read {0x031:03x} 00000000 ffffffff"]
     return ops
 
 
@@ -882,6 +900,11 @@ def write_top(args):
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     patterns, config, encoding, capture = make_session(args)
+    config.lbist_only = args.lbist_only
+    if args.lbist_only and (args.swap or args.error):
+        raise SystemExit("--lbist-only has no stream phase, so no swap or planted stream error")
+    if args.wrong_golden == "lbist" and not args.lbist:
+        raise SystemExit("--wrong-golden lbist needs LBIST patterns, because GOLDEN_LBIST is not checked without")
     if args.watchdog_at_error is not None:
         # place the watchdog limit relative to the cycle that detects the planted error
         planted = run_session(config, encoding.bits, encoding.profiles, capture=capture, report_errors=True,
@@ -893,13 +916,16 @@ def write_top(args):
                          abort_cycle=args.abort_cycle)
     timing = result.timing
     words = to_words(encoding.bits)
+    set_goldens(result, args)
 
     diagnosis = diagnosis_options(args)
-    setup, final = top_operations(config, encoding.profiles, result, pops=diagnosis,
-                                  refused=getattr(args, "refused_commit", False))
+    setup, final = top_operations(config, encoding.profiles, result, pops=diagnosis or args.pop_log,
+                                  refused=getattr(args, "refused_commit", False), empty_reads=args.pop_log)
     write_lines(out / "config.txt", setup)
     write_lines(out / "final.txt", final)
-    write_lines(out / "stream.txt", [f"{tick} {word:04x}" for (tick, _), word in zip(timing.taken_ticks, words)])
+    # an LBIST-only session reads no stream, so the tester drives none
+    taken = [] if config.lbist_only else timing.taken_ticks
+    write_lines(out / "stream.txt", [f"{tick} {word:04x}" for (tick, _), word in zip(taken, words)])
     first = result.patterns[0]
     events = [f"geometry {result.loaded_chain_counts[0]} {first.length}"]
     accesses = timed_accesses(args, timing)
@@ -934,6 +960,18 @@ def write_top(args):
         status.update(diagnosis_status(result))
     (out / "status.json").write_text(json.dumps(status, indent=1) + "\n")
     return result
+
+
+def set_goldens(result, args):
+    """GOLDEN_LBIST and GOLDEN_FINAL as the case writes them: zero, their reset
+    value, with --reset-settings, and otherwise the good machine's signatures,
+    one of them with bit 0 flipped by --wrong-golden."""
+    if args.reset_settings:
+        result.golden_lbist = result.golden_final = 0
+    if args.wrong_golden == "lbist":
+        result.golden_lbist ^= 1
+    elif args.wrong_golden == "final":
+        result.golden_final ^= 1
 
 
 def named_cases():
@@ -1013,6 +1051,16 @@ def case_parser():
                              help="flip a captured cell, as PATTERN:CHAIN:CELL (comma-separated for several)")
             sub.add_argument("--refused-commit", action="store_true",
                              help="refuse commits of a profile whose hold block equals its fail block first")
+            sub.add_argument("--lbist-only", action="store_true",
+                             help="set LBIST.only: the session ends after the LBIST patterns, with no stream phase")
+            sub.add_argument("--reset-settings", action="store_true",
+                             help="leave the seeds, golden signatures, descriptors, LBIST cell and capture code "
+                                  "and the static mask at their reset values")
+            sub.add_argument("--wrong-golden", choices=("lbist", "final"),
+                             help="write this golden signature with bit 0 flipped, so the session fails")
+            sub.add_argument("--pop-log", action="store_true",
+                             help="pop every failure-log entry after the session and read FAIL_LOG0 and "
+                                  "FAIL_LOG1 as zero once the log is empty")
         sub.add_argument("--out", required=True)
     return parser
 

@@ -37,14 +37,20 @@ class Ingress:
 
 
 class TesterIngress(Ingress):
-    """Channel words sampled once a tick into the 128-word stream FIFO."""
+    """Channel words sampled once a tick into the 128-word stream FIFO.
+
+    Without taking, as in an LBIST-only session, no tick after the sync word
+    is taken. words_taken counts every taken tick, also past the stream.
+    """
 
     word_bits = CHANNEL_BITS
 
-    def __init__(self, stream_words):
+    def __init__(self, stream_words, taking=True):
         super().__init__()
         self.stream_words = stream_words
+        self.taking = taking
         self.fifo = 0
+        self.words_taken = 0
         self.log = {"taken_ticks": [], "word_cycles": []}
 
     def cycle(self, cycle, phase, window_count, closed=False):
@@ -52,7 +58,8 @@ class TesterIngress(Ingress):
         moved = 0 if closed else min(fifo, WINDOW_LANES, (WINDOW_BITS - window_count) // CHANNEL_BITS)
 
         # a taken tick writes its word at the end of the phase-2 cycle
-        push = phase == TAKE_PHASE and fifo < STREAM_FIFO_WORDS
+        push = self.taking and phase == TAKE_PHASE and fifo < STREAM_FIFO_WORDS
+        self.words_taken += push
         if push and len(self.log["taken_ticks"]) < self.stream_words:
             self.log["taken_ticks"].append((tick_of(cycle), cycle))
         word_cycles = self.log["word_cycles"]

@@ -8,6 +8,7 @@ from . import compactor, prpg
 from .capture import standin_capture
 from .decoder import Decoded, LastSlice, decode, mask_above
 from .encoder import encode
+from .ingress import TesterIngress
 from .partition import Partition
 from .predictor import SessionPattern, capture_schedule, predict, tp_changes
 from .profile import DEFAULT_DESCRIPTOR, MAX_CHAINS, Descriptor, clusters_per_slice, diagnosis_passes
@@ -268,6 +269,9 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
     points = pattern_points(config.tp_table, config.tp_phases, config.lbist_patterns,
                             [record.tp_entry for record, _, _ in records])
     stream_words = -(-decoded.bits_used // 16)
+    if ingress is None and config.lbist_only:
+        # the sync word starts the session, and no channel word is taken after it
+        ingress = TesterIngress(0, taking=False)
     timing = predict(decoded.actions, patterns, config.setup, config.hold, stream_words,
                      lbist_patterns=config.lbist_patterns, keep_shifts=keep, ingress=ingress,
                      watchdog=config.watchdog, abort_cycle=abort_cycle, pipe=config.pipe)

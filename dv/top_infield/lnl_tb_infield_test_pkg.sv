@@ -31,6 +31,14 @@ package lnl_tb_infield_test_pkg;
   localparam logic [11:0] REG_TP_TABLE = 12'h068;
   localparam logic [11:0] REG_TP_CTRL = 12'h070;
   localparam logic [11:0] REG_TP_STATUS = 12'h071;
+  localparam logic [11:0] REG_CYCLES_LO = 12'h004;
+  localparam logic [11:0] REG_CYCLES_HI = 12'h005;
+  localparam logic [11:0] REG_PATTERNS = 12'h006;
+  localparam logic [11:0] REG_STALLS = 12'h007;
+  localparam logic [11:0] REG_SHIFTS = 12'h00B;
+  localparam logic [11:0] REG_FAIL_LOG0 = 12'h030;
+  localparam logic [11:0] REG_FAIL_LOG1 = 12'h031;
+  localparam logic [11:0] REG_FAIL_LOG_STATUS = 12'h032;
   localparam int unsigned TP_ENTRIES = 8;
   localparam logic [31:0] VERSION = 32'h0001_0004;
   // A TP_CTRL write above 8 sets 8
@@ -41,6 +49,9 @@ package lnl_tb_infield_test_pkg;
   localparam logic [31:0] CTRL_CLEAR_STATUS = 32'h4;
   localparam logic [31:0] PROFILE_ACTIVATE = 32'h2;
   localparam logic [31:0] STATUS_RUNNING = 32'h2;
+  // armed, running, done, pass, fail and the error code
+  localparam logic [31:0] STATUS_OUTCOME = 32'h0000_0F1F;
+  localparam logic [31:0] STATUS_MATCHES = 32'h0000_3000;
   // LBIST fields: N, cell tap and polarity, capture code, hold rate k and only
   localparam logic [31:0] LBIST_FIELDS = 32'hBF7F_FFFF;
   localparam int unsigned LBIST_HOLD_LSB = 28;
@@ -297,9 +308,9 @@ package lnl_tb_infield_test_pkg;
         ops.delete(pick);
         if (op.op.kind == OP_WRITE) begin
           apb.transfer(1'b1, op.op.addr, op.op.data, 4'hF, start_cycle + op.cycle - 1, result);
-          expect_result(op.op.addr == REG_CTRL && op.op.data == CTRL_ABORT ? "CTRL.abort" :
-                            $sformatf("write 0x%03h in S+%0d", op.op.addr, op.cycle), result,
-                        1'b0, '0, '0);
+          expect_result(
+              op.op.addr == REG_CTRL && op.op.data == CTRL_ABORT ? "CTRL.abort" : $sformatf(
+              "write 0x%03h in S+%0d", op.op.addr, op.cycle), result, 1'b0, '0, '0);
         end else begin
           apb.transfer(1'b0, op.op.addr, '0, 4'h0, start_cycle + op.cycle - 1, result);
           expect_result($sformatf("read 0x%03h in S+%0d", op.op.addr, op.cycle), result, 1'b0,
@@ -745,6 +756,64 @@ package lnl_tb_infield_test_pkg;
       finish_session(last);
     endtask
 
+    // CTRL.clear status after done: done, pass, fail, the error code and the
+    // counters clear at the end of the pready cycle, and the signature-match
+    // bits keep the values that the ended session's final checks read
+    task clear_status(lnl_tb_infield_case ended);
+      apb_result_t result;
+      logic [31:0] signature_matches;
+      logic [31:0] known;
+      logic [11:0] counters[5];
+      counters = '{REG_CYCLES_LO, REG_CYCLES_HI, REG_PATTERNS, REG_STALLS, REG_SHIFTS};
+      signature_matches = '0;
+      known = '0;
+      foreach (ended.final_ops[n]) begin
+        if (ended.final_ops[n].kind == OP_READ && ended.final_ops[n].addr == REG_STATUS) begin
+          known = ended.final_ops[n].mask & STATUS_MATCHES;
+          signature_matches = ended.final_ops[n].data & known;
+        end
+      end
+      sm_checks = 1'b0;
+      apb.write_reg(REG_CTRL, CTRL_CLEAR_STATUS, result);
+      expect_result("CTRL.clear status after done", result, 1'b0, '0, '0);
+      expect_equal("cycle after the CTRL.clear status pready", 64'(pins.cycle),
+                   64'(result.ready_cycle + 1));
+      #(SAMPLE_DELAY - DRIVE_DELAY);
+      check_count++;
+      if (pins.sm_done !== 1'b0 || pins.sm_pass !== 1'b0 || pins.sm_fail !== 1'b0 ||
+          pins.sm_error !== 4'd0 || pins.sm_cycles !== 64'd0 || pins.sm_busy !== 1'b0) begin
+        fail($sformatf(
+             "cycle %0d after CTRL.clear status: sm_done %b sm_pass %b sm_fail %b sm_error %0d sm_cycles %0d sm_busy %b",
+             pins.cycle,
+             pins.sm_done,
+             pins.sm_pass,
+             pins.sm_fail,
+             pins.sm_error,
+             pins.sm_cycles,
+             pins.sm_busy
+             ));
+      end
+      apb.read_reg(REG_STATUS, result);
+      expect_result("STATUS after CTRL.clear status", result, 1'b0, signature_matches,
+                    STATUS_OUTCOME | known);
+      foreach (counters[n]) begin
+        apb.read_reg(counters[n], result);
+        expect_result($sformatf("0x%03h after CTRL.clear status", counters[n]), result, 1'b0, '0,
+                      '1);
+      end
+    endtask
+
+    // The failure log holds no entry, so both entry words read zero
+    task empty_fail_log_reads(string when);
+      apb_result_t result;
+      apb.read_reg(REG_FAIL_LOG_STATUS, result);
+      expect_result({"FAIL_LOG_STATUS ", when}, result, 1'b0, '0, '1);
+      apb.read_reg(REG_FAIL_LOG0, result);
+      expect_result({"FAIL_LOG0 ", when}, result, 1'b0, '0, '1);
+      apb.read_reg(REG_FAIL_LOG1, result);
+      expect_result({"FAIL_LOG1 ", when}, result, 1'b0, '0, '1);
+    endtask
+
     task run(string scenario, int event_offset);
       power_up();
       case (scenario)
@@ -758,6 +827,19 @@ package lnl_tb_infield_test_pkg;
           run_session(first);
           run_session(second);
           run_session(third);
+        end
+        "clear_status_between": begin
+          run_session(first);
+          clear_status(first);
+          run_session(second);
+          if (third != null) run_session(third);
+        end
+        "fail_log_empty": begin
+          empty_fail_log_reads("after the power-up reset");
+          run_session(first);
+          run_session(second);
+          core_reset();
+          empty_fail_log_reads("after a core reset");
         end
         "drain_refusal": drain_then_second_session();
         "restart_sm": restart_after_done("sm");

@@ -718,7 +718,8 @@ hold for the runs:
 * No run is above 40,000 cells, counted after clock-tree and hold repair, not
   only after synthesis.
 * A run passes with every net routed, no router DRC or antenna violation,
-  and no negative setup slack at WC or hold slack at BC.
+  and no negative setup or hold slack at the slow and fast corners (WC and
+  BC).
 * One config (syn/pnr/config.mk) and one SDC template (syn/pnr/unit.sdc) serve
   every run. What differs between runs (module, parameters, floorplan,
   macros, port budgets and the paths through a unit) sits in one run table,

@@ -288,7 +288,8 @@ In the tester build the TAP controller, its instruction register and its data
 registers run on tck and are reset by trst_n, asynchronously as IEEE 1149.1
 requires. They are the only flops with an asynchronous reset apart from the
 reset synchronizers. TDO changes on the falling edge of tck. The SDC takes
-tck at 10,000 ps and declares clk and tck asynchronous.
+tck at 10,000 ps and bounds every path between clk and tck to one clk period
+(see Timing constraints).
 
 A register access crosses between the two clocks as a four-phase handshake.
 The TAP holds the request (write bit, address, data) in tck flops and raises
@@ -301,8 +302,10 @@ A CDC check must treat the holding registers and the answer registers
 a synchronizer. The holding registers do not change while the request is
 high, and the answer does not change while the acknowledge is high. The
 bridge copies the holding registers in every idle cycle and raises req one
-cycle after the synchronized request rises, so the copy it sends was taken
-more than a clk period after they last changed.
+cycle after the synchronized request rises, so the copy it sends is the one
+taken at the clk edge at which the synchronized request rises. That edge is
+one clk period after the synchronizer's first flop can have caught the
+request, and the SDC makes the holding registers arrive within that period.
 
 The partition
 -------------
@@ -601,8 +604,23 @@ these:
      - output 3,000 / -500
      - Driven on the falling edge of tck
 
-The SDCs carry no timing exception other than the asynchronous clk and tck
-groups, and scan_enable has no multicycle path.
+In the tester build clk and tck meet only in the TAP handshake. The TAP
+changes the request's write bit, address and data (45 bits) at the tck edge
+that raises the request. The bridge copies them at the clk edge at which the
+synchronized request rises, one clk period after the synchronizer's first
+flop can have caught the request, so these bits must arrive within one clk
+period, less setup. The TAP copies the answer (33 bits, error and read data)
+when its synchronized acknowledge rises, and the same bound covers it. The
+tester build's SDC (syn/lnl.sdc) and the layout SDC (syn/pnr/unit.sdc)
+therefore bound every path between clk and tck, in both directions, with
+``set_max_delay -ignore_clock_latency`` of one clk period (3,000 ps).
+OpenSTA has no -datapath_only option, and -ignore_clock_latency is its
+equivalent. Hold is not checked across (``set_false_path -hold`` between the
+two clocks), because the copy that each side uses is taken while the data is
+stable. The in-field build has no tck, so its SDC has no such crossing.
+
+The build SDCs carry no other timing exception, and scan_enable has no
+multicycle path.
 
 The SDCs time scan_enable for a partition without scan-enable stages, where
 it carries the LOS fall as a one-cycle path to every scan flop, like
@@ -744,6 +762,11 @@ their full-size timing comes from ``make synth`` and ``make synth-infield``. The
 decode loop blocks ran at CODE_BITS 12 for release 1.0 (about 50,000 cells at
 the full 16) and now run at 7, both at 35% utilization with a site of padding
 on each side of every cell.
+
+A run signs off with every net routed, no router DRC violation and no
+negative setup or hold slack at the slow and fast corners (WC and BC).
+syn/signoff.py fails a run on negative setup or hold WNS at WC or BC, and
+every run's report shows hold at both corners.
 
 In each subsection below, "this tree" means the tree of the release or
 sign-off that the subsection names, and the run times are those of runs that

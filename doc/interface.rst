@@ -783,8 +783,8 @@ and setup timer.
 
 A committed launch shifts in L - 2, and only a stop can take its pulse away
 (see Errors). A tick whose launch is not committed is a stall tick, counted
-in STALLS in its phase-0 cycle like any stall even if its slot is full by
-then, and the rule is applied again for the next tick, in C + 4. At Q = 1, C
+in STALLS like any stall even if its slot is full by then, and the rule is
+applied again for the next tick, in C + 4. At Q = 1, C
 is the tick's own phase-0 cycle and F = 0 asks for a full slot, so Q = 1 has
 the schedule of Q = 0. For Q of 2 or more the schedule of the stream phase
 depends on Q through this rule and the first shift alone, so the model, the
@@ -1099,10 +1099,11 @@ then falls as follows:
 
 domain_clk follows clk from cycle m + 1, with m = max(a, e + 2, k + H). When
 no pulse has occurred, the terms with k drop out. With Q = 0 both cases give
-m = max(e + 2, k + H). After an error neither pass nor fail is set. A
-CTRL.abort write performed in cycle w acts as an error with code 6 in cycle
-w + 1. The watchdog, when not zero, raises a timeout error in the cycle in
-which the session cycle count (cycles since S) equals it.
+m = max(e + 2, k + H). After an error neither pass nor fail is set, also
+after an abort while armed, which has no cycle S. A CTRL.abort write
+performed in cycle w acts as an error with code 6 in cycle w + 1. The
+watchdog, when not zero, raises a timeout error in the cycle in which the
+session cycle count (cycles since S) equals it.
 
 .. list-table::
    :header-rows: 1
@@ -1131,10 +1132,17 @@ which the session cycle count (cycles since S) equals it.
 
 The following rules settle the remaining corners of a session:
 
-* CTRL.abort while armed disarms the core and reports done with error 6.
-  CTRL.abort with no session armed or running has no effect.
+* An abort acts in its error cycle w + 1, so one whose error cycle is S
+  stops the session that starts in S, which then has a cycle count of 0.
+  In the in-field build that is an abort performed in the cycle of an
+  accepted sm_start. Only an abort whose error cycle comes before S disarms
+  the core. It reports done with error 6 and neither pass nor fail, and the
+  signature-match bits keep their values. CTRL.abort with no session armed
+  or running has no effect.
 * An error in the cycle of the final compare wins, so neither pass nor fail
-  is set.
+  is set. No golden compare takes place after the error cycle, and the final
+  compare does not take place in it, so the signature-match bits and
+  LBIST_MISR keep their values.
 * When several errors have the same error cycle, a decode error wins over a
   stream error (bus or underrun, in-field build only), a stream error over a
   timeout, and a timeout over an abort. Errors with a later error cycle are
@@ -1182,8 +1190,14 @@ the range starts at e = L - 1.
      - Low from L
      - k + H + 1, k being L + 1 or L + 2
 
-Scan enable at the flops never rises again after the stop, and no pulse
-occurs while it is high except the shifts before the launch.
+When the rise after the capture pulses is already on scan_enable in e + 1,
+which needs H - Q of 0 or 1, the rule for scan_enable high in e + 1 applies
+instead: that rise reaches the flops, and domain_clk follows clk from m + 1.
+For example, with H = Q = 4, a domain with two pulses and e = L + 1, scan
+enable at the flops is high in L + 6 and low from L + 7, and domain_clk
+follows clk from L + 8. In every other case scan enable at the flops never
+rises again after the stop. No pulse occurs while it is high except the
+shifts before the launch.
 
 Capture descriptors
 -------------------
@@ -1309,11 +1323,13 @@ reset value is not given resets to zero.
    * - 0x030
      - FAIL_LOG0
      - RO
-     - Oldest entry: 15:0 mismatch mask, 25:16 unload shift, 31 valid
+     - Oldest entry, or zero while the log holds no entry: 15:0 mismatch
+       mask, 25:16 unload shift, 31 valid
    * - 0x031
      - FAIL_LOG1
      - RO
-     - Oldest entry: 15:0 pattern number, 19:16 pass, 20 diagnose
+     - Oldest entry, or zero while the log holds no entry: 15:0 pattern number
+       (modulo 65,536), 19:16 pass, 20 diagnose
    * - 0x032
      - FAIL_LOG_STATUS
      - RO
@@ -1403,9 +1419,15 @@ cycle S, and running is then high in cycle e + 1 only.
 
 CTRL.start is refused while a session is armed or running, and while the
 active bank holds no committed profile. A session start clears the failure
-log. CTRL.clear status
-clears done, pass, fail, the error code and the counters when no session
-runs. The failure log holds 16 entries and keeps the oldest.
+log. CTRL.clear status clears done, pass, fail, the error code and the
+counters when no session runs (STATUS.running low, so also while armed).
+
+While a session runs, STALLS and SHIFTS include a tick from its phase-2
+cycle, and PATTERNS includes a pattern from the cycle after its last unload
+pulse.
+
+The failure log holds 16 entries and keeps the oldest. It holds no entry
+after a core reset, after a start and after its last entry is popped.
 
 TAP
 ---
@@ -1445,8 +1467,9 @@ request.
 A request is handed to the core at the rising edge of tck that leaves
 Update-DR. Let edge u be the first rising edge of clk after it. The core
 performs the request in cycle u + 2. A read returns the register value seen in
-that cycle, and a write takes effect at its end. A tck edge within the
-synchronizer's aperture of edge u can move this by one cycle.
+that cycle, and a write takes effect at its end (CTRL.clear status at the end
+of cycle u + 3). A tck edge within the synchronizer's aperture of edge u can
+move this by one cycle.
 
 In-field build
 --------------
@@ -1557,10 +1580,11 @@ STREAM_BASE + 8w, and its bit i is stream bit 64w + i. STREAM_BASE must be a
 multiple of 8.
 
 The reader requests the stream words in order with INCR bursts. The first
-burst is decided in cycle S from the STREAM registers, so arvalid can first
-rise in cycle S + 1. A burst starts at the next word not yet requested and has
-min(burst length, words not yet requested, words up to the next 4 KB
-boundary) beats, so it never crosses a 4 KB boundary. It is requested when the
+burst is decided in cycle S from the STREAM registers, with the prefetch FIFO
+count, the beats owed and the outstanding bursts all taken as zero, so
+arvalid can first rise in cycle S + 1. A burst starts at the next word not
+yet requested and has min(burst length, words not yet requested, words up to
+the next 4 KB boundary) beats, so it never crosses a 4 KB boundary. It is requested when the
 outstanding bursts are fewer than the outstanding limit and the prefetch FIFO
 count plus the beats requested but not yet returned plus this burst's beats is
 at most 32. Outstanding bursts and beats owed count a burst from the cycle in
@@ -1632,10 +1656,11 @@ end through the registered session state, so a burst decided in cycle e is
 still raised, in cycle e + 1, and its beats are owed like those of any other
 burst. A raised request stays valid until arready, also after the end.
 STREAM_STATUS.draining is set from cycle e + 1 if any beat is owed. It
-clears in the cycle after the last owed beat has returned, or after
-STREAM_DRAIN.limit cycles from e + 1, whichever comes first. When the limit
-passes, the beats still owed are forgotten, and any that return before the
-next start, or later with an old session tag, are dropped. A request still
+clears in the cycle after the last owed beat has returned, or in cycle
+e + 1 + STREAM_DRAIN.limit, whichever comes first, so a limit of 0 never sets
+it at a session end. When the limit passes, the beats still owed are
+forgotten, and any that return before the next start, or later with an old
+session tag, are dropped. A request still
 waiting for arready at that point stays raised until arready, and the first
 burst of the next session waits behind it.
 
@@ -1696,9 +1721,10 @@ cycle a - 1 (psel and penable high) has pready high in cycle a, and completes
 there. The core performs it in cycle a - 1: a read returns the register value
 seen in that cycle, and a write takes effect at its end. So a CTRL.abort write
 with pready in cycle a is an abort error in cycle a (see Errors). Writes to
-IRQ_ENABLE and IRQ_STATUS take effect at the end of cycle a instead. pslverr is high in that cycle for an unmapped address, a write to a
-read-only register, a refused write, or a write whose pstrb is not 0xF, and
-the transfer then has no effect. prdata holds the read data in that cycle and
+IRQ_ENABLE and IRQ_STATUS, and CTRL.clear status, take effect at the end of
+cycle a instead. pslverr is high in that cycle for an unmapped address, a
+write to a read-only register, a refused write, or a write whose pstrb is not
+0xF, and the transfer then has no effect. prdata holds the read data in that cycle and
 zero on an error. pprot is not checked. The core takes paddr, pwrite and
 pwdata as they stand in cycle a - 2, so they must be valid there, which APB4
 gives by holding them from the setup phase on.
@@ -1775,9 +1801,12 @@ LBIST bit 31 (only) ends a session after the N LBIST patterns, with no stream
 phase. N must then be at least 1, or CTRL.start and sm_start are refused.
 LBIST pattern N - 1 is the last pattern: it unloads alone, and its last unload
 shift is the last flush shift for the final compare. The LBIST golden compare
-and the final compare then read the MISR in the same cycle. In the in-field
-build the reader requests nothing in such a session. The bit exists in both
-builds.
+and the final compare then read the MISR in the same cycle. The bit exists in
+both builds, and in neither is a stream word taken or decoded in such a
+session. In the tester build the sync word still starts the session, and the
+ingress takes no channel word after it, so chan_in is not read after the
+sync word and may then carry any value. In the in-field build the reader
+issues no request.
 
 The rules below, fixed with the tester build, hold here:
 

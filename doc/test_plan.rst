@@ -826,11 +826,13 @@ Targets, CI and sign-off
      - syn/synth.tcl, syn/sta.tcl and their in-field versions
      - ``make synth``, ``make synth-infield``
    * - Layout unit by unit: every net routed, no router DRC, no negative
-       setup slack at WC or hold slack at BC, and no run above 40,000 cells
-       after clock-tree and hold repair, with the peak memory of each run
-     - syn/signoff.py, which prints the sign-off table and fails on a
-       missing report or section, an unparsed line, a run over 40,000 cells
-       or a failing figure
+       setup or hold slack at the slow and fast corners, and no run above
+       40,000 cells after clock-tree and hold repair, with the peak memory of
+       each run
+     - syn/signoff.py, which prints the sign-off table with setup and hold
+       at both corners for every run, and fails on a missing report or
+       section, an unparsed line, a run over 40,000 cells, negative setup or
+       hold WNS at WC or BC, or another failing figure
      - ``make pnr``, ``make pnr-infield``
    * - The loop block at CODE_BITS 7, the size of its layout runs, decodes
        as the full-size block for codes that fit
@@ -1942,8 +1944,10 @@ Long runs and gate level
   underrun errors are run at Q = 4 in the in-field build only.
 
 - The session time at Q = 4 was not simulated. The model's LBIST session
-  tool (lbist_session, 4,096 patterns at 256 x 1,024) gives 16,881,869
-  cycles at Q = 4, four more than at Q = 0, with the same stalls.
+  tool (lbist_session with its default stream, 4,096 LBIST and 8 top-up
+  patterns at 256 x 1,024) gives 16,881,865 cycles at Q = 0 and 16,881,869
+  at Q = 4, with the same stalls. That is not the session of
+  ``make session-time``, which takes 16,882,165 cycles at Q = 0.
 
 - dv/top_infield/session_time.py prints the model's cycle count on its
   design line. The design's count is checked by the safety-manager monitor

@@ -236,7 +236,7 @@ def spec_fields(name):
     text = text.split(": ", 1)[-1]
     fields = {}
     for item in text.split(", "):
-        item = re.sub(r" \(see [^)]*\)$", "", item)
+        item = re.sub(r" \([^)]*\)$", "", item)
         match = re.fullmatch(r"(\d+)(?::(\d+))? ([A-Za-z0-9_ ]+)", item)
         assert match, f"field {item!r} of {name} not understood"
         high = int(match.group(1))

@@ -127,7 +127,9 @@
    (((order) & 0xFFu) << 13) | (((gap) & 0xFu) << 21))
 #define LNL_DESC_RESET 0x001C801Eu
 
-/* FAIL_LOG0, FAIL_LOG1, FAIL_LOG_STATUS */
+/* FAIL_LOG0, FAIL_LOG1, FAIL_LOG_STATUS. FAIL_LOG0 and FAIL_LOG1 show the
+   oldest entry, with the pattern number modulo 65,536, and read all zero while
+   the log holds no entry (after a core reset and after the last pop) */
 #define LNL_FAIL_LOG0_MISMATCH(v) ((v) & 0xFFFFu)
 #define LNL_FAIL_LOG0_SHIFT(v) (((v) >> 16) & 0x3FFu)
 #define LNL_FAIL_LOG0_VALID (1u << 31)
@@ -196,7 +198,8 @@
 #define LNL_TP_CTRL_RESET 0x00000001u
 
 /* TP_STATUS: the enables being driven, their entry, and whether a stream
-   header named it (0 for the LBIST phase rule); all zero while tp_enable is 0 */
+   header named it (0 for the LBIST phase rule). All zero while no session
+   drives tp_enable (after an end, stop or reset) */
 #define LNL_TP_STATUS_ENABLES(v) ((v) & 0xFFFFu)
 #define LNL_TP_STATUS_ENTRY(v) (((v) >> 16) & 0x7u)
 #define LNL_TP_STATUS_STREAM (1u << 19)

@@ -120,7 +120,7 @@ unless the table says otherwise.
 | Gate level, tester netlist | reset from X, one top-level test | reset from X passes, and six cases pass with 0 errors, among them holds_c77_l12_blocks_c93 (hold groups and hold blocks) and holds_c193_l12_lbist_k2 (LBIST at k = 2) | `make gate` |
 | Gate level, in-field netlist | the same | reset from X with APB reads passes, and infield_c130_l24_stream passes with 32,546 checks and 0 errors | `make gate-infield` |
 | CI on a clean clone | at most 30 minutes on 8 cores, every proof under half its 600 s limit | 1,748 s in all on 8 cores with layout runs beside it for part of the run, on 652be10, every stage passed, the longest formal task 267 s and the longest eqy proof 93 s | `.ci/run` (`make ci`) |
-| Layout of the changed units | every net routed, no DRC, no negative setup slack at WC or hold slack at BC | profile tables, both register files, decode queues, command former and slice assembler signed off, with setup WNS from +29.0 ps (in-field register file) to +144.1 ps and hold WNS from +11.5 ps; 0 DRC and 0 antenna. The loop blocks' netlists equal release 1.3's, and the in-field block signed off again with release 1.3's figures | `make pnr-run-<run>` for each |
+| Layout of the changed units | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners (syn/signoff.py fails a run on negative setup or hold WNS at WC or BC) | profile tables, both register files, decode queues, command former and slice assembler signed off, with setup WNS from +29.0 ps (in-field register file) to +144.1 ps and hold WNS from +11.5 ps; 0 DRC and 0 antenna. The loop blocks' netlists equal release 1.3's, and the in-field block signed off again with release 1.3's figures | `make pnr-run-<run>` for each |
 | Planted faults of the changed units | every row killed or proved | m153 to m155 drawn and killed, 22 moved rows killed, all 13 proofs proved again | `mutants.py run`, `mutants.py prove` |
 
 Its layout runs, its CI run and what was not run are in the
@@ -213,7 +213,7 @@ and the measured run times in the
 - The fill-forecast proof covers the stream phase only, so the LBIST forecast is checked in simulation, and the decoder and the assembler are not proved together ([Test plan, Formal proofs][tp-formal]).
 - The sequencer's checker does not assert that an LBIST launch tick never stalls, so the top-level LBIST LOS cases at 256 chains check it ([Test plan, Testbench and model][tp-bench]).
 - The full-size LBIST LOS cases, the whole stop sweep at every Q and the launch corners outside the CI subset run only under `LNL_TOP_FULL=1` and were not run ([Test plan, Long runs and gate level][tp-long]).
-- The session time at Q = 4 was not simulated, and the model gives 16,881,869 cycles there, four more than at Q = 0 ([Test plan, Long runs and gate level][tp-long]).
+- The session time at Q = 4 was not simulated. The model's lbist_session tool with its default stream, which is not the session of `make session-time`, gives 16,881,865 cycles at Q = 0 and 16,881,869 at Q = 4 ([Test plan, Long runs and gate level][tp-long]).
 
 [tp-formal]: doc/test_plan.rst#formal-proofs
 [tp-faults]: doc/test_plan.rst#planted-fault-runs

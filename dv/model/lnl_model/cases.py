@@ -14,7 +14,7 @@ from .capture import standin_capture
 from .code import MAX_LENGTH
 from .partition import parse_defects, parse_links
 from .profile import Descriptor, clusters_per_slice, last_width
-from .session import SessionConfig, build_stream, entry_fields, run_session
+from .session import SessionConfig, build_stream, entry_fields, final_status, run_session
 from .test_points import (REG_TP_CTRL, REG_TP_STATUS, REG_TP_TABLE, TP_ENTRIES, TP_PHASES_MASK, TP_PHASES_RESET,
                           ZERO_TABLE, change_events, parse_table, table_words, tp_phases)
 from .toggles import recirculating_passes, session_toggles
@@ -712,19 +712,13 @@ def top_operations(config, profiles, result, pops=False, refused=False, empty_re
     registers = timing.registers
     counters = [(0x004, registers["CYCLES"]), (0x005, 0), (0x006, registers["PATTERNS"]),
                 (0x007, registers["STALLS"]), (0x00B, registers["SHIFTS"])]
+    status, status_mask = final_status(result)
+    final.append(f"read {0x002:03x} {status:08x} {status_mask:08x}")
     if timing.error_code:
         # done with the code, neither armed, running, pass nor fail
-        final.append(f"read {0x002:03x} {0x4 | timing.error_code << 8:08x} 00000f1f")
         reads = counters + misr_reads_after_error(result)
         final += [f"read {address:03x} {data:08x} ffffffff" for address, data in reads]
         return setup, final + fail_log_operations(result.expect_mismatches, empty_reads=empty_reads)
-    status = 0x4 | (0x8 if result.passed else 0x10) | (result.misr_final == result.golden_final) << 13
-    status_mask = 0x3F1F
-    if config.lbist_patterns:
-        status |= (result.misr_lbist == result.golden_lbist) << 12
-    else:
-        status_mask &= ~(1 << 12)
-    final.append(f"read {0x002:03x} {status:08x} {status_mask:08x}")
     reads = counters + [(0x014, result.misr_final & 0xFFFFFFFF), (0x015, result.misr_final >> 32)]
     if config.lbist_patterns:
         reads += [(0x016, result.misr_lbist & 0xFFFFFFFF), (0x017, result.misr_lbist >> 32)]

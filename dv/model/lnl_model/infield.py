@@ -240,20 +240,41 @@ class InfieldResult:
     bus_error: int
     irq_status: int
     registers: dict = field(default_factory=dict)
+    # (first word, beats, rise cycle) of every read request, or None when memory timing decides them
+    requests: list = None
 
     @property
     def timing(self):
         return self.session.timing
 
 
-def run_infield(config, bits, profiles, setup, faults=None, goldens=None, keep=True, **options):
+def known_requests(config, setup, timing):
+    """Read requests as (first word, beats, rise cycle) where memory timing
+    cannot move them, or None. An LBIST-only session requests nothing. A
+    session stopped in S raises the burst decided in S, in S + 1, and no
+    other, provided no request of an earlier session still waits for arready."""
+    if config.lbist_only:
+        return []
+    if timing.error_cycle == 0:
+        return [(word, beats, 1) for word, beats in bursts(setup)[:1]]
+    return None
+
+
+def run_infield(config, bits, profiles, setup, faults=None, goldens=None, keep=True, abort_cycle=None,
+                **options):
     """Predict one in-field session.
 
     goldens is (GOLDEN_LBIST, GOLDEN_FINAL), by default the good machine's
-    signatures from the model. options go to run_session (capture, abort_cycle).
+    signatures from the model. abort_cycle is the error cycle of a CTRL.abort,
+    S + 1 for one performed in S, and S for one performed in the cycle of an
+    accepted sm_start. options go to run_session (capture).
     """
+    if abort_cycle is not None and abort_cycle < 0:
+        # armed in S only, so an abort before S finds no session and has no effect
+        abort_cycle = None
     ingress = InfieldIngress(setup, faults, reading=not config.lbist_only)
-    result = run_session(config, bits, profiles, report_errors=True, keep=keep, ingress=ingress, **options)
+    result = run_session(config, bits, profiles, report_errors=True, keep=keep, ingress=ingress,
+                         abort_cycle=abort_cycle, **options)
     timing = result.timing
     golden_lbist, golden_final = goldens if goldens else (result.golden_lbist, result.golden_final)
 
@@ -294,7 +315,7 @@ def run_infield(config, bits, profiles, setup, faults=None, goldens=None, keep=T
                          cycles=timing.registers["CYCLES"], passed=passed, failed=failed, status=status,
                          status_mask=status_mask, delivered=ingress.delivered,
                          bus_error=ingress.log["bus_error_address"] if error == ERROR_BUS else None,
-                         irq_status=irq, registers=registers)
+                         irq_status=irq, registers=registers, requests=known_requests(config, setup, timing))
 
 
 def session_time(lbist_patterns, topup, name="uniform", chain_count=256, chain_length=1024, period=16,

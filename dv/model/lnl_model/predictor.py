@@ -231,12 +231,14 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
 
     actions come from the decoder, and an action with an error code detects it
     in the cycle that takes it. ingress defaults to the tester build's. watchdog
-    is the WATCHDOG register (0 disables it), and abort_cycle the cycle in
-    which the core sees CTRL.abort. pipe is SE_TIMING.pipe, the scan-enable
+    is the WATCHDOG register (0 disables it), and abort_cycle the error cycle
+    of a CTRL.abort, from 0 (S) on. pipe is SE_TIMING.pipe, the scan-enable
     stages between the port and the flops.
     """
     if not 0 <= pipe <= SE_PIPE_MAX:
         raise ValueError(f"scan-enable pipeline of {pipe} stages, at most {SE_PIPE_MAX}")
+    if abort_cycle is not None and abort_cycle < 0:
+        raise ValueError(f"an abort in cycle {abort_cycle} comes before S, so no session starts to stop")
     if ingress is None:
         ingress = TesterIngress(stream_words)
     word_bits = ingress.word_bits
@@ -280,6 +282,11 @@ def predict(actions, patterns, setup, hold, stream_words=0, lbist_patterns=0, ke
 
     cycle = 0
     error_code = 0
+    if abort_cycle == 0:
+        # An abort in S stops the session before the decoder, the assembler or
+        # the sequencer acts. Only the start rise, registered in S, is left.
+        stop_after_error(timing, 0, ERROR_ABORT, hold, pipe, [], [], False)
+        return timing
     # A decode or stream error detected in cycle d is registered, and d + 1 is
     # its error cycle. No stream word moves in d + 1, and after a decode error
     # the decoder takes and pushes nothing in it either.

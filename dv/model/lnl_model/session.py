@@ -10,12 +10,25 @@ from .decoder import Decoded, LastSlice, decode, mask_above
 from .encoder import encode
 from .ingress import TesterIngress
 from .partition import Partition
-from .predictor import SessionPattern, capture_schedule, predict, tp_changes
+from .predictor import ERROR_ABORT, SessionPattern, capture_schedule, predict, tp_changes
 from .profile import DEFAULT_DESCRIPTOR, MAX_CHAINS, Descriptor, clusters_per_slice, diagnosis_passes
 from .test_points import TP_PHASES_RESET, ZERO_TABLE, pattern_points, status_word, stream_vector
 
 DOMAIN_CHAINS = 64
 LBIST_ONLY_BIT = 31
+
+# STATUS fields
+STATUS_DONE = 1 << 2
+STATUS_PASS = 1 << 3
+STATUS_FAIL = 1 << 4
+ERROR_CODE_LSB = 8
+STATUS_LBIST_MATCH = 1 << 12
+STATUS_FINAL_MATCH = 1 << 13
+STATUS_MATCH = STATUS_LBIST_MATCH | STATUS_FINAL_MATCH
+# armed, running, done, pass, fail, error code and both signature-match bits
+STATUS_FIELDS = 0x3F1F
+# the fields known after an error: armed, running, done, pass, fail and the code
+STATUS_ERROR_FIELDS = 0x0F1F
 
 
 @dataclass
@@ -225,8 +238,8 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
                 ingress=None, abort_cycle=None):
     """Decode, predict and respond. Without keep, the LBIST slices, captured
     values and per-shift events are not kept, which long LBIST sessions need.
-    ingress replaces the tester build's, and abort_cycle is the cycle in which
-    the core sees CTRL.abort."""
+    ingress replaces the tester build's, and abort_cycle is the error cycle of
+    a CTRL.abort, from 0 (S) on. An abort before S is armed_abort's."""
     if config.lbist_only:
         assert config.lbist_patterns >= 1, "an LBIST-only session needs LBIST patterns"
         decoded = Decoded(records=[], slices=[], expect=[], actions=[], counts={})
@@ -370,6 +383,73 @@ def run_session(config, bits, profiles, capture=standin_capture, report_errors=F
                          expect_mismatches=mismatches, loaded_chain_counts=counts, slices=stimulus,
                          golden_final=golden_state, golden_lbist=golden_lbist, rotations=rotations,
                          tp_points=points, tp_changes=changes)
+
+
+def final_status(result):
+    """STATUS after done, as (value, mask). After an error the mask leaves out
+    the signature-match bits. Without LBIST patterns it leaves out the LBIST
+    match bit."""
+    if result.timing.error_code:
+        return STATUS_DONE | result.timing.error_code << ERROR_CODE_LSB, STATUS_ERROR_FIELDS
+    status = STATUS_DONE | (STATUS_PASS if result.passed else STATUS_FAIL)
+    status |= STATUS_FINAL_MATCH if result.misr_final == result.golden_final else 0
+    mask = STATUS_FIELDS
+    if result.config.lbist_patterns:
+        status |= STATUS_LBIST_MATCH if result.misr_lbist == result.golden_lbist else 0
+    else:
+        mask &= ~STATUS_LBIST_MATCH
+    return status, mask
+
+
+@dataclass
+class ArmedAbort:
+    """A CTRL.abort whose error cycle e comes before S, while the core is armed.
+
+    This is the tester build's case, where the core waits for the sync word
+    after CTRL.start. Cycles count from the S that the sync word would have
+    started. The abort disarms the core, so no session starts: the sync word
+    starts nothing, no pulse occurs, scan enable stays low and domain_clk
+    keeps following clk. Nothing is cleared at a start, so the
+    signature-match bits keep the values of the session before, or their
+    reset value of zero. A CTRL.clear status before the start leaves them as
+    well, so it changes nothing here.
+    """
+
+    error_cycle: int
+    # STATUS as (value, mask) before the start
+    before: tuple = (0, STATUS_FIELDS)
+
+    def __post_init__(self):
+        if self.error_cycle >= 0:
+            raise ValueError(f"an abort in cycle {self.error_cycle} stops the session that starts in S")
+
+    @property
+    def error_code(self):
+        return ERROR_ABORT
+
+    @property
+    def running_cycle(self):
+        """The only cycle with STATUS.running high."""
+        return self.error_cycle + 1
+
+    @property
+    def done_cycle(self):
+        return self.error_cycle + 2
+
+    @property
+    def status(self):
+        value, mask = self.before
+        return STATUS_DONE | ERROR_ABORT << ERROR_CODE_LSB | value & mask & STATUS_MATCH
+
+    @property
+    def status_mask(self):
+        return STATUS_FIELDS & ~STATUS_MATCH | self.before[1] & STATUS_MATCH
+
+
+def armed_abort(error_cycle, before=None):
+    """The outcome of an abort with error cycle e before S, after the session
+    result before (None after a reset)."""
+    return ArmedAbort(error_cycle, final_status(before) if before is not None else (0, STATUS_FIELDS))
 
 
 def fail_entry(pattern, index, shift, mismatch):

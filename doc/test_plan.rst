@@ -246,6 +246,24 @@ The interface specification gives the rules under Errors.
        popped and the MISR read after every error in both benches),
        test_model_error_responses.py
      - ``make test``
+   * - Status, tester: an abort while armed, about 20 cycles before the
+       sync word, after a pass, a fail and a CTRL.clear status, reports done
+       with error 6, neither pass nor fail and the previous session's
+       signature-match bits, with no pulse, every checker on and the next
+       session clean
+     - test_top_armed_abort.py::test_top_abort_while_armed[abort_while_armed]
+       and [clear_then_abort_while_armed],
+       test_session_controller.py::test_abort_while_armed_clears_outcome and
+       ::test_abort_while_armed_after_clear (both builds),
+       test_model_start_cycle_abort.py::test_armed_abort_keeps_the_match_bits
+     - ``make test``
+   * - Schedule, in-field: an abort performed in the sm_start cycle has its
+       error cycle in S and stops that session with a cycle count of 0 and no
+       pulse, after a pass, a fail and a clear status and in one write with
+       the clear, and aborts one cycle either side act as the rules say
+     - test_top_infield_stop_outcomes.py (nine tests),
+       test_model_start_cycle_abort.py
+     - ``make test``
    * - Schedule, in-field: a bus or underrun error is seen one cycle after
        detection, no delivery point after it is needed, a decode error found
        in the same cycle wins, and a later one is ignored
@@ -1007,7 +1025,10 @@ alone, which also resets the AXI and APB ports.
      - test_top_sessions.py::test_top_tap_reset_by_trst,
        test_top_sessions.py::test_top_tap_reset_by_tms (in a running session,
        which must keep zero deviation),
-       test_top_sessions.py::test_top_tap_reset_while_request_in_flight
+       test_top_sessions.py::test_top_tap_reset_while_request_in_flight,
+       test_tap.py::test_tap_trst_tied_high (trst_n tied high from random
+       power-up states, tck running or stopped through the core reset, the
+       TAP reset by tms alone, with every checker on)
      - The same tests: IDCODE is shifted from the first tck cycle after the
        TAP reset, then a register read
    * - In-field rst_n
@@ -1030,7 +1051,9 @@ Tester build
    * - test_ingress.py
      - Sync word only when armed, sampling phase, FIFO full drops ticks, no
        sampling in reset, first tick after reset, up to four words handed to
-       the window in one cycle
+       the window in one cycle, no tick taken or dropped in an LBIST-only
+       session with zero or random channel words, then a stream session
+       banking from its own sync word
    * - test_fifo_rf.py
      - The register-file FIFO on the macro model against an independent
        queue model, cycle by cycle: push into empty, push at count 1 then
@@ -1097,15 +1120,26 @@ Tester build
        errors and their priority, a timeout one cycle before a registered
        decode error, LBIST only, busy and ended, watchdog,
        abort, error timing, golden compares, the cycle counter across its
-       halves, reset in mid-session
+       halves, reset in mid-session, an abort while armed after a pass, a
+       fail and a clear status
    * - test_regfile.py, test_tap.py
      - Register maps of both builds, refusals and locks, the interrupt
        rules, the APB4 slave (wait state, PSLVERR, PSTRB), TAP states and
        instructions, TAP reset alone and core reset alone in mid-request,
        refused requests on the register bus answered with an error and no
        change to any register, profile bank or strobe, the CHAIN_POLARITY
-       words and their lock over a session, and the pass and diagnose fields
-       of FAIL_LOG1
+       words and their lock over a session, the pass and diagnose fields
+       of FAIL_LOG1, FAIL_LOG0 and FAIL_LOG1 reading zero from a real
+       failure log after reset and after the last pop (both builds), and the
+       TAP with trst_n tied high
+   * - test_top_lbist_only.py
+     - LBIST-only sessions at 64 x 4, 200 x 40 and 256 x 24 (Q = 2, hold rate
+       2) with chan_in at zero or junk after the sync word, every port
+       compared with the model and both golden outcomes seen
+   * - test_top_armed_abort.py, test_top_empty_fail_log.py
+     - Abort while armed after a pass, a fail and a clear status; FAIL_LOG0
+       and FAIL_LOG1 read zero after power-up from two random states, after a
+       core reset that ends a logging session and after the last pop
    * - test_top_version.py
      - ID, VERSION and a refused VERSION write at the pins of both builds,
        before and after a session, and VERSION through the tester build's TAP
@@ -1115,7 +1149,8 @@ Tester build
        checks of the LFSR, phase shifter and MISR, predictor rules, hand-worked rows of
        every shape, the command pipeline, each error kind with its error
        cycle one after detection, the ranking of errors that share an error
-       cycle, abort and the watchdog
+       cycle, abort and the watchdog, an LBIST-only tester session that
+       takes no channel word, and an abort in S and before S
    * - test_top_*.py
      - Tester build through its ports: cycle-exact sessions at reduced
        geometries, LOC and LOS, all mask modes, profile swap, compare
@@ -1267,6 +1302,13 @@ In-field build
        bound, a restart by sm_start or CTRL.start in the first cycle with done
        seen inside a 64-cycle hold, and a SE_TIMING write in that cycle that
        must not shorten the hold
+   * - test_top_infield_stop_outcomes.py
+     - Aborts with their error cycle in S, one cycle either side of it, in one
+       write with CTRL.clear status, and the earliest after an APB start, with
+       the model's status, counters and the one burst decided in S
+   * - test_top_infield_fail_log.py, test_top_infield_lbist_only.py
+     - FAIL_LOG0 and FAIL_LOG1 read zero after power-up, after the last pop
+       and after a core reset; an LBIST-only session issues no AXI request
    * - test_top_infield_tags.py
      - Session tag reuse at the ports: a session ended by an underrun or an
        abort is cut at its drain limit with four beats held by the memory,

@@ -1746,6 +1746,24 @@ flags. The table holds 142 rows: 124 killed, 13 proved equivalent, 2 that do
 not build (m73, m124) and 3 gone (m32, m102, m129). ``mutants.py check``
 passes.
 
+The corrections after release 1.4 changed the tester ingress, the register
+file and the session controller. ``mutants.py follow`` moved m28, m104,
+m106, m112, m137 and m144 (register file) and m46 and m63 (session
+controller), and m21 and m62, whose text stands twice in the session
+controller, were put by hand on the statement of their own branch. The
+changed lines drew m156 (ingress) and m157 (session controller) with
+dv/tests/cases/mutants_lbist_only_and_stops_draw.seed and ``--since
+0491a94``. The register file drew none, because m144's moved line counts
+among its changed lines, so its two new lines have no row. The table was
+committed before any run. The twelve rows ran in their CI form
+(``mutants.py run --catching-only --record``, at nice 19 beside layout runs,
+so their seconds are upper bounds) and all were killed, m156 by
+test_ingress.py::test_random_traffic[4] and m157 by
+test_session_controller.py::test_session_controller[tester-1]. m02, m123
+and m127, whose proofs read the changed units, were proved again. The table
+holds 144 rows: 126 killed, 13 proved equivalent, 2 that do not build (m73,
+m124) and 3 gone (m32, m102, m129). ``mutants.py check`` passes.
+
 The ids m130 and m131 were drawn on four branches at once, for six
 different faults. The merges kept the AXI reader's three rows as m130 to
 m132 and renumbered the others with their text unchanged: the capture

@@ -772,6 +772,57 @@ In each subsection below, "this tree" means the tree of the release or
 sign-off that the subsection names, and the run times are those of runs that
 shared the machine, so they are upper bounds.
 
+Runs after the release 1.4 corrections
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The corrections changed the tester ingress, the session controller and the
+register file, the layout SDC now bounds the clk and tck crossing inside the
+TAP's run, and sign-off now reads hold at both corners. Every run below was
+laid out again with ``make pnr-run-<run>`` or the flow's own make on the same
+config (``PNR_CORES=4``), on the RTL and run table of this tree, and read by
+syn/signoff.py. Three or four runs, simulations and the syntheses shared the
+machine, so run times and memory are upper bounds. Every run has a setup and
+hold TNS of 0 at both corners.
+
+=================================  ===============  ========  ============  ===========  ===========  ===  =======  =========  ===========
+Run                                Cells after CTS  Area um2  Setup WNS WC  Hold WNS WC  Hold WNS BC  DRC  Antenna  Run time   Peak memory
+=================================  ===============  ========  ============  ===========  ===========  ===  =======  =========  ===========
+lnl_profile_tables                 16,827           2,302.8   +121.8 ps     +68.4 ps     +22.4 ps     0    0        105.4 min  6.2 GB
+lnl_regfile_infield                13,210           1,726.6   +39.6 ps      +64.0 ps     +18.3 ps     0    0        93.3 min   5.1 GB
+lnl_regfile_tester                 11,350           1,504.5   +69.0 ps      +68.3 ps     +19.4 ps     0    0        92.1 min   5.0 GB
+lnl_scan_sequencer                 10,020           1,345.8   +24.8 ps      +28.6 ps     +7.3 ps      0    0        79.5 min   5.7 GB
+lnl_slice_assembler                6,336            893.4     +144.1 ps     +64.9 ps     +19.0 ps     0    0        42.4 min   3.3 GB
+lnl_command_former                 4,575            463.0     +130.8 ps     +58.5 ps     +16.6 ps     0    0        38.7 min   2.7 GB
+lnl_xmask_compactor                4,442            517.6     +452.0 ps     +53.5 ps     +16.1 ps     0    0        24.2 min   3.0 GB
+lnl_fail_log                       4,249            609.7     +153.3 ps     +51.8 ps     +15.0 ps     0    0        33.0 min   6.5 GB
+lnl_session_controller_infield     2,344            333.1     +84.5 ps      +59.3 ps     +15.8 ps     0    0        17.1 min   2.3 GB
+lnl_session_controller_tester      2,316            330.5     +207.5 ps     +56.8 ps     +16.6 ps     0    0        15.4 min   2.6 GB
+lnl_tester_ingress                 1,611            445.8     +16.5 ps      +54.1 ps     +13.7 ps     0    0        13.5 min   2.0 GB
+lnl_jtag_tap                       1,210            200.7     +557.0 ps     +64.4 ps     +17.9 ps     0    0        21.1 min   2.9 GB
+lnl_test_points                    1,081            120.6     +104.7 ps     +54.0 ps     +16.5 ps     0    0        7.5 min    1.6 GB
+lnl_capture_clock                  456              61.2      +344.0 ps     +61.5 ps     +18.3 ps     0    0        7.5 min    1.6 GB
+lnl_misr                           418              59.7      +537.0 ps     +71.4 ps     +22.5 ps     0    0        5.2 min    1.5 GB
+lnl_response_checker               370              50.0      +547.0 ps     +60.6 ps     +20.1 ps     0    0        6.0 min    1.5 GB
+lnl_apb_slave                      52               7.2       +25.5 ps      +42.0 ps     +24.6 ps     0    0        2.6 min    1.0 GB
+lnl_reset_sync                     14               3.0       +577.8 ps     +69.8 ps     +22.5 ps     0    0        2.4 min    0.9 GB
+=================================  ===============  ========  ============  ===========  ===========  ===  =======  =========  ===========
+
+Hold at WC lies between +28.6 ps (scan sequencer) and +71.4 ps, above hold
+at BC in every run. Inside the TAP's run the worst path held by the
+one-period bound between clk and tck is the core reset into the tck reset
+synchronizer, at +2,014.9 ps at WC. The tester ingress has +16.5 ps of setup
+at WC, against +38.9 ps in its release 1.0 run.
+
+These runs are not yet laid out again under the restored check, so their
+figures below are those of earlier sign-offs, which read hold at BC only:
+
+- lnl_decode_queues and lnl_axi_reader, RTL unchanged.
+- Both decode loop blocks, RTL unchanged since release 1.3. The tester
+  block's run on this tree reached detailed routing, with +307.7 ps on the
+  decoder loop after clock-tree synthesis, and the kernel's out-of-memory
+  killer ended its route at 11.1 GB after 108 minutes while three other
+  routes and a synthesis shared the machine. The in-field block was not run.
+
 Release 1.4 runs
 ~~~~~~~~~~~~~~~~
 

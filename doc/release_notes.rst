@@ -13,6 +13,107 @@ The releases are listed newest first. In a release's section, "this tree"
 means the tree of that release, and each figure names the make target that
 measured it.
 
+Release 1.4, corrections
+------------------------
+
+These corrections mend four defects of release 1.4 and two of its bound
+checkers, restore the hold check at the slow corner in layout sign-off, and
+bound the TAP's clock crossing. They add no feature, and VERSION still reads
+0x00010004.
+
+* In the tester build an LBIST-only session no longer reads the tester
+  channels. The ingress took every channel word after the sync word into its
+  stream FIFO, so the decoder read them as a header and stopped the session
+  with a framing error before any LBIST pattern completed. The FIFO now stays
+  closed while the session's only bit is set.
+* Every stop leaves pass and fail clear. An abort while armed, which has no
+  cycle S, reported error 6 beside the previous session's pass or fail. It
+  now reports done with error 6 and neither, and the signature-match bits
+  keep their values.
+* FAIL_LOG0 and FAIL_LOG1 read zero while the failure log is empty. They
+  showed the power-up contents of the log's storage after a core reset and
+  the stale slot at the read pointer after the last pop.
+* The session controller's checker opened a session at start only, so an
+  abort while armed after CTRL.clear status looked like a second done. It
+  now opens one while the core is armed. The TAP checker compared its first
+  tck edge with a power-up history when trst_n was tied high. Its history
+  now counts only from the first tck edge after a core reset has ended.
+* syn/signoff.py fails a run on negative hold slack at WC as well as at BC,
+  and every run reports hold at both corners.
+* The tester build's SDC and the layout SDC bound every path between clk and
+  tck to one clk period without clock latency, in both directions, in place
+  of the asynchronous clock groups.
+
+The reference model now predicts an LBIST-only tester session that takes no
+channel word, an abort whose error cycle is S in both builds, and an abort
+before S in the tester build. The interface specification states these
+rules and corrects or completes the rules of CTRL.clear status, stops near an
+LOS launch, golden compares after an error, counters read during a session,
+the drain limit, the first burst of a session and the pattern number in
+FAIL_LOG1.
+
+The figures below were measured on this tree unless the table says
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Required
+     - Measured
+     - Measured by
+   * - The mended defects
+     - a test of each that fails before the mend and passes after it
+     - test_top_lbist_only.py, test_top_armed_abort.py and
+       test_top_empty_fail_log.py on the tester top,
+       test_top_infield_fail_log.py on the in-field top, and
+       test_ingress.py::test_lbist_only_takes_no_word,
+       test_session_controller.py::test_abort_while_armed_clears_outcome and
+       ::test_abort_while_armed_after_clear,
+       test_regfile.py::test_regfile_fail_log_empty and
+       test_tap.py::test_tap_trst_tied_high, each failed on the RTL and
+       checkers of b8e738a and passes on this tree. The in-field abort tests
+       pass on both, because there an abort finds the core armed only in S
+     - ``make test``
+   * - Clock, tester build, flat
+     - 333 MHz at the slow corner
+     - +807 ps worst setup after synthesis, decoder loop +807 ps (window to
+       decode controller +870 ps), assembler placement +1,914 ps, tck
+       +1,832 ps, 113,410 cells, 10,770 flops, 14,815 um2
+     - ``make synth``
+   * - Layout of every unit but the decode queues, the AXI reader and the
+       two loop blocks
+     - every net routed, no DRC, no negative setup or hold slack at the slow
+       and fast corners
+     - 18 runs signed off, setup WNS at WC from +16.5 ps (tester ingress),
+       hold WNS at WC from +28.6 ps and at BC from +7.3 ps (both the scan
+       sequencer), 0 DRC and 0 antenna
+     - ``make pnr-run-<run>`` for each, syn/signoff.py
+   * - Planted faults of the changed units
+     - every row killed or proved
+     - m156 and m157 drawn from the changed lines and killed, 10 moved rows
+       killed by their catching tests, m02, m123 and m127 proved again
+     - ``mutants.py run``, ``mutants.py prove``
+
+The layout runs are in the Lunel-LBIST integration guide, section Runs
+after the release 1.4 corrections.
+
+What was run on the corrections
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The unit, model and top-level tests of each mend, before and after it, and
+  the model tests as a whole (543 passed).
+- ``make lint``, ``make elab`` and ``make synth``.
+- The 18 layout runs above.
+- Not run on this tree: ``make synth-infield``, ``make gate``,
+  ``make gate-infield``, ``make stall``, ``make session-time``,
+  ``make power``, ``make mutants`` as a whole and ``make synth-hier``. The
+  mends touch no stream session's schedule, so the stall, session-time and
+  power figures of release 1.4 stand for the sessions they measure.
+- Not laid out again under the restored check: the decode queues, the AXI
+  reader and both loop blocks. Their RTL is unchanged, and their last
+  sign-off read hold at BC only.
+
 Release 1.4
 -----------
 

@@ -1860,6 +1860,10 @@ Formal proofs
 Planted-fault runs
 ~~~~~~~~~~~~~~~~~~
 
+- The register file's two lines that gate the FAIL_LOG views on the log's
+  valid flag have no row. Rows for changed lines count the rows already on
+  them, and m144's line moved into the changed range.
+
 - A row's whole test list names the unit tests that build its file and the
   two top-level session files (test_top_sessions.py, test_top_infield.py),
   so test_top_diagnosis.py and test_top_infield_diagnosis.py are in no
@@ -1895,6 +1899,20 @@ Planted-fault runs
 
 Testbench and model
 ~~~~~~~~~~~~~~~~~~~
+
+- The specification does not say what CYCLES, PATTERNS, STALLS, SHIFTS, the
+  MISR, LBIST_MISR and the failure log read after an abort while armed,
+  which has no cycle S, nor what one CTRL write with both start and abort
+  does. The model leaves them unpredicted there, and no test reads them.
+
+- The TAP checker's cover points are disabled by trst_n alone, so with
+  trst_n tied high a random power-up state can count as a hit at the first
+  tck edge. The TAP bridge's checker waits for its first reset through an
+  initial value of a checker flop.
+
+- The tester bench cannot place a timed TAP request within about 200 cycles
+  of S, so an abort whose error cycle is S is tested in the model and at the
+  in-field top only.
 
 - Every tester case writes its whole configuration before its start, with
   the reset values of WATCHDOG, CHAIN_POLARITY, TP_TABLE and TP_CTRL where

@@ -790,6 +790,7 @@ Run                                Cells after CTS  Area um2  Setup WNS WC  Hold
 lnl_profile_tables                 16,827           2,302.8   +121.8 ps     +68.4 ps     +22.4 ps     0    0        105.4 min  6.2 GB
 lnl_regfile_infield                13,210           1,726.6   +39.6 ps      +64.0 ps     +18.3 ps     0    0        93.3 min   5.1 GB
 lnl_regfile_tester                 11,350           1,504.5   +69.0 ps      +68.3 ps     +19.4 ps     0    0        92.1 min   5.0 GB
+lnl_decode_queues                  10,433           1,819.2   +30.5 ps      +60.2 ps     +11.5 ps     0    0        72.3 min   4.7 GB
 lnl_scan_sequencer                 10,020           1,345.8   +24.8 ps      +28.6 ps     +7.3 ps      0    0        79.5 min   5.7 GB
 lnl_slice_assembler                6,336            893.4     +144.1 ps     +64.9 ps     +19.0 ps     0    0        42.4 min   3.3 GB
 lnl_command_former                 4,575            463.0     +130.8 ps     +58.5 ps     +16.6 ps     0    0        38.7 min   2.7 GB
@@ -816,7 +817,7 @@ at WC, against +38.9 ps in its release 1.0 run.
 These runs are not yet laid out again under the restored check, so their
 figures below are those of earlier sign-offs, which read hold at BC only:
 
-- lnl_decode_queues and lnl_axi_reader, RTL unchanged.
+- lnl_axi_reader, RTL unchanged.
 - Both decode loop blocks, RTL unchanged since release 1.3. The tester
   block's run on this tree reached detailed routing, with +307.7 ps on the
   decoder loop after clock-tree synthesis, and the kernel's out-of-memory

@@ -81,11 +81,16 @@ otherwise.
        decode controller +870 ps), assembler placement +1,914 ps, tck
        +1,832 ps, 113,410 cells, 10,770 flops, 14,815 um2
      - ``make synth``
-   * - Layout of every unit but the decode queues, the AXI reader and the
-       two loop blocks
+   * - Clock, in-field build, flat
+     - 333 MHz at the slow corner
+     - +815 ps worst setup after synthesis, decoder loop +821 ps (window to
+       decode controller +895 ps), assembler placement +1,941 ps, 126,647
+       cells, 13,006 flops, 16,413 um2
+     - ``make synth-infield``
+   * - Layout of every unit but the AXI reader and the two loop blocks
      - every net routed, no DRC, no negative setup or hold slack at the slow
        and fast corners
-     - 18 runs signed off, setup WNS at WC from +16.5 ps (tester ingress),
+     - 19 runs signed off, setup WNS at WC from +16.5 ps (tester ingress),
        hold WNS at WC from +28.6 ps and at BC from +7.3 ps (both the scan
        sequencer), 0 DRC and 0 antenna
      - ``make pnr-run-<run>`` for each, syn/signoff.py
@@ -103,15 +108,15 @@ What was run on the corrections
 
 - The unit, model and top-level tests of each mend, before and after it, and
   the model tests as a whole (543 passed).
-- ``make lint``, ``make elab`` and ``make synth``.
-- The 18 layout runs above.
-- Not run on this tree: ``make synth-infield``, ``make gate``,
+- ``make lint``, ``make elab``, ``make synth`` and ``make synth-infield``.
+- The 19 layout runs above.
+- Not run on this tree: ``make gate``,
   ``make gate-infield``, ``make stall``, ``make session-time``,
   ``make power``, ``make mutants`` as a whole and ``make synth-hier``. The
   mends touch no stream session's schedule, so the stall, session-time and
   power figures of release 1.4 stand for the sessions they measure.
-- Not laid out again under the restored check: the decode queues, the AXI
-  reader and both loop blocks. Their RTL is unchanged, and their last
+- Not laid out again under the restored check: the AXI reader and both
+  loop blocks. Their RTL is unchanged, and their last
   sign-off read hold at BC only.
 
 Release 1.4

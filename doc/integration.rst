@@ -788,6 +788,7 @@ hold TNS of 0 at both corners.
 Run                                Cells after CTS  Area um2  Setup WNS WC  Hold WNS WC  Hold WNS BC  DRC  Antenna  Run time   Peak memory
 =================================  ===============  ========  ============  ===========  ===========  ===  =======  =========  ===========
 lnl_profile_tables                 16,827           2,302.8   +121.8 ps     +68.4 ps     +22.4 ps     0    0        105.4 min  6.2 GB
+lnl_axi_reader                     15,701           2,208.9   +21.2 ps      +57.3 ps     +17.5 ps     0    0        81.7 min   5.8 GB
 lnl_regfile_infield                13,210           1,726.6   +39.6 ps      +64.0 ps     +18.3 ps     0    0        93.3 min   5.1 GB
 lnl_regfile_tester                 11,350           1,504.5   +69.0 ps      +68.3 ps     +19.4 ps     0    0        92.1 min   5.0 GB
 lnl_decode_queues                  10,433           1,819.2   +30.5 ps      +60.2 ps     +11.5 ps     0    0        72.3 min   4.7 GB
@@ -814,15 +815,13 @@ one-period bound between clk and tck is the core reset into the tck reset
 synchronizer, at +2,014.9 ps at WC. The tester ingress has +16.5 ps of setup
 at WC, against +38.9 ps in its release 1.0 run.
 
-These runs are not yet laid out again under the restored check, so their
-figures below are those of earlier sign-offs, which read hold at BC only:
-
-- lnl_axi_reader, RTL unchanged.
-- Both decode loop blocks, RTL unchanged since release 1.3. The tester
-  block's run on this tree reached detailed routing, with +307.7 ps on the
-  decoder loop after clock-tree synthesis, and the kernel's out-of-memory
-  killer ended its route at 11.1 GB after 108 minutes while three other
-  routes and a synthesis shared the machine. The in-field block was not run.
+Both decode loop blocks are not yet laid out again under the restored
+check, so their figures below are those of the release 1.3 sign-off, which
+read hold at BC only. Their RTL is unchanged since release 1.3. The tester
+block's run on this tree reached detailed routing, with +307.7 ps on the
+decoder loop after clock-tree synthesis, and the kernel's out-of-memory
+killer ended its route at 11.1 GB after 108 minutes while three other
+routes and a synthesis shared the machine. The in-field block was not run.
 
 Release 1.4 runs
 ~~~~~~~~~~~~~~~~

@@ -87,10 +87,10 @@ otherwise.
        decode controller +895 ps), assembler placement +1,941 ps, 126,647
        cells, 13,006 flops, 16,413 um2
      - ``make synth-infield``
-   * - Layout of every unit but the AXI reader and the two loop blocks
+   * - Layout of every unit but the two loop blocks
      - every net routed, no DRC, no negative setup or hold slack at the slow
        and fast corners
-     - 19 runs signed off, setup WNS at WC from +16.5 ps (tester ingress),
+     - 20 runs signed off, setup WNS at WC from +16.5 ps (tester ingress),
        hold WNS at WC from +28.6 ps and at BC from +7.3 ps (both the scan
        sequencer), 0 DRC and 0 antenna
      - ``make pnr-run-<run>`` for each, syn/signoff.py
@@ -109,15 +109,25 @@ What was run on the corrections
 - The unit, model and top-level tests of each mend, before and after it, and
   the model tests as a whole (543 passed).
 - ``make lint``, ``make elab``, ``make synth`` and ``make synth-infield``.
-- The 19 layout runs above.
+- The 20 layout runs above.
+- ``.ci/run`` in a fresh clone of d94fb4f (this tree but for the coverage
+  exclusions and documents) with CI=true, while layout runs and a synthesis
+  shared the machine, which were paused during the formal stage: 4,755 s in
+  all. lint and elab passed, formal 58 of 58 with the longest, the decode
+  account proof, at 363 s of 600 s, the planted faults 144 rows with 0
+  survived, and the tests 1,732 passed and 5 opt-in tests skipped, with
+  99.4% of lines, 98.6% of branches and 297 of 297 cover points. The
+  coverage report failed on the TAP bridge's state default, whose exclusion
+  a test from random power-up now hits. The exclusion is dropped, and the
+  report on the same data passes.
 - Not run on this tree: ``make gate``,
   ``make gate-infield``, ``make stall``, ``make session-time``,
   ``make power``, ``make mutants`` as a whole and ``make synth-hier``. The
   mends touch no stream session's schedule, so the stall, session-time and
   power figures of release 1.4 stand for the sessions they measure.
-- Not laid out again under the restored check: the AXI reader and both
-  loop blocks. Their RTL is unchanged, and their last
-  sign-off read hold at BC only.
+- Not laid out again under the restored check: both loop blocks. Their RTL
+  is unchanged since release 1.3, and their last sign-off read hold at BC
+  only.
 
 Release 1.4
 -----------

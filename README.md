@@ -124,7 +124,7 @@ stop, the FAIL_LOG reads of an empty log and two checkers. The rows marked
 | Gate level, tester netlist | reset from X, one top-level test | reset from X passes, and six cases pass with 0 errors, among them holds_c77_l12_blocks_c93 (hold groups and hold blocks) and holds_c193_l12_lbist_k2 (LBIST at k = 2) | `make gate` |
 | Gate level, in-field netlist | the same | reset from X with APB reads passes, and infield_c130_l24_stream passes with 32,546 checks and 0 errors | `make gate-infield` |
 | CI on a clean clone | at most 30 minutes on 8 cores, every proof under half its 600 s limit | 1,748 s in all on 8 cores with layout runs beside it for part of the run, on 652be10, every stage passed, the longest formal task 267 s and the longest eqy proof 93 s | `.ci/run` (`make ci`) |
-| Layout unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners (syn/signoff.py fails a run on negative setup or hold WNS at WC or BC) | this tree: 19 of the 22 runs signed off, setup WNS at WC from +16.5 ps (tester ingress), hold WNS at WC from +28.6 ps and at BC from +7.3 ps, 0 DRC and 0 antenna. The AXI reader and both loop blocks are not yet laid out again under the hold check at WC (see the known issues) | `make pnr-run-<run>` for each |
+| Layout unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners (syn/signoff.py fails a run on negative setup or hold WNS at WC or BC) | this tree: 20 of the 22 runs signed off, setup WNS at WC from +16.5 ps (tester ingress), hold WNS at WC from +28.6 ps and at BC from +7.3 ps, 0 DRC and 0 antenna. Both loop blocks are not yet laid out again under the hold check at WC (see the known issues) | `make pnr-run-<run>` for each |
 | Planted faults of the changed units | every row killed or proved | this tree: m156 and m157 drawn and killed, 10 moved rows killed, m02, m123 and m127 proved again; release 1.4: m153 to m155 drawn and killed, 22 moved rows killed, all 13 proofs proved again | `mutants.py run`, `mutants.py prove` |
 
 Its layout runs, its CI run and what was not run are in the
@@ -174,7 +174,7 @@ and the measured run times in the
 - The requirements' later work is built as far as shift-power limiting by toggle-aware fill, and several partitions with a tester-channel allocator and the packetized streaming scan network are not built.
 - The shift toggle count leaves out pairs with an unknown cell, every cell being unknown at the start, and counts the geometry of the last pattern that captured while loads of another chain count overlap ([Test plan, Testbench and model][tp-bench]).
 - The encoder's hold block has a 1-bit codeword, so hold blocks across channel or AXI words are tested with raw blocks around them and a hand-written stream, and at a 20% budget every uniform pattern stays over it once the stall check stops the refills ([Test plan, Testbench and model][tp-bench]).
-- The AXI reader and both decode loop blocks have not been laid out again since sign-off began to check hold at WC, so their sign-off reads hold at BC only. Their RTL is unchanged. The tester loop block's run on this tree was ended in detailed routing by the out-of-memory killer beside three other routes ([Integration guide, Layout sign-off][ig-signoff]).
+- Both decode loop blocks have not been laid out again since sign-off began to check hold at WC, so their sign-off reads hold at BC only. Their RTL is unchanged since release 1.3. The tester loop block's run on this tree was ended in detailed routing by the out-of-memory killer beside three other routes ([Integration guide, Layout sign-off][ig-signoff]).
 - The specification does not say what CYCLES, PATTERNS, STALLS, SHIFTS, the MISR, LBIST_MISR and the failure log read after an abort while armed, nor what a CTRL write with both start and abort does, and no test reads them there ([Test plan, Testbench and model][tp-bench]).
 - The TAP checker's cover points still use trst_n alone, so with trst_n tied high a random power-up state can count as a hit at the first tck edge, and the TAP bridge's checker waits for its first reset through an initial value ([Test plan, Testbench and model][tp-bench]).
 - The register file's two lines that gate the FAIL_LOG views have no planted-fault row, because the moved row m144 counts among its changed lines ([Test plan, Planted-fault runs][tp-faults]).

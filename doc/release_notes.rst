@@ -120,6 +120,14 @@ What was run on the corrections
   coverage report failed on the TAP bridge's state default, whose exclusion
   a test from random power-up now hits. The exclusion is dropped, and the
   report on the same data passes.
+- ``.ci/run`` again in a fresh clone of 7583a63 (this tree but for
+  documents) with CI=true, alone on the 8-core machine: 3,132 s in all, and
+  every stage passed. Formal 58 of 58 with the longest at 331 s, the test
+  pass 1,732 passed and 5 skipped in 2,113 s, 99.4% of lines (2,008 of
+  2,020), 98.6% of branches (1,004 of 1,018) and 297 of 297 cover points,
+  and the planted faults 144 rows, 126 killed, 13 proved, 0 waived, 2
+  no-build, 3 gone and 0 survived, the longest proof 193 s. The run misses
+  the 30-minute target and half the proof limit, which the README lists.
 - Not run on this tree: ``make gate``,
   ``make gate-infield``, ``make stall``, ``make session-time``,
   ``make power``, ``make mutants`` as a whole and ``make synth-hier``. The

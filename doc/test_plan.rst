@@ -1781,6 +1781,11 @@ The tests and proofs above have the limits below, each with its reason.
 Formal proofs
 ~~~~~~~~~~~~~
 
+- In the run of ``.ci/run`` on 7583a63, alone on 8 cores, the decode account
+  proof took 331 s, over half its 600 s limit, and the whole run took
+  3,132 s against the 30-minute target. The test pass took 2,113 s against
+  816 s in release 1.4's run, and where that time went was not measured.
+
 - Formal proofs are reduced. The row decoder is proved in one step, which is
   complete because it holds no state: every row shape at codes of up to 4
   bits, and at up to 6 bits for Cell and Length rows, Length rows, raw reads,

@@ -123,7 +123,7 @@ stop, the FAIL_LOG reads of an empty log and two checkers. The rows marked
 | Clock, in-field build, flat | 333 MHz at the slow corner | this tree: +815 ps worst setup after synthesis, decoder loop +821 ps, assembler placement +1,941 ps, 126,647 cells, 13,006 flops, 16,413 um2 | `make synth-infield` |
 | Gate level, tester netlist | reset from X, one top-level test | reset from X passes, and six cases pass with 0 errors, among them holds_c77_l12_blocks_c93 (hold groups and hold blocks) and holds_c193_l12_lbist_k2 (LBIST at k = 2) | `make gate` |
 | Gate level, in-field netlist | the same | reset from X with APB reads passes, and infield_c130_l24_stream passes with 32,546 checks and 0 errors | `make gate-infield` |
-| CI on a clean clone | at most 30 minutes on 8 cores, every proof under half its 600 s limit | 1,748 s in all on 8 cores with layout runs beside it for part of the run, on 652be10, every stage passed, the longest formal task 267 s and the longest eqy proof 93 s | `.ci/run` (`make ci`) |
+| CI on a clean clone | at most 30 minutes on 8 cores, every proof under half its 600 s limit | this tree: not met. 3,132 s in all on the idle 8-core machine, on 7583a63, every stage passed, the longest formal task 331 s (the decode account proof) and the longest eqy proof 193 s. Release 1.4's run took 1,748 s with its longest task at 267 s | `.ci/run` (`make ci`) |
 | Layout unit by unit | every net routed, no DRC, no negative setup or hold slack at the slow and fast corners (syn/signoff.py fails a run on negative setup or hold WNS at WC or BC) | this tree: 20 of the 22 runs signed off, setup WNS at WC from +16.5 ps (tester ingress), hold WNS at WC from +28.6 ps and at BC from +7.3 ps, 0 DRC and 0 antenna. Both loop blocks are not yet laid out again under the hold check at WC (see the known issues) | `make pnr-run-<run>` for each |
 | Planted faults of the changed units | every row killed or proved | this tree: m156 and m157 drawn and killed, 10 moved rows killed, m02, m123 and m127 proved again; release 1.4: m153 to m155 drawn and killed, 22 moved rows killed, all 13 proofs proved again | `mutants.py run`, `mutants.py prove` |
 
@@ -171,6 +171,7 @@ and the measured run times in the
 
 ## Known issues
 
+- CI on a clean clone took 3,132 s on 8 idle cores, over its 30-minute target, and the decode account proof took 331 s, over half its 600 s limit. The test pass alone took 2,113 s against 816 s for release 1.4, and where that time went was not measured ([Test plan, Formal proofs][tp-formal]).
 - The requirements' later work is built as far as shift-power limiting by toggle-aware fill, and several partitions with a tester-channel allocator and the packetized streaming scan network are not built.
 - The shift toggle count leaves out pairs with an unknown cell, every cell being unknown at the start, and counts the geometry of the last pattern that captured while loads of another chain count overlap ([Test plan, Testbench and model][tp-bench]).
 - The encoder's hold block has a 1-bit codeword, so hold blocks across channel or AXI words are tested with raw blocks around them and a hand-written stream, and at a 20% budget every uniform pattern stays over it once the stall check stops the refills ([Test plan, Testbench and model][tp-bench]).

@@ -5,7 +5,8 @@ from dataclasses import dataclass, field
 
 from .ingress import Ingress
 from .predictor import ERROR_BUS, ERROR_UNDERRUN
-from .session import entry_fields, run_session
+from .session import (STATUS_DONE, STATUS_FAIL, STATUS_FINAL_MATCH, STATUS_LBIST_MATCH, STATUS_PASS, entry_fields,
+                      run_session)
 
 WORD_BITS = 64
 WORD_BYTES = 8
@@ -39,11 +40,6 @@ REG_IRQ_ENABLE = 0x05C
 REG_IRQ_STATUS = 0x05D
 
 LBIST_ONLY = 1 << 31
-STATUS_DONE = 1 << 2
-STATUS_PASS = 1 << 3
-STATUS_FAIL = 1 << 4
-STATUS_LBIST_MATCH = 1 << 12
-STATUS_FINAL_MATCH = 1 << 13
 IRQ_DONE = 1 << 0
 IRQ_FAIL = 1 << 1
 IRQ_ERROR = 1 << 2
